@@ -1,0 +1,43 @@
+# Abha-D2D build, check and test targets
+SHELL  := /bin/bash
+PYTHON ?= python3
+JOBS   ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt
+
+# Shipped build and unit builds: top module and file list
+LINT_BUILDS := abd_top:abd.f
+
+.PHONY: all ci lint test elab model mutants coverage formal synth pnr clean
+
+all: ci
+
+ci: lint elab test
+
+lint:
+	@set -e; for b in $(LINT_BUILDS); do \
+	  top=$${b%%:*}; fl=$${b##*:}; \
+	  echo "lint: verilator $$top ($$fl)"; \
+	  $(VERILATOR_LINT) -f rtl/$$fl --top-module $$top; \
+	  echo "lint: slang $$top ($$fl)"; \
+	  slang -q -f rtl/$$fl --top $$top; \
+	done
+
+elab:
+	yosys -q -l build/elab.log -s syn/elab.ys
+
+test:
+	cd dv && $(PYTHON) -m pytest -n $(JOBS) -q -p no:cacheprovider .
+
+model:
+	$(MAKE) -C dv/model
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
+
+coverage formal synth pnr:
+	@echo "$@: not built yet, see README known issues"; exit 1
+
+clean:
+	rm -rf build

@@ -1,0 +1,26 @@
+// Two-flop synchronizer wrapper
+module abd_sync #(
+    parameter integer RESET_VALUE = 0
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire d,
+    output wire q
+);
+
+  reg meta_reg;
+  reg sync_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meta_reg <= RESET_VALUE[0];
+      sync_reg <= RESET_VALUE[0];
+    end else begin
+      meta_reg <= d;
+      sync_reg <= meta_reg;
+    end
+  end
+
+  assign q = sync_reg;
+
+endmodule
