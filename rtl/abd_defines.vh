@@ -213,6 +213,7 @@
 `define ABD_R_EVT_STATUS      12'h074
 `define ABD_R_EVT_TIME_LO     12'h080
 `define ABD_R_EVT_TIME_HI     12'h084
+`define ABD_R_SCRATCH         12'h090
 `define ABD_R_STAT_BASE       12'h200
 `define ABD_R_STAT_CRC_ERR    12'h200
 `define ABD_R_STAT_NAK_SENT   12'h204

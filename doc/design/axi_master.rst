@@ -1,0 +1,242 @@
+AXI master side design
+======================
+
+The master side is ``abd_axi_master`` and six submodules. It turns request
+slots from the receive flit bus into AXI transactions on this die's master
+port and turns the responses into a stream of response slots for the packer.
+The rules it implements are in the AXI master side specification. This page
+explains how the logic does it.
+
+::
+
+   rx flit bus ──► ingest ──┬─► AW queue (reqq) ─► AW issue ─► m_axi_aw
+                            ├─► AR queue (reqq) ─► AR issue ─► m_axi_ar
+                            └─► W buffer (wbuf) ─► W beats (w) ─► m_axi_w
+   m_axi_b ─► B FIFO ─► write ID lists (idq) ─┐
+   m_axi_r ─► R FIFO ─► read ID lists (idq) ─► R packing (r) ─► response queue (rsp) ─► packer
+
+=========================  ==================================================
+Module                     Job
+=========================  ==================================================
+``abd_axi_master``         ingest, issue, flush sequence, credits
+``abd_axi_master_reqq``    AW and AR queues, two pushes a cycle
+``abd_axi_master_wbuf``    320-slot W buffer in 16 banks
+``abd_axi_master_w``       write beat rebuild and stale-burst strobes
+``abd_axi_master_idq``     outstanding transactions as per-ID lists
+``abd_axi_master_r``       R beat packing into R data slots
+``abd_axi_master_rsp``     response queue, B and R descriptors
+=========================  ==================================================
+
+Ingest
+------
+
+A flit is registered in the cycle after ``rx_flit_valid`` (stage 1). In stage
+2 we pick the first two AW and the first two AR slots of the flit and push them
+into their queues, and we compact the W data slots: each gets its position
+among the flit's W slots from a prefix count. Stage 2 also computes each AW's
+slot count (data slots plus strobe slots) and its *end count*, the value of the
+running W slot counter at which its data is complete. In stage 3 the compacted
+slots are written into the W buffer and the written-slot counter advances. So
+an AW is in its queue two cycles after its flit and its data is counted three
+cycles after.
+
+The counters (claims, written slots, freed slots) are 11 bits and compared
+modulo 2048, which is safe because no two live values are more than 640
+apart. The physical buffer position is kept separately as a slot index from 0
+to 319.
+
+Request queues
+--------------
+
+``abd_axi_master_reqq`` is a 32-entry flop queue that takes two entries a
+cycle. Entries alternate between an even and an odd bank, so the two pushes
+of one cycle always go to different banks. An AW entry holds the slot bits
+127:4 and the data slot count (129 bits), an AR entry the slot bits 110:4 (107
+bits). Each entry also has its end count and an *old* bit that the flush
+sequence sets.
+
+An AW is issued when it is at the head, its end count has been reached, the
+AW output register is free, the W job FIFO has room and the write ID lists
+have a free entry. Issue loads the AW output register, pushes a job for the W
+side and allocates an ID list entry, all in one cycle, so AWVALID rises in the
+next cycle. ARs are issued the same way without the data condition. Both
+issue paths sustain one request a cycle.
+
+W buffer and write beats
+------------------------
+
+The W buffer is 16 banks of ``abd_ram_1r1w`` with 20 rows of 128 bits (40,960
+bits). Slot ``s`` is in bank ``s mod 16``, row ``s/16``. A flit writes at most
+15 consecutive slots and a read takes a window of five consecutive slots, so
+neither touches a bank twice, and because every bank has its own read and
+write port, reads and writes never wait for each other. A slot is read only
+after the cycle in which it was written, so the wrapper's read-during-write
+behaviour never matters.
+
+``abd_axi_master_w`` takes the issued bursts from a 4-deep job FIFO. Its
+sequencer walks the beats of one burst a cycle at a time. For a burst with
+strobe slots it first spends one cycle reading them into a 256-bit register.
+For each beat it reads the window that starts at the slot holding the beat's
+first packed byte, and steps the beat address (INCR, WRAP or FIXED) and the
+packed byte count. A new burst starts one cycle after the last beat of the
+previous one.
+
+Stage 1 shifts the window down by the byte offset inside the first slot
+(0 to 15 bytes), zeroes bytes past the beat's byte count, and computes the
+strobe of each packed byte, from the AW's first and last byte or from the
+strobe register. Stage 2 shifts data and strobes up to the beat's first byte
+lane. Beats then wait in a 4-deep output FIFO. The sequencer only issues a
+beat when the FIFO, the two stages and the new beat fit in four entries, so
+nothing is ever dropped. A job frees its slots when its last beat is issued.
+From AW issue to the first WVALID takes 5 cycles, and bursts of 64-byte beats
+then flow at one beat a cycle, with one idle cycle between bursts.
+
+Stale bursts after a flush are handled at the output. A counter of beats owed
+by issued bursts is copied into a stale counter at the flush, less the beat
+that is presented at that moment, and while it is non-zero the strobes of the
+FIFO head are forced to zero. The presented beat is excluded because AXI does
+not let its payload change while it waits.
+
+ID lists
+--------
+
+``abd_axi_master_idq`` has 64 entries of (valid, ID, tag, drop, head, more,
+next), 24 bits each.
+The entries of one ID form a linked list in issue order. An allocation takes
+the lowest free entry, finds the tail of its ID by comparing all 64 entries in
+parallel, and links behind it. A lookup compares the response ID with every
+head entry, which hits exactly one entry, and a retire makes the next entry of
+that ID the head. When the tail is retired in the same cycle as a new entry of
+its ID is allocated, the new entry becomes the head directly. A flush sets the
+drop bit of every valid entry, and responses of drop entries are consumed
+silently. Entries are indexed by position, not by tag, so an old transaction
+and a new one with the same tag never collide.
+
+R packing
+---------
+
+``abd_axi_master_r`` takes R beats from a 2-entry input FIFO. In stage 0 it
+looks up the beat's transaction, reads that transaction's beat state (current
+address, packed byte count, size, burst, length, 34 bits per entry in flops)
+and steps it, and it starts a read of the transaction's partial slot. The
+partial slots are a 64 x 128 ``abd_ram_1r1w`` indexed by ID list entry. In
+stage 1 the beat's active bytes are shifted down from their lane, appended
+after the bytes already in the partial slot, and every completed slot is
+handed on. The new partial slot is written back. When two beats of one
+transaction come in back-to-back cycles, the read of the second one sees the
+old value, so stage 1 takes the value written in the previous cycle from a
+bypass register instead.
+
+Stage 0 only takes a beat when the response queue will have room for it after
+the beat in stage 1 has been added: it reserves 6 slots for each of the two
+beats (five data slots and a possible descriptor) and 1 for a B descriptor.
+
+Response queue
+--------------
+
+``abd_axi_master_rsp`` is a 32-slot queue in flops (4,096 bits of slots plus
+two flag bits per entry) that accepts up to seven slots a cycle and offers
+the first four. Each entry has a *ready* bit, and the offer stops at the first
+entry that is not ready.
+
+The first R beat after a pause reserves a queue entry for an R descriptor and
+its data slots queue behind it. Later beats add their entries to that
+descriptor, which stays not ready, so the packer cannot pass it. The
+descriptor is sealed (filled in and marked ready) when it holds 13 entries,
+when 24 slots queue behind it, or when no beat arrives and it is within the
+first four entries. B responses collect in a separate descriptor register
+that joins the queue when it holds 15 entries or has waited 16 cycles. The 24
+and the 16 trade descriptor overhead against latency. At 24, a stream of
+256-byte reads needs 0.68 descriptor slots per read.
+
+Flush sequence
+--------------
+
+On ``ls_flush`` the ID lists mark every entry dropped, the response queue and
+descriptors are emptied, the R pipeline drops the beats it holds, and the W
+side starts masking. The request side needs a few cycles more, because flits
+of the old link can still be in stages 1 to 3. A small state machine waits 3
+cycles, then marks every queued AW and AR old and registers how many queued
+AWs have complete data (a parallel compare of all 32 end counts with the
+written counter, counted). In the next cycle it truncates the AW queue to that
+prefix and moves the written counter, the claim counter and the buffer write
+position back to the end of the last kept AW, or to the end of the last issued
+AW when none is kept. Issue resumes 6 cycles after the pulse.
+
+Memories
+--------
+
+==========================  ===============  ==========  =====================
+Memory                      Shape            Bits        Wrapper
+==========================  ===============  ==========  =====================
+W buffer                    16 x 20 x 128    40,960      ``abd_ram_1r1w``
+R partial slots             64 x 128         8,192       ``abd_ram_1r1w``
+AW queue                    2 x 16 x 129     4,128       flops, two banks
+AR queue                    2 x 16 x 107     3,424       flops, two banks
+Response queue              32 x 128         4,096       flops
+R beat state                64 x 34          2,176       flops
+ID lists                    2 x 64 x 24      3,072       flops
+==========================  ===============  ==========  =====================
+
+The W buffer banks are 20 x 128 register files. The ASAP7 fakeregfile shapes
+on hand are narrower, so synthesis needs either a 128-bit wide register file
+model or two 64-bit banks side by side. Synthesis has not been run on this
+unit yet.
+
+Timing
+------
+
+The logic is written for 3.0 ns but has not been through synthesis. The paths
+we expect to be longest are the stage 0 lookup of the R path (an 8-bit compare
+on 64 entries, a 64-to-1 select of the beat state and the address step), the
+stage 2 ingest (slot selection and the 9 x 7 multiply for FIXED bursts), and
+the 16-to-1 rotation into the W buffer banks. Each sits alone in its cycle.
+
+Measured results
+----------------
+
+The figures below come from the ``throughput`` test in
+``dv/unit/axi_master/test_axi_master.py``: 128 writes, then 128 reads, each
+256 bytes as four 64-byte beats, with the AXI slave always ready, the packer
+taking every offered slot and a full flit every two cycles.
+
+========================================  =========  ======
+Figure                                    Target     Result
+========================================  =========  ======
+cycles per 256-byte write                 8          5.20
+cycles per 256-byte read                  8          6.09
+B descriptor slots per write                         0.24
+R descriptor slots per read                          0.68
+========================================  =========  ======
+
+Tests
+-----
+
+The unit testbench is ``dv/unit/axi_master`` (``python -m pytest
+unit/axi_master`` from ``dv``). A Python model of the far slave side packs
+AW, AR and W slots from the flit format specification, tracks credits from
+``am_rcv_free``, and decodes the response stream. The AXI side is a Python
+slave that completes different IDs out of order and interleaves R beats, or
+cocotbext-axi ``AxiRam``. The bound checkers of all five checked modules run
+in every test.
+
+=======================  ======================================================
+Test                     Covers
+=======================  ======================================================
+basic_full_lines         256-byte writes and reads, no backpressure
+every_size_and_burst     sizes 1 to 64 bytes, INCR, WRAP and FIXED, unaligned
+strobe_kinds             full, range, scattered and empty strobes
+random_traffic           2,000 random requests, six IDs, random backpressure
+                         on every channel, SLVERR, DECERR and EXOKAY
+same_id_stress           400 requests on two IDs
+flush_case_two           flush with an issued AW, a complete queued AW and an
+                         incomplete one
+flush_random             ten flushes at random points of random traffic
+reset_under_traffic      reset in mid-traffic, a flit in the first cycle after
+outstanding_limit        64 writes and 64 reads open, flush, new requests wait
+buffers_full             AR queue and W buffer filled to their credit limits
+axi_ram_slave            writes and reads through ``AxiRam``
+throughput               the measured results above
+=======================  ======================================================
+
+The unit has not run at the top level or through synthesis.

@@ -1,0 +1,222 @@
+Registers
+=========
+
+The adapter has one 32-bit register block on an APB4 slave port with a 12-bit
+byte address. Every register is one aligned word. The far die reaches the same
+registers through the sideband, and software on this die reaches the far die's
+registers through the remote window. The C header ``sw/abd_regs.h`` lists the
+same offsets, fields and reset values.
+
+APB access
+----------
+
+The slave has no wait states. ``s_apb_pready`` is high whenever ``rst_n`` is
+high and low while it is low, so a transfer whose setup phase falls in the
+first cycle after reset completes normally. A write takes effect at the end of
+its access phase, and a read returns the value the register holds during the
+access phase. ``s_apb_pstrb`` selects the bytes that a write changes, and bytes
+with a low strobe keep their value. Command bits (the pulses in the table
+below) act only when their byte is strobed. ``s_apb_pprot`` is ignored.
+
+``s_apb_pslverr`` is raised in the access phase, and the access then has no
+effect and reads as 0, in these cases:
+
+* the address is not in the map, including any address whose two low bits are
+  not zero;
+* a write to ``DET_L`` with byte 0 strobed and a value below 32;
+* a write to ``REMOTE_CTRL`` with ``go`` set while the window is busy;
+* a write to ``REMOTE_ADDR`` or ``REMOTE_WDATA`` while the window is busy.
+
+Writes to read-only registers and read-only fields are ignored without an
+error. Reads never have side effects, except for ``TIME_NOW_LO`` as described
+below.
+
+Register map
+------------
+
+Access types are RW (read and write), RO (read only), WO (writes act, reads
+return 0), W1C (write 1 to clear) and CMD (fields that act as one-cycle pulses
+when written with 1). Reset values are in hexadecimal.
+
+======  ==================  ======  ==========  ===========================================
+Offset  Name                Access  Reset       Fields
+======  ==================  ======  ==========  ===========================================
+0x000   ID                  RO      ABD20100    block identifier and version
+0x004   CTRL                RW/CMD  00000000    [0] time master (RW), [1] retrain request
+                                                (CMD)
+0x008   STATUS              RO      --          [3:0] ltsm state, [4] link up, [5] training
+                                                failed, [6] transmit at 8 lanes, [7]
+                                                receive at 8 lanes, [8] transmit reversed,
+                                                [9] receive reversed, [10] time locked
+0x00C   TX_MAP              RO      --          [17:0] physical lanes used to transmit
+0x010   RX_MAP              RO      --          [17:0] physical lanes used to receive
+0x014   DET_L               RW      00000060    [7:0] L shadow (RW, 32 to 255), [15:8] L in
+                                                use by the release buffer (RO)
+0x018   DET_COMMIT          CMD     00000000    [0] commit the L shadow
+0x01C   ARB_WEIGHT          RW      01111111    [27:0] seven 4-bit packer weights
+0x020   MARKER_PERIOD       RW      00000100    [15:2] marker period in words, [1:0] read
+                                                as 0
+0x024   SB_BIT_TIME         RW      00000004    [7:0] sideband bit time in cycles
+0x028   REPLAY_TIMEOUT      RW      00000100    [15:0] replay timeout in cycles
+0x02C   REPLAY_LIMIT        RW      00000008    [7:0] replays without progress before a
+                                                retrain
+0x030   SYNC_INTERVAL       RW      00000100    [15:0] time-sync interval in cycles
+0x034   SERVO_GAIN          RW      00000042    [7:0] servo gains
+0x038   SERVO_STEP          RW      00000000    [31:0] servo step threshold
+0x03C   LANE_FAIL_LIMIT     RW      00000003    [3:0] bad markers in a row that fail a lane
+0x040   IRQ_STATUS          W1C     00000000    [7:0] interrupt sources, see below
+0x044   IRQ_ENABLE          RW      00000000    [7:0] enable per source
+0x048   TIME_INC            RW      03000000    [31:0] time increment per cycle
+0x04C   TIME_CTRL           CMD     00000000    [0] set, [1] step
+0x050   TIME_VALUE_LO       RW      00000000    [31:0] value for set and step, low half
+0x054   TIME_VALUE_HI       RW      00000000    [31:0] value for set and step, high half
+0x058   TIME_NOW_LO         RO      --          [31:0] visible time, low half
+0x05C   TIME_NOW_HI         RO      00000000    [31:0] high half captured by the last read
+                                                of TIME_NOW_LO
+0x060   TIME_OFFSET         RO      --          [31:0] offset measured by the time unit
+0x070   EVT_CTRL            RW/CMD  00000000    [2:0] timer index (RW), [8] arm (CMD),
+                                                [9] cancel (CMD)
+0x074   EVT_STATUS          RO      --          [7:0] timers pending
+0x080   EVT_TIME_LO         RW      00000000    [31:0] event time, low half
+0x084   EVT_TIME_HI         RW      00000000    [31:0] event time, high half
+0x090   SCRATCH             RW      00000000    [31:0] no function
+0x200   STAT_CRC_ERR        RO      00000000    flits received with a bad CRC
+0x204   STAT_NAK_SENT       RO      00000000    naks started
+0x208   STAT_REPLAY         RO      00000000    replays started
+0x20C   STAT_TIMEOUT        RO      00000000    replay timeouts
+0x210   STAT_RETRAIN        RO      00000000    retrains
+0x214   STAT_REPAIR         RO      00000000    lane repairs
+0x218   STAT_SB_ERR         RO      00000000    sideband messages dropped for a bad CRC
+0x21C   STAT_DET_LATE       RO      00000000    deterministic messages delivered late
+0x220   STAT_DET_SLACK      RO      --          [15:0] smallest deterministic slack seen
+0x224   STAT_FLITS          RO      00000000    flits sent
+0x228   STAT_PAYLOAD        RO      00000000    payload slots sent
+0x22C   STAT_MARKER_ERR     RO      00000000    bad alignment markers
+0x230   STAT_TRAIN_FAIL     RO      00000000    training failures
+0x2FC   STAT_CLEAR          WO      00000000    any write clears every counter
+0x300   REMOTE_ADDR         RW      00000000    [11:0] far-die register address
+0x304   REMOTE_WDATA        RW      00000000    [31:0] data for a remote write
+0x308   REMOTE_CTRL         CMD/RO  00000000    [0] go (CMD), [1] write, [2] busy, [3]
+                                                done, [4] err
+0x30C   REMOTE_RDATA        RO      00000000    [31:0] data of the last good remote read
+0x400   LANE_ERR[0..17]     RO      --          [15:0] PRBS error count of lane ``n`` at
+                                                ``0x400 + 4*n``
+======  ==================  ======  ==========  ===========================================
+
+Fields not listed read as 0. Registers with reset "--" show a status input and
+have no reset of their own.
+
+Configuration outputs
+---------------------
+
+Every RW configuration field drives its ``cfg_*`` port directly from the
+register, so a write is seen on the port in the cycle after the access phase.
+``cfg_det_l`` is the L shadow. The units that use L take it only on
+``cfg_det_l_commit``, and ``DET_L[15:8]`` shows the value they use.
+
+Command fields produce a pulse of one cycle on their port, in the cycle after
+the access phase:
+
+==================  =====================  =====================================
+Field               Port                   Notes
+==================  =====================  =====================================
+CTRL[1]             ``cfg_retrain_req``
+DET_COMMIT[0]       ``cfg_det_l_commit``
+TIME_CTRL[0]        ``cfg_time_set``       ``cfg_time_value`` holds the new time
+TIME_CTRL[1]        ``cfg_time_step``      ``cfg_time_value`` holds the signed step;
+                                           ignored when bit 0 is written with it
+EVT_CTRL[8]         ``cfg_evt_wr``         arms timer ``EVT_CTRL[2:0]`` at
+                                           ``EVT_TIME``; ignored when bit 9 is
+                                           written with it
+EVT_CTRL[9]         ``cfg_evt_cancel``     cancels timer ``EVT_CTRL[2:0]``
+==================  =====================  =====================================
+
+``cfg_time_value`` is ``{TIME_VALUE_HI, TIME_VALUE_LO}`` and ``cfg_evt_time``
+is ``{EVT_TIME_HI, EVT_TIME_LO}``. ``cfg_evt_idx`` is ``EVT_CTRL[2:0]``, which
+a write to ``EVT_CTRL`` updates together with its pulse, so the index on the
+port always belongs to the pulse.
+
+Time snapshot
+-------------
+
+A read of ``TIME_NOW_LO`` returns ``tm_time[31:0]`` and stores
+``tm_time[63:32]`` of the same cycle, which the next read of ``TIME_NOW_HI``
+returns. Software reads the low half first. APB and the far die share the
+stored half, so a far-die read of ``TIME_NOW_LO`` between the two local reads
+replaces it.
+
+Statistics counters
+-------------------
+
+Each counter adds its event input every cycle (``ev_payload_slots`` adds 0 to
+15, the others 0 or 1) and saturates at ``0xFFFFFFFF``. A write of any value
+to ``STAT_CLEAR`` sets every counter to the count of the events of that same
+cycle, so no event is lost to a clear. ``STAT_DET_SLACK`` is a status input
+and is not cleared.
+
+Interrupts
+----------
+
+======  ==================  =================================================
+Bit     Source              Set by
+======  ==================  =================================================
+0       link up             ``ls_link_up`` rising
+1       link lost           ``ls_link_up`` falling
+2       training failure    ``ev_train_fail``
+3       retrain             ``ev_retrain``
+4       replay timeout      ``ev_timeout``
+5       deterministic late  ``ev_det_late``
+6       lane repair         ``ev_repair``
+7       remote done         the remote window finishing an access
+======  ==================  =================================================
+
+A source sets its ``IRQ_STATUS`` bit in the cycle after its event. Writing 1
+to a bit clears it, and an event in the same cycle as the clear leaves the bit
+set. ``irq`` is high from the cycle after any bit of
+``IRQ_STATUS & IRQ_ENABLE`` is set until the cycle after none is. The link-up
+edge detector starts from "down" at reset, so a link that is already up when
+reset ends raises bit 0 once.
+
+Remote window
+-------------
+
+Software sets ``REMOTE_ADDR`` (and ``REMOTE_WDATA`` for a write) and writes
+``REMOTE_CTRL`` with ``go`` and ``write``. This clears ``done`` and ``err``,
+sets ``busy`` and raises ``rg_rw_req_valid`` with ``rg_rw_req_write``,
+``rg_rw_req_addr`` and ``rg_rw_req_wdata`` from the registers. The request
+holds until ``sb_rw_req_ready``. The first ``sb_rw_rsp_valid`` after that ends
+the access: ``busy`` falls, ``done`` rises, ``err`` takes ``sb_rw_rsp_err``,
+and ``IRQ_STATUS[7]`` is set. For a read without error ``REMOTE_RDATA`` takes
+``sb_rw_rsp_rdata``, otherwise it keeps its value. A response that arrives
+while no request is waiting for one is ignored. The request fields come
+straight from the registers, so writes to ``REMOTE_ADDR`` and
+``REMOTE_WDATA`` while ``busy`` is set are refused with ``PSLVERR``.
+
+Far-die access
+--------------
+
+``sb_ra_req_valid`` is a one-cycle request from the far die. The block holds
+it and runs it as one register access in the next cycle in which no APB access
+phase is running, then raises ``rg_ra_rsp_valid`` for exactly one cycle in the
+cycle after the access, with the read data in ``rg_ra_rsp_rdata`` (0 for a
+write) and ``rg_ra_rsp_err``. The answer therefore comes 2 or 3 cycles after
+the request. A far-die access has the same effects and errors as an APB access
+with all byte strobes set, and in addition it gets ``err`` for the remote
+window registers (0x300 to 0x30F), so the far die cannot start an access back
+to itself. The sideband sends at most one request at a time, so a second
+request never arrives before the first is answered.
+
+Only one access runs in a cycle. When an APB access phase and a held far-die
+request meet, APB runs first and the far die in the next cycle. For one
+register this means that a far-die write received in the cycle of an APB
+write, or in the APB setup phase just before it, lands after the APB write and
+its value stays. A far-die read in that position sees the APB write. A far-die
+request received two cycles before the APB access phase runs before it.
+
+Reset
+-----
+
+While ``rst_n`` is low the outputs ``s_apb_pready``, ``rg_rw_req_valid`` and
+``rg_ra_rsp_valid`` are low and all command pulses are low. After reset every
+register holds its reset value, an open remote access or far-die request is
+forgotten, and the far die's sideband times it out.

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/regs/abd_regs.v

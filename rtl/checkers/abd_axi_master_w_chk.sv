@@ -1,0 +1,37 @@
+// Bound assertions for abd_axi_master_w
+module abd_axi_master_w_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s2_valid_reg,
+    input logic        unused_out_ready,
+    input logic        m_axi_wvalid,
+    input logic [11:0] owed_reg,
+    input logic [11:0] stale_reg,
+    input logic        job_valid,
+    input logic        job_ready
+);
+
+  // Beat pipeline never overruns its output queue
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_reg |-> unused_out_ready);
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready);
+  // Stale beats are a subset of the beats still owed
+  a_stale_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_reg <= owed_reg);
+  a_no_beat_unowed :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> owed_reg != 12'd0);
+
+endmodule
+
+bind abd_axi_master_w abd_axi_master_w_chk u_abd_axi_master_w_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s2_valid_reg    (s2_valid_reg),
+    .unused_out_ready(unused_out_ready),
+    .m_axi_wvalid    (m_axi_wvalid),
+    .owed_reg        (owed_reg),
+    .stale_reg       (stale_reg),
+    .job_valid       (job_valid),
+    .job_ready       (job_ready)
+);
