@@ -1,0 +1,223 @@
+Link unit design
+================
+
+The link unit is small next to the flit layer. It has no memories and no wide
+datapath, and nearly all of its time is spent waiting for sideband frames,
+which take 296 cycles each at the default bit time. We therefore built it for
+clarity and short logic paths rather than speed. The rules it implements are
+in the link specification (Link training and sideband). This page explains
+how the logic does it.
+
+=========================  ==================================================
+Module                     Job
+=========================  ==================================================
+``abd_link``               wrapper, connects the ltsm to the sideband
+``abd_ltsm``               state machine, lane modes and maps, training
+                           replies and their store
+``abd_ltsm_request``       the training request channel (tag, resend, limit)
+``abd_ltsm_map``           lane judgement after the test and the map scan
+``abd_sideband``           frame arbiter, receive dispatch, register window
+``abd_sideband_tx``        frame serializer
+``abd_sideband_rx``        synchronizer, frame deserializer and check
+``abd_sideband_crc8``      serial CRC-8, shared by transmit and receive
+=========================  ==================================================
+
+Sideband frames
+---------------
+
+The transmitter is a 64-bit shift register, an 8-bit cycle counter and a 7-bit
+bit counter. At the end of each bit time it puts the next bit on ``line_reg``,
+so ``sb_tx`` comes straight from a flop. The CRC is computed serially, one bit
+per bit time, while the message bits go out, and its eight bits follow from a
+small shift register. A frame takes 74 bit times and one idle cycle, 297
+cycles at the default bit time.
+
+The receiver runs the line through ``abd_sync`` (reset value 1, the idle
+level). A low level in idle starts the bit counter with the first low cycle
+counted, the start bit is checked in its middle, and every later bit is
+sampled ``bit_time`` cycles after the previous one. All 72 message and CRC
+bits go through the serial CRC, so a good frame leaves a zero remainder, and
+the check at the stop bit is a compare with zero. A message is delivered
+three cycles after the middle of its stop bit on the line (two synchronizer
+stages and the output register), which at the default bit time is about when
+the sender's frame ends.
+
+The bit time is registered once and clamped to at least 2, which is the
+shortest bit time with a middle. A free-running tick of one pulse per bit time
+drives every timeout in the unit, so all protocol timeouts scale with the bit
+time and stay a fixed number of frames long.
+
+Arbiter and register window
+---------------------------
+
+Four sources share the transmitter in fixed priority: training reply,
+training request, register reply, register request. ``inflight_reg`` remembers
+which source owns the frame on the line, so that its ``done`` goes back to the
+right place. Replies go first because the far die's timer is running on them.
+Starvation is not a concern, because each source has at most one message
+outstanding and the ltsm sends a training request only when the previous one
+has been answered.
+
+The register requester holds one request with its tag, a sent flag, a 9-bit
+resend timer counted in bit times and a 3-bit send count. A response is
+matched only after the request has been sent at least once, which keeps a late
+reply to an earlier request (from before an SBINIT) from completing a new one
+whose tag happens to match. The responder holds the stored tag and reply, a
+pending flag while the local registers unit is working, and the
+``sb_ra_req_*`` output registers. The register window needs about 180 flops.
+
+The session restart is the OR of the ltsm's ``lt_restart`` (we entered SBINIT)
+and a received SBINIT request. It clears the responder store and the
+requester tag, and it ends a sent request with an error, because we cannot
+know whether it ran.
+
+Training state machine
+----------------------
+
+``abd_ltsm`` is written as one combinational next-state block and one
+sequential block that runs the entry actions of the next state whenever
+``state_next`` differs from ``state_reg``. Most decisions are kept as flags
+that messages set in any state (far die heard, far test started, far map
+held, own map answered, aligned, far aligned request pending), and the
+next-state block only looks at flags and one-cycle events. That way a message
+that arrives a little early, for example a map request while we still run our
+own lane test, is simply remembered.
+
+The training request channel (``abd_ltsm_request``) is a copy of the register
+requester with a cancel input and a failure pulse instead of an error
+response. It is cancelled on entry to every state except MAP and DESKEW, so a
+request from an old state never completes a new one. The training responder
+stays in ``abd_ltsm``, because its replies depend on the state. It keeps one
+stored tag, the reply type for that tag and one reply slot. A reply that finds
+the slot busy is dropped, and the far die resends. The aligned reply is the
+one reply that can wait. The aligned request is stored with a pending flag,
+and the reply is put in the slot once our own receiver is aligned. When that
+reply leaves the line the ltsm enters ACTIVE, which keeps the two dies' mode
+changes a few cycles apart.
+
+The lane test runs on the cycle counter. The far die's test request starts a
+128-cycle settle time, then ``ls_test_clear`` is pulsed and 512 cycles later
+``abd_ltsm_map`` is asked to judge the lanes. The map module takes one cycle
+to register the per-lane verdicts for both orientations, one cycle for two
+18-bit popcounts, one cycle to choose the orientation, one cycle to count the
+good lanes and set the target width, and 18 cycles to walk the lanes from 0 to
+17 and pick the lowest good ones. So a map is ready 22 cycles after the
+request. A rescan in RETRAIN skips the first three steps and takes 20 cycles.
+We walk the lanes instead of computing a priority selection in one cycle
+because the time is free here and the logic stays a 5-bit counter and a
+compare.
+
+Repair timeline
+---------------
+
+The repair path is two messages each way, and nothing else on it costs more
+than a few tens of cycles. The figures below were measured by the
+``repair_and_degrade``, ``repair_at_bit_time_2`` and ``repair_at_bit_time_6``
+tests in ``dv/unit/link/test_link.py``, from the first cycle of
+``dk_lane_failed`` to the cycle in which both dies are in ACTIVE, with the
+Python lane model aligning 30 to 90 cycles after the receiver enters
+``ALIGN``. ``repair_and_degrade`` logs the start of every frame on the
+sideband wires, and the first table gives those starts at bit time 4.
+
+=============================================  ==================
+Event                                          Cycle
+=============================================  ==================
+``dk_lane_failed`` on a mapped lane            0
+map request starts on the line (after rescan)  25
+map reply starts                               324
+aligned request starts                         622
+aligned reply starts                           923
+both dies in ACTIVE                            1,222
+=============================================  ==================
+
+==========  ==============  =========================
+Bit time    Repair cycles   Test
+==========  ==============  =========================
+2           633             ``repair_at_bit_time_2``
+4           1,222           ``repair_and_degrade``
+6           1,811           ``repair_at_bit_time_6``
+==========  ==============  =========================
+
+The repair time is close to ``296 * bit_time + 40`` cycles, so the 2,000-cycle
+target holds for bit times up to 6. The far die's receiver aligns while its
+map reply is on the line, and ours while the far die's aligned request is on
+the line, so alignment never adds to the total as long as it takes less than a
+frame. A full training takes 3,452 cycles from reset at bit time 4
+(``train_clean``), and 3,401 cycles through the real lane units
+(``train_through_lane_units``).
+
+Timing and size
+---------------
+
+Every path is short. The longest runs from the received message register
+through a 4-bit type compare and a tag compare to ``state_next``, then to the
+``enter`` compare and the enables of the ltsm flops, about ten gate levels.
+The map module's popcounts are registered on both sides. A generic Yosys
+synthesis (``synth -flatten`` of ``abd_link``) gives 645 flops and about 3,000
+cells, and the unit has no RAM. It has not been through the ASAP7 flow yet.
+
+Verification
+------------
+
+The bound checkers (``rtl/checkers/abd_ltsm_chk.sv`` and
+``abd_sideband_chk.sv``) check that everything is quiet in reset, that the
+status outputs follow the state, that ``ls_link_init``, ``ls_flush`` and the
+events are single pulses at the right moments, that maps hold while the lanes
+use them and have the right width in ACTIVE, that one frame is on the line at
+a time and the line idles high, that every register request gets exactly one
+response within its bound, and that only one local access is open. A planted
+fault (``ls_link_init`` held for two cycles) was caught by
+``a_init_on_entry`` in ``train_clean``.
+
+All tests run with the checkers bound and ``--assert``.
+
+===============================================  ====================================================
+Test (``dv/unit/link``)                          What it shows
+===============================================  ====================================================
+``test_sideband: frames_at_bit_time_3``, ``_7``  frames decoded from the line by an independent model,
+                                                 CRC against the Python CRC-8, frame length
+``crc_errors_dropped_and_counted``               flipped data, CRC and stop bits and an unknown
+                                                 type dropped, one ``ev_sb_err`` each
+``lost_reply_runs_once``                         lost reply to a counted write, answered from the
+                                                 store, write runs once; five sends then error
+``reset_one_side_restarts_tags``                 after a reset of one die its first request (same tag
+                                                 as the stored one) runs; a far request in flight
+                                                 ends in error; request in the first cycle after reset
+``resend_after_restart_not_run_again``           a resend reaching a die after its own SBINIT is
+                                                 dropped, the requester ends in error, the write ran
+                                                 once
+``test_link: train_clean``                       training to ACTIVE on 16 lanes, state sequence
+``train_with_failed_lanes_and_reversal``         one dead and two noisy lanes, reversal found
+``train_three_failed_lanes_gives_8``             three bad lanes give 8 lanes in that direction only
+``lost_sideband_messages_only_delay``            six frames dropped or corrupted during training
+``repair_and_degrade``                           four lane failures in ACTIVE, the fourth degrades to 8
+``reset_of_one_die``                             survivor flushes, both train again
+``retrain_on_request``                           software and replay retrain requests
+``training_failure_backs_off``                   11 dead lanes fail training, both dies back off, a
+                                                 healed channel trains
+``remote_registers_across_training``             register window in LANETEST and ACTIVE, far reset
+                                                 with a write in flight
+``resets_at_random_points``                      six resets of either die at random points
+``clocks_100ppm_apart``                          die B 100 ppm slow: training, repair, far reset
+``random_events``                                ten resets, retrain requests and lane failures at
+                                                 random times, frames lost and corrupted, 100 ppm
+``repair_at_bit_time_2``, ``_6``                 repair time at other bit times
+``test_link_lanes: train_through_lane_units``    with ``abd_lane_tx``, ``abd_deskew`` and
+                                                 ``abd_lane_rx``: reversal, skew 0 to 2, dead lane
+``three_dead_lanes_through_lane_units``          8 lanes one way through the lane units
+``repair_through_lane_units``                    a mapped lane dies, deskew reports it after two
+                                                 marker periods, repaired twice
+``retrain_and_far_reset_through_lane_units``     software retrain and a reset of one die
+``random_events_through_lane_units``             eight resets, retrain requests and lane deaths at
+                                                 random times
+===============================================  ====================================================
+
+In ``test_sideband`` and ``test_link`` a Python lane model stands in for the
+lane units with the rules of the lanes specification as far as the ltsm sees
+them. It does not model skew or the content of lane words. Each die has its
+own clock there, and the clocks are equal except in ``clocks_100ppm_apart``.
+``test_link_lanes`` puts the real lane units of each die between the ltsm and
+a Python channel (reversal, per-lane skew, dead lanes) with a marker period of
+256 and a lane failure limit of 2, and no flit layer, so the lanes carry
+filler only. There a lane that dies in ACTIVE is reported about 270 cycles
+later, and the link is back in ACTIVE about 1,490 cycles after the lane died.

@@ -1,0 +1,423 @@
+Link training and sideband
+==========================
+
+The two dies train and manage their link over a one-bit sideband in each
+direction. Each die's link unit (``abd_link``) holds the link training and
+status machine (ltsm), which drives the lane units and tells the flit layer
+when flits may flow, and the sideband channel, which carries the training
+handshakes, the remote register window and an error message. Every request on
+the sideband has a timeout and is resent, so a lost or corrupted message only
+delays things. A resent request is never run twice, because the responder
+keeps the tag and reply of the last request it ran.
+
+Sideband frame
+--------------
+
+``sb_tx`` idles high. A message is sent as one frame of 74 bits, each bit
+lasting ``cfg_sb_bit_time`` cycles (4 after reset, so a frame takes 296
+cycles). Values below 2 act as 2. Frames follow each other with at least one
+idle cycle between them.
+
+=========  ======  ======================================================
+Bit        Level   Content
+=========  ======  ======================================================
+0          low     start bit
+1 to 64    data    message bits 63 down to 0
+65 to 72   data    CRC-8 of the 64 message bits, CRC bit 7 first
+73         high    stop bit
+=========  ======  ======================================================
+
+The CRC is the CRC-8 with polynomial ``0x07`` (x^8 + x^2 + x + 1), initial
+value 0, no reflection and no final XOR, computed over the message bits in the
+order they are sent. This is the CRC of SMBus packet error checking, and its
+check value over the ASCII string ``123456789`` is ``0xF4``. For example the
+message ``0x1001000000000000`` is sent with CRC ``0xE8``.
+
+``sb_rx`` is asynchronous and passes through a two-flop synchronizer. A low
+level after idle starts a frame. The start bit is sampled again in its middle
+and a high level there is taken for a glitch, and the receiver goes back to
+idle. Every following bit is sampled once in its middle. A frame whose CRC
+does not match or whose stop bit is low is dropped and pulses ``ev_sb_err``
+for one cycle. A frame with a good CRC and a message type that is not in the
+table below is also dropped with one ``ev_sb_err`` pulse. After any frame the
+receiver looks for the next start bit from the middle of the stop bit. Both
+dies must use the same bit time. A change of ``cfg_sb_bit_time`` takes effect
+one cycle later and can corrupt a frame in flight, which is then recovered by
+a resend.
+
+Messages
+--------
+
+Bits 63:60 of every message hold its type and bit 59 its tag. Fields not
+listed are zero when sent and ignored when received.
+
+======  ================  ===================================================
+Type    Name              Fields
+======  ================  ===================================================
+0x1     SBINIT request    bit 48 ``heard``, no tag
+0x2     SBINIT reply      bit 48 echoes ``heard`` of the request, no tag
+0x3     test request      tag; the sender transmits the lane test pattern
+0x4     test reply        tag
+0x5     map request       tag; bits 17:0 lane map, bit 18 reversal, bit 19
+                          8-lane width, for the receiver of the message to
+                          use as its transmit map
+0x6     map reply         tag
+0x7     aligned request   tag; the sender's receiver is aligned
+0x8     aligned reply     tag; both receivers are aligned
+0x9     register request  tag; bit 48 write, bits 43:32 register address,
+                          bits 31:0 write data
+0xA     register reply    tag; bit 48 error, bits 31:0 read data
+0xB     error             bits 55:48 code (0x01 training failed), no tag,
+                          no reply
+======  ================  ===================================================
+
+Requests, tags and stored replies
+---------------------------------
+
+The sideband carries two independent request channels in each direction, the
+training channel of the ltsm and the register window. Each has at most one
+request outstanding at a time, its own one-bit tag and, on the responding
+die, its own store of the last tag and reply.
+
+A requester toggles its tag for every new request and sends the request. If
+no reply with the same type pair and tag has arrived 256 bit times after the
+frame ended, it sends the request again with the same tag. A training request
+is sent at most 8 times and the register window at most 5 times. A reply that
+does not match the outstanding request is ignored.
+
+A responder runs a request whose tag differs from its stored tag, or any
+request while its store is empty, and then stores the tag with the reply. A
+request that repeats the stored tag is not run again, and it is answered with
+the stored reply. A repeated aligned request whose reply is still pending (see
+DESKEW) is not answered until the reply is ready.
+
+The SBINIT request carries no tag and can be repeated without harm. A die
+restarts both of its tags and empties both of its stores whenever it enters
+SBINIT. It also empties both stores, and restarts its register tag, whenever
+it receives an SBINIT request. The first request that either die sends after
+an SBINIT is therefore always run. This matters after a reset of
+one die, whose tag restarts from zero while the other die still holds the last
+tag it saw.
+
+At most one frame is on the line at a time. When the line is free the next
+frame is taken in this order: training reply, training request, register
+reply, register request.
+
+Register window
+---------------
+
+The registers unit offers a request on ``rg_rw_req_*``. It is taken when
+``sb_rw_req_ready`` is high, which is whenever no register request is
+outstanding, also in the cycle where the previous response is given and in
+the first cycle after reset. The request is sent only while the sideband
+session is open, that is from the end of SBINIT until the die next enters
+SBINIT, and it waits otherwise. Its resend timer runs in either case. Every
+accepted request is answered exactly once on ``sb_rw_rsp_valid`` with
+``sb_rw_rsp_rdata`` and ``sb_rw_rsp_err``.
+
+================================================  ==========================
+Case                                              Response
+================================================  ==========================
+far die ran the access                            its read data and error
+                                                  flag (write data reads 0)
+no matching reply after 5 sends                   ``err`` = 1, data 0, about
+                                                  1,650 bit times after
+                                                  acceptance
+this die enters SBINIT, or receives an SBINIT     ``err`` = 1, data 0, at
+request, after the request was first sent         once
+the same, before the request was first sent       none yet; the request
+                                                  waits for the next session
+================================================  ==========================
+
+An error response after the request was sent means that the outcome is
+unknown. The write may or may not have taken place on the far die.
+
+On the far die, a register request that is run gives a one-cycle
+``sb_ra_req_valid`` with ``sb_ra_req_write``, ``sb_ra_req_addr`` and
+``sb_ra_req_wdata``. The registers unit must answer it exactly once on
+``rg_ra_rsp_valid`` one or more cycles later, and the reply is sent back and
+stored. Only one local access is open at a time. A new request that arrives
+while one is open is dropped and recovered by its resend. When the store is
+emptied by SBINIT while a local access is open, the access still completes and
+its reply is discarded. The responder serves requests only while its own
+session is open and drops them otherwise. A resend that was on its way when
+the die entered SBINIT can therefore never run again on the emptied store,
+and the requester learns of the restart from the SBINIT request that follows.
+
+Training
+--------
+
+The ltsm state is on ``ls_state`` with the ``ABD_LS_*`` codes. After reset it
+waits 16 cycles in RESET and enters SBINIT. The table gives the lane modes
+that it drives in each state.
+
+========  ==========================  ==========================  ==============
+State     ``ls_tx_mode``              ``ls_rx_mode``              Flit layer
+========  ==========================  ==========================  ==============
+RESET     ``OFF``                     ``OFF``                     idle
+SBINIT    ``OFF``                     ``OFF``                     idle
+LANETEST  ``TEST``, then ``ALIGN``    ``TEST``                    idle
+          once the far map arrives
+MAP       as in LANETEST              ``TEST``                    idle
+DESKEW    ``ALIGN``                   ``ALIGN``                   idle
+ACTIVE    ``DATA``                    ``DATA``                    ``ls_active``
+RETRAIN   ``ALIGN``                   ``OFF``, then ``ALIGN``     ``ls_retrain``
+                                      when the map exchange
+                                      ends
+FAILED    ``OFF``                     ``OFF``                     ``ls_failed``
+========  ==========================  ==========================  ==============
+
+``ls_rx_map`` and ``ls_tx_map`` are zero from SBINIT until the maps are
+chosen. ``ls_rx_map`` never changes while the receiver is in ``ALIGN`` or
+``DATA`` and stays there, so deskew sees a new map together with a mode
+change. ``ls_tx_map`` never changes in ``DATA``. In RETRAIN a map request can
+change it while the transmitter is in ``ALIGN``, which does no harm because
+the far receiver stays ``OFF`` until it has our reply.
+
+**SBINIT.** The die sends SBINIT requests with ``heard`` set once it has
+received an SBINIT request since it entered RESET, counting the request that
+sent it there. It answers every SBINIT request, in every state, with an SBINIT
+reply that echoes the request's ``heard`` bit. Only a reply that echoes
+``heard`` = 1 answers the die's own request. Until one arrives, the request is
+sent again 256 bit times after the previous copy ended, and it is sent at once
+when the die first hears the far die. The die moves to LANETEST once it has
+received an SBINIT request and either a reply echoing ``heard`` = 1 or a test
+request. After 8 sends without such a reply, or after 4,096 bit times in
+SBINIT, it fails training.
+
+The echo makes sure that both dies hear each other in the same session. For
+example, die B is reset while die A is in its back-off. A answers B's requests
+with replies that echo ``heard`` = 0, so B keeps sending. When A's back-off
+ends, A's first request (``heard`` = 0) reaches B, and B hears A and at once
+sends a request with ``heard`` = 1. A hears B and answers it, and B moves on.
+A sends its request again, now with ``heard`` set, and B answers it from
+LANETEST. Without the echo rule B's first request would count as answered by
+A in its back-off, B would send no more requests, and A would never hear B.
+
+**LANETEST.** On entry the die opens the sideband session, transmits the test
+pattern and sends a test request. When it receives the far die's test request
+(which may already arrive in SBINIT once an SBINIT request was heard), it
+waits 128 cycles, pulses ``ls_test_clear`` and lets the test run for 512
+cycles. Then it judges every receive lane ``l``. Lane ``l`` agrees with the
+straight orientation when ``dk_lane_seen[l]`` is set, ``lr_test_err`` for the
+lane is below 4 and ``dk_lane_id`` of the lane equals ``l``, and with the
+reversed one when the same holds with ``17 - l``. The link is reversed when
+more lanes agree with the reversed orientation than with the straight one,
+and the good lanes are those that agree with the chosen orientation.
+
+**MAP.** With at least 16 good lanes the receiver uses the 16 lowest-numbered
+good lanes, with at least 8 it uses the 8 lowest, and with fewer it fails
+training. It sets ``ls_rx_map``, ``ls_rx_reverse`` and ``ls_rx_width8``, and
+sends a map request with the map in the far transmitter's numbering (bit ``k``
+set for transmit lane ``k``, so the receive map is bit-reversed when the link
+is reversed) together with the reversal bit and the width. A die that receives
+a map request sets ``ls_tx_map``, ``ls_tx_reverse`` and ``ls_tx_width8`` from
+it, switches its transmitter to ``ALIGN`` and replies. The die enters DESKEW
+once its own map request has been answered and it holds the far die's map. The
+two directions can end with different widths, and each direction's width is
+chosen by its receiver.
+
+For example, with transmit lanes 0 to 17 of die A arriving on receive lanes 17
+to 0 of die B and B's receive lane 3 dead, B picks receive lanes 0 to 2 and 4
+to 16 and reverses. It sends the map with transmit lanes 1 to 13 and 15 to 17
+set and the reversal bit, and A sends logical lane 0 on transmit lane 17,
+which arrives on B's receive lane 0.
+
+**DESKEW.** The receiver aligns in ``ALIGN`` mode. From 4 cycles after entry
+the die takes the first cycle with ``dk_aligned`` high as aligned. Once
+aligned, it sends an aligned request unless it has already received the far
+die's. A die that holds the far die's aligned request answers it with an
+aligned reply as soon as it is aligned itself, and it enters ACTIVE in the
+cycle where that reply has left the line. A die that receives the reply to its
+own aligned request enters ACTIVE at once. Both requests can cross, and the
+first of the two events counts.
+
+**ACTIVE.** Lanes are in ``DATA`` mode and ``ls_active`` is high. The first
+ACTIVE after SBINIT pulses ``ls_link_init`` for one cycle, in the first cycle
+of ACTIVE, and sets ``ls_link_up``. In ACTIVE the die answers an aligned
+request from the far die at once.
+
+The two dies enter ACTIVE a few cycles apart when nothing is lost, because one
+enters when its reply has left the line and the other when that reply has been
+received. When the aligned reply is lost, the replying die is ACTIVE for up to
+one resend period (256 bit times plus a frame) before the other. Flits sent in
+that window are lost on the lane and recovered by replay.
+
+Retrain and repair
+------------------
+
+RETRAIN keeps the flit layer's state. ``ls_active`` is low and ``ls_retrain``
+high, ``ls_link_up`` stays high, and ``ls_link_init`` does not pulse when
+ACTIVE returns. A die in ACTIVE enters RETRAIN, pulsing ``ev_retrain``, in the
+cycle after any of these.
+
+* ``dk_lane_failed[l]`` is set for a lane of ``ls_rx_map``.
+* ``rp_retrain_req`` is high.
+* ``cfg_retrain_req`` is high.
+* A map request with a new tag arrives from the far die.
+
+The request inputs are sampled only in ACTIVE, so a level that stays high
+starts a new retrain in every ACTIVE cycle.
+
+On entry the die removes the lanes of ``ls_rx_map`` with ``dk_lane_failed``
+set from its good lanes and picks its map again by the MAP rule, without a new
+lane test, so a lane once removed comes back only through SBINIT. The die that
+started the retrain (the initiator) always sends a map request, also when its
+map did not change, so that the far die follows. A die that entered RETRAIN
+because of a map request sends one only if its own map changed. A die whose
+map exchange is finished (its map request answered, or none needed) puts its
+receiver in ``ALIGN`` and aligns as in DESKEW. The initiator does not send an
+aligned request unless it also received a map request during this retrain. It
+waits for the far die's aligned request and answers it. The other die sends
+the aligned request. This keeps the repair path to two messages each way when
+only one die's receiver has lost a lane:
+
+=====  =================================  ==================================
+Step   Die that found the failure         Far die
+=====  =================================  ==================================
+1      map request (new map)              enters RETRAIN, takes the new
+                                          transmit map, sends map reply,
+                                          aligns its receiver
+2      aligns after the map reply         sends aligned request when
+                                          aligned
+3      sends aligned reply, enters        enters ACTIVE on receiving it
+       ACTIVE when it has left the line
+=====  =================================  ==================================
+
+At the default bit time the repair takes 1,222 cycles from ``dk_lane_failed``
+to both dies in ACTIVE, and it stays within 2,000 cycles up to a bit time of
+6 (see the design document for the measurements). A lost message on this path
+adds one resend period.
+
+``ev_repair`` pulses on the return to ACTIVE when the die's own receive map
+changed during the retrain. A retrain that cannot find 8 good lanes fails
+training (FAILED). A retrain that is not back in ACTIVE within 2,048 bit
+times, or whose training request fails after 8 sends, loses the link and
+trains again from RESET.
+
+Link loss, far reset and failure
+--------------------------------
+
+The link is lost when training starts again from RESET or fails while
+``ls_link_up`` is high. ``ls_flush`` then pulses for one cycle, in the first
+cycle of RESET or FAILED, and ``ls_link_up`` falls in the same cycle.
+
+A reset of the far die alone shows up as its SBINIT request. A die in ACTIVE
+or RETRAIN that receives any SBINIT request, or a die in LANETEST, MAP or
+DESKEW that receives one without ``heard``, goes to RESET and trains again.
+An SBINIT request with ``heard`` in LANETEST, MAP or DESKEW is a late copy
+from the far die's SBINIT and is only answered.
+
+Training fails in SBINIT as described there, and in LANETEST, MAP and DESKEW
+on a training request sent 8 times without reply, on 4,096 bit times in one
+state, on too few good lanes, or on an error message from the far die. The die
+then enters FAILED, pulses ``ev_train_fail``, raises ``ls_failed`` and sends
+one error message (code 0x01) when its reply slot is next free. After 1,024
+bit times it enters RESET and trains again. A die in RETRAIN that receives an
+error message also fails. In FAILED the die still answers SBINIT requests and
+register requests, and the register window stays open.
+
+Errors and corner cases
+-----------------------
+
+=================================================  ===========================================
+Case                                               Outcome
+=================================================  ===========================================
+CRC error, low stop bit or unknown type            frame dropped, one ``ev_sb_err`` pulse
+start bit shorter than half a bit                  ignored, no ``ev_sb_err``
+lost or corrupted request or reply                 resend after 256 bit times, same tag
+repeated request, reply stored                     stored reply sent, request not run
+repeated request, reply not ready                  no answer, the requester resends
+training request unanswered 8 times                FAILED in training, RESET in RETRAIN
+register request unanswered 5 times                ``sb_rw_rsp_err``
+far die reset alone                                SBINIT request arrives, link lost,
+                                                   both dies train from SBINIT
+both dies reset together                           both train from SBINIT
+fewer than 8 good lanes in LANETEST or RETRAIN     FAILED, error message to the far die
+mapped lane dies during RETRAIN                    no alignment, the retrain times out and
+                                                   the link is trained again from RESET
+failure of an unmapped lane                        ignored until the next full training
+retrain requested outside ACTIVE                   ignored
+map request and local retrain cause in one cycle   one retrain, as the far die's follower
+both dies start a retrain at once                  both send map requests, both send aligned
+                                                   requests, both return to ACTIVE
+=================================================  ===========================================
+
+Lane unit assumptions
+---------------------
+
+The ltsm relies on the rules of the lanes specification (Lanes and deskew,
+sections Receiver and Reset). In particular, ``dk_aligned`` is low from the
+cycle after ``ls_rx_mode`` leaves ``ALIGN`` and ``DATA`` or ``ls_rx_map``
+changes until a new alignment, ``dk_lane_failed`` clears when alignment is
+dropped, and markers carry transmit lane numbers.
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` except ``sb_rx``. While ``rst_n`` is low
+every valid, ready, pulse and status output is low and both lane modes are
+``OFF``. From the first clock edge in reset ``ls_state`` is RESET and
+``sb_tx`` is high.
+
+=====================  ====  =====  ==================================================
+Port                   Dir   Width  Meaning
+=====================  ====  =====  ==================================================
+``sb_tx``              out   1      sideband transmit line, idles high
+``sb_rx``              in    1      sideband receive line, asynchronous
+``cfg_sb_bit_time``    in    8      cycles per sideband bit, at least 2
+``cfg_retrain_req``    in    1      software retrain request, sampled in ACTIVE
+``ls_tx_mode``         out   2      transmit lane mode (``ABD_LMODE_*``)
+``ls_tx_map``          out   18     transmit lanes, own numbering
+``ls_tx_reverse``      out   1      count logical transmit lanes from lane 17
+``ls_tx_width8``       out   1      8 logical transmit lanes
+``ls_rx_mode``         out   2      receive lane mode
+``ls_rx_map``          out   18     receive lanes, own numbering
+``ls_rx_reverse``      out   1      the link arrives reversed
+``ls_rx_width8``       out   1      8 logical receive lanes
+``ls_test_clear``      out   1      one-cycle pulse, clear the lane test counters
+``lr_test_err``        in    288    lane test error counts, 16 bits per lane
+``dk_aligned``         in    1      mapped receive lanes aligned
+``dk_lane_seen``       in    18     marker seen on the lane
+``dk_lane_id``         in    90     lane number of that marker, 5 bits per lane
+``dk_lane_failed``     in    18     mapped lane failed its marker check
+``ls_active``          out   1      ACTIVE
+``ls_link_up``         out   1      trained since the last link loss
+``ls_link_init``       out   1      first cycle of the first ACTIVE after SBINIT
+``ls_flush``           out   1      one-cycle pulse when the link is lost
+``ls_failed``          out   1      FAILED, in the training back-off
+``ls_retrain``         out   1      RETRAIN
+``rp_retrain_req``     in    1      retrain request of the replay unit, sampled in
+                                    ACTIVE
+``rg_rw_req_*``        in           remote register request (valid, write, addr,
+                                    wdata)
+``sb_rw_req_ready``    out   1      the request is taken
+``sb_rw_rsp_*``        out          response (valid, rdata, err), one per request
+``sb_ra_req_*``        out          local access for the far die (valid, write,
+                                    addr, wdata), valid for one cycle
+``rg_ra_rsp_*``        in           its answer (valid, rdata, err)
+``ls_state``           out   4      ltsm state (``ABD_LS_*``)
+``ev_retrain``         out   1      one-cycle pulse on entering RETRAIN
+``ev_repair``          out   1      one-cycle pulse on ACTIVE after a retrain that
+                                    changed the receive map
+``ev_train_fail``      out   1      one-cycle pulse on entering FAILED
+``ev_sb_err``          out   1      one-cycle pulse per dropped frame
+=====================  ====  =====  ==================================================
+
+Timing constants
+----------------
+
+=========================================  ============================
+Constant                                   Value
+=========================================  ============================
+RESET wait                                 16 cycles
+request resend period                      256 bit times after the frame
+training request sends                     8
+register request sends                     5
+lane test settle, window                   128 cycles, 512 cycles
+lane error limit                           below 4 errors in the window
+alignment hold-off                         4 cycles after entry
+step timeout (SBINIT to DESKEW)            4,096 bit times
+retrain timeout                            2,048 bit times
+back-off in FAILED                         1,024 bit times
+=========================================  ============================

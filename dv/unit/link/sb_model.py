@@ -1,0 +1,114 @@
+"""Sideband frame and message model written from the link specification."""
+
+FRAME_BITS = 74
+DATA_BITS = 64
+CRC_POLY = 0x07
+
+TYPE_SBINIT_REQ = 0x1
+TYPE_SBINIT_RSP = 0x2
+TYPE_LT_REQ = 0x3
+TYPE_LT_RSP = 0x4
+TYPE_MAP_REQ = 0x5
+TYPE_MAP_RSP = 0x6
+TYPE_ALN_REQ = 0x7
+TYPE_ALN_RSP = 0x8
+TYPE_RW_REQ = 0x9
+TYPE_RW_RSP = 0xA
+TYPE_ERROR = 0xB
+
+
+def crc8_bits(bits, crc=0):
+    for b in bits:
+        feedback = ((crc >> 7) & 1) ^ (b & 1)
+        crc = ((crc << 1) & 0xFF) ^ (CRC_POLY if feedback else 0)
+    return crc
+
+
+def crc8_bytes(data):
+    bits = []
+    for byte in data:
+        bits += [(byte >> (7 - i)) & 1 for i in range(8)]
+    return crc8_bits(bits)
+
+
+def msg_bits(msg):
+    return [(msg >> (63 - i)) & 1 for i in range(DATA_BITS)]
+
+
+def frame_bits(msg):
+    """Line levels of one frame, one entry per bit time."""
+    data = msg_bits(msg)
+    crc = crc8_bits(data)
+    return [0] + data + [(crc >> (7 - i)) & 1 for i in range(8)] + [1]
+
+
+def rw_req(tag, write, addr, wdata):
+    return (TYPE_RW_REQ << 60) | (tag << 59) | (write << 48) | (addr << 32) | wdata
+
+
+def msg_type(msg):
+    return (msg >> 60) & 0xF
+
+
+def msg_tag(msg):
+    return (msg >> 59) & 1
+
+
+# The standard check value of this CRC-8 (SMBus PEC) over "123456789"
+assert crc8_bytes(b"123456789") == 0xF4
+
+
+class Wire:
+    """One sideband direction: copies the line, can drop or corrupt frames
+    and decodes every frame it sees from the line levels alone."""
+
+    def __init__(self, bit_time):
+        self.bit_time = bit_time
+        self.actions = {}
+        self.frames = []
+        self.frame_count = 0
+        self.cycle = 0
+        self.start = None
+        self.samples = []
+        self.action = None
+        self.drop_all = False
+
+    def step(self, level):
+        out = level
+        if self.start is None:
+            if level == 0:
+                self.start = self.cycle
+                self.samples = []
+                self.action = "drop" if self.drop_all else self.actions.get(self.frame_count)
+                self.frame_count += 1
+        if self.start is not None:
+            offset = self.cycle - self.start
+            bit = offset // self.bit_time
+            if offset % self.bit_time == self.bit_time // 2:
+                self.samples.append(level)
+            if self.action == "drop":
+                out = 1
+            elif isinstance(self.action, tuple) and self.action[0] == "flip":
+                if bit == self.action[1]:
+                    out = level ^ 1
+            if offset == FRAME_BITS * self.bit_time - 1:
+                self.frames.append((self.start, list(self.samples)))
+                self.start = None
+        self.cycle += 1
+        return out
+
+
+def decode(samples):
+    """Message of a frame's mid-bit samples, or None when it is not a good frame."""
+    if len(samples) != FRAME_BITS or samples[0] != 0 or samples[-1] != 1:
+        return None
+    data = samples[1:1 + DATA_BITS]
+    crc = 0
+    for b in samples[1 + DATA_BITS:1 + DATA_BITS + 8]:
+        crc = (crc << 1) | b
+    if crc8_bits(data) != crc:
+        return None
+    msg = 0
+    for b in data:
+        msg = (msg << 1) | b
+    return msg

@@ -1,0 +1,158 @@
+// Assertions for abd_ltsm
+`include "abd_defines.vh"
+module abd_ltsm_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [           1:0] ls_tx_mode,
+    input logic [`ABD_LANES-1:0] ls_tx_map,
+    input logic                  ls_tx_width8,
+    input logic [           1:0] ls_rx_mode,
+    input logic [`ABD_LANES-1:0] ls_rx_map,
+    input logic                  ls_rx_width8,
+    input logic                  ls_test_clear,
+    input logic                  ls_active,
+    input logic                  ls_link_up,
+    input logic                  ls_link_init,
+    input logic                  ls_flush,
+    input logic                  ls_failed,
+    input logic                  ls_retrain,
+    input logic [           3:0] ls_state,
+    input logic                  ev_retrain,
+    input logic                  ev_repair,
+    input logic                  ev_train_fail,
+    input logic                  lt_req_valid,
+    input logic                  sb_lt_req_ready,
+    input logic                  lt_rsp_valid,
+    input logic                  sb_lt_rsp_ready,
+    input logic [           3:0] rq_tries,
+    input logic                  rq_active,
+    input logic                  rq_inflight
+);
+
+  localparam logic [3:0] REQ_TRIES = 4'd8;
+
+  // Quiet in reset
+  always_comb begin
+    if (!rst_n) begin
+      assert (!ls_active && !ls_link_up && !ls_link_init && !ls_flush && !ls_failed &&
+              !ls_retrain && !ls_test_clear && !lt_req_valid && !lt_rsp_valid);
+      assert (ls_tx_mode == `ABD_LMODE_OFF && ls_rx_mode == `ABD_LMODE_OFF);
+    end
+  end
+
+  logic                  rx_in_use;
+  logic                  tx_in_data;
+  logic [           4:0] rx_lanes;
+  logic [           4:0] tx_lanes;
+  logic                  up_before;
+  logic                  retrain_before;
+  logic                  active_before;
+  logic                  rx_in_use_before;
+  logic                  tx_in_data_before;
+  logic [`ABD_LANES-1:0] rx_map_before;
+  logic [`ABD_LANES-1:0] tx_map_before;
+  logic [           3:0] state_before;
+
+  assign rx_in_use  = (ls_rx_mode == `ABD_LMODE_ALIGN) || (ls_rx_mode == `ABD_LMODE_DATA);
+  assign tx_in_data = (ls_tx_mode == `ABD_LMODE_DATA);
+  assign rx_lanes   = 5'($countones(ls_rx_map));
+  assign tx_lanes   = 5'($countones(ls_tx_map));
+
+  // Last cycle's values, for the checks below
+  always_ff @(posedge clk) begin
+    up_before         <= ls_link_up;
+    retrain_before    <= ls_retrain;
+    active_before     <= ls_active;
+    rx_in_use_before  <= rx_in_use;
+    tx_in_data_before <= tx_in_data;
+    rx_map_before     <= ls_rx_map;
+    tx_map_before     <= ls_tx_map;
+    state_before      <= ls_state;
+  end
+
+  // Status follows the state
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_state <= `ABD_LS_FAILED);
+  a_active_state :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_active == (ls_state == `ABD_LS_ACTIVE));
+  a_retrain_state :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_retrain == (ls_state == `ABD_LS_RETRAIN));
+  a_failed_state :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_failed == (ls_state == `ABD_LS_FAILED));
+  a_data_only_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ls_tx_mode == `ABD_LMODE_DATA) == ls_active && (ls_rx_mode == `ABD_LMODE_DATA) == ls_active);
+  a_up_when_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (ls_active || ls_retrain) |-> ls_link_up);
+  a_not_up_when_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_failed |-> !ls_link_up);
+
+  // Pulses
+  a_init_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_link_init |-> ls_active ##1 !ls_link_init);
+  a_init_on_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_link_init |-> !active_before);
+  a_flush_drops_up :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_flush |-> !ls_link_up && up_before);
+  a_up_falls_with_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(ls_link_up) |-> ls_flush);
+  a_event_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ev_retrain |=> !ev_retrain) and (ev_repair |=> !ev_repair) and
+      (ev_train_fail |=> !ev_train_fail) and (ls_flush |=> !ls_flush));
+  a_retrain_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_retrain |-> ls_retrain && !retrain_before);
+
+  // Maps hold while the lanes use them
+  a_rx_map_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_in_use && rx_in_use_before |-> ls_rx_map == rx_map_before);
+  a_tx_map_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_in_data && tx_in_data_before |-> ls_tx_map == tx_map_before);
+  a_rx_width :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_active |-> rx_lanes == (ls_rx_width8 ? 8 : 16));
+  a_tx_width :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_active |-> tx_lanes == (ls_tx_width8 ? 8 : 16));
+
+  // Training requests
+  a_tries_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_tries <= REQ_TRIES);
+  a_one_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sb_lt_req_ready && rq_inflight));
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lt_req_valid && !sb_lt_req_ready |=> lt_req_valid || !rq_active || (ls_state != state_before));
+  a_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lt_rsp_valid && !sb_lt_rsp_ready |=> lt_rsp_valid);
+
+endmodule
+
+bind abd_ltsm abd_ltsm_chk u_ltsm_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ls_tx_mode     (ls_tx_mode),
+    .ls_tx_map      (ls_tx_map),
+    .ls_tx_width8   (ls_tx_width8),
+    .ls_rx_mode     (ls_rx_mode),
+    .ls_rx_map      (ls_rx_map),
+    .ls_rx_width8   (ls_rx_width8),
+    .ls_test_clear  (ls_test_clear),
+    .ls_active      (ls_active),
+    .ls_link_up     (ls_link_up),
+    .ls_link_init   (ls_link_init),
+    .ls_flush       (ls_flush),
+    .ls_failed      (ls_failed),
+    .ls_retrain     (ls_retrain),
+    .ls_state       (ls_state),
+    .ev_retrain     (ev_retrain),
+    .ev_repair      (ev_repair),
+    .ev_train_fail  (ev_train_fail),
+    .lt_req_valid   (lt_req_valid),
+    .sb_lt_req_ready(sb_lt_req_ready),
+    .lt_rsp_valid   (lt_rsp_valid),
+    .sb_lt_rsp_ready(sb_lt_rsp_ready),
+    .rq_tries       (u_request.tries_reg),
+    .rq_active      (u_request.active_reg),
+    .rq_inflight    (u_request.inflight_reg)
+);
