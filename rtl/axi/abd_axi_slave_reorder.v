@@ -1,0 +1,520 @@
+// Read reorder engine of the slave-side bridge.
+// Read tags are allocated here and kept in per-ID issue order. Descriptor
+// slots are unpacked one entry a cycle: B entries are passed on, R entries
+// advance the tag's packed byte count and queue the R data slots they
+// announce. R data slots are then written at their tag and packed slot index
+// into an 8-bank reorder RAM. When a tag has all its data and is the oldest of
+// its ID, its beats are read back, byte lanes are rebuilt and sent on AXI R.
+`include "abd_defines.vh"
+module abd_axi_slave_reorder (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    // allocation
+    output wire                       free_any,
+    output wire [     `ABD_TAG_W-1:0] alloc_tag,
+    input  wire                       alloc_valid,
+    input  wire [  `ABD_AXI_ID_W-1:0] alloc_id,
+    input  wire [               11:0] alloc_addr,
+    input  wire [                7:0] alloc_len,
+    input  wire [                2:0] alloc_size,
+    input  wire [                1:0] alloc_burst,
+    input  wire                       alloc_err,
+    // descriptor slots
+    input  wire                       desc_valid,
+    input  wire [    `ABD_SLOT_W-1:0] desc_slot,
+    input  wire                       desc_is_r,
+    output wire                       desc_ready,
+    // R data slots
+    input  wire [                2:0] data_count,
+    input  wire [   `ABD_WORD4_W-1:0] data_slots,
+    output wire [                2:0] data_take,
+    // B entries
+    output wire                       b_entry_valid,
+    output wire [     `ABD_TAG_W-1:0] b_entry_tag,
+    output wire [                1:0] b_entry_resp,
+    // AXI read data
+    output wire [  `ABD_AXI_ID_W-1:0] s_axi_rid,
+    output wire [`ABD_AXI_DATA_W-1:0] s_axi_rdata,
+    output wire [                1:0] s_axi_rresp,
+    output wire                       s_axi_rlast,
+    output wire                       s_axi_rvalid,
+    input  wire                       s_axi_rready
+);
+
+  localparam integer TAGS = `ABD_TAGS;
+  localparam integer TAG_W = `ABD_TAG_W;
+  localparam integer BANKS = 8;
+  localparam integer BANK_AW = TAG_W + 1;
+  localparam integer EXP_W = TAG_W + 4 + 3 + 1;
+  localparam integer EXP_DEPTH = 256;
+  localparam integer RESP_AW = TAG_W + 5;
+  localparam integer RQ_W = `ABD_AXI_ID_W + `ABD_AXI_DATA_W + 2 + 1;
+  localparam integer RQ_DEPTH = 4;
+
+  integer                     i;
+  integer                     t;
+
+  // Tag table. The tag being served is hidden from the pick.
+  wire    [         TAGS-1:0] serving;
+  wire    [         TAGS-1:0] busy;
+  reg     [         TAGS-1:0] complete_reg;
+  wire                        pick_valid;
+  wire    [        TAG_W-1:0] pick_tag;
+  wire    [`ABD_AXI_ID_W-1:0] pick_id;
+  wire                        release_valid;
+  wire    [        TAG_W-1:0] release_tag;
+
+  abd_axi_slave_tags #(
+      .TAGS (TAGS),
+      .TAG_W(TAG_W),
+      .ID_W (`ABD_AXI_ID_W)
+  ) u_tags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .free_any     (free_any),
+      .alloc_tag    (alloc_tag),
+      .alloc_valid  (alloc_valid),
+      .alloc_id     (alloc_id),
+      .done         (complete_reg & ~serving),
+      .pick_valid   (pick_valid),
+      .pick_tag     (pick_tag),
+      .pick_id      (pick_id),
+      .release_valid(release_valid),
+      .release_tag  (release_tag),
+      .busy         (busy)
+  );
+
+  // Per-tag burst state
+  reg [TAGS-1:0] err_reg;
+  reg [11:0] addr_reg[0:TAGS-1];
+  reg [7:0] len_reg[0:TAGS-1];
+  reg [2:0] size_reg[0:TAGS-1];
+  reg [1:0] burst_reg[0:TAGS-1];
+  reg [7:0] beats_reg[0:TAGS-1];
+  reg [8:0] pbytes_reg[0:TAGS-1];
+  reg [15:0] racc_reg[0:TAGS-1];
+
+  // Descriptor entries
+  reg [3:0] entry_reg;
+  wire [3:0] entry_count = desc_slot[`ABD_DS_COUNT];
+  wire [`ABD_BD_ENTRY_W-1:0] b_entry = desc_slot[8+`ABD_BD_ENTRY_W*entry_reg+:`ABD_BD_ENTRY_W];
+  wire [`ABD_RD_ENTRY_W-1:0] r_entry = desc_slot[8+`ABD_RD_ENTRY_W*entry_reg+:`ABD_RD_ENTRY_W];
+  wire [TAG_W-1:0] r_tag = r_entry[5:0];
+  wire [1:0] r_resp = r_entry[7:6];
+  wire r_last = r_entry[8];
+  wire exp_ready;
+  wire entry_step = desc_valid && (!desc_is_r || exp_ready || (entry_count == 4'd0));
+  wire entry_final = (entry_count == 4'd0) || (entry_reg == entry_count - 4'd1);
+  wire r_step = entry_step && desc_is_r && (entry_count != 4'd0);
+
+  assign desc_ready    = entry_step && entry_final;
+  assign b_entry_valid = entry_step && !desc_is_r && (entry_count != 4'd0);
+  assign b_entry_tag   = b_entry[5:0];
+  assign b_entry_resp  = b_entry[7:6];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      entry_reg <= 4'd0;
+    end else if (entry_step) begin
+      entry_reg <= entry_final ? 4'd0 : entry_reg + 4'd1;
+    end
+  end
+
+  // Bytes of this beat and the slots it completes
+  wire [6:0] r_size_bytes = 7'd1 << size_reg[r_tag];
+  wire [5:0] r_size_mask = r_size_bytes[5:0] - 6'd1;
+  wire [7:0] r_beat = beats_reg[r_tag];
+  wire [8:0] r_pbytes = pbytes_reg[r_tag];
+  wire r_full = (burst_reg[r_tag] == `ABD_BURST_INCR) && (r_beat != 8'd0);
+  wire [6:0] r_bytes = r_full ? r_size_bytes : r_size_bytes - {1'b0, addr_reg[r_tag][5:0] & r_size_mask};
+  wire [8:0] r_pbytes_next = r_pbytes + {2'b00, r_bytes};
+  wire [4:0] r_slots = r_pbytes_next[8:4] - r_pbytes[8:4] +
+                       {4'd0, r_last && (r_pbytes_next[3:0] != 4'd0)};
+  wire exp_push = r_step && (r_slots != 5'd0);
+  wire [EXP_W-1:0] exp_word = {r_tag, r_pbytes[7:4], r_slots[2:0], r_last};
+
+  // Per-beat RRESP, eight beats to a row of the response RAM
+  reg [15:0] racc_next;
+  always @(*) begin
+    racc_next = racc_reg[r_tag];
+    racc_next[2*r_beat[2:0]+:2] = r_resp;
+  end
+  wire resp_we = r_step && ((r_beat[2:0] == 3'd7) || r_last);
+
+  always @(posedge clk) begin
+    if (r_step) begin
+      beats_reg[r_tag]  <= r_beat + 8'd1;
+      pbytes_reg[r_tag] <= r_pbytes_next;
+      racc_reg[r_tag]   <= racc_next;
+    end
+    if (alloc_valid) begin
+      addr_reg[alloc_tag]   <= alloc_addr;
+      len_reg[alloc_tag]    <= alloc_len;
+      size_reg[alloc_tag]   <= alloc_size;
+      burst_reg[alloc_tag]  <= alloc_burst;
+      beats_reg[alloc_tag]  <= 8'd0;
+      pbytes_reg[alloc_tag] <= 9'd0;
+    end
+  end
+
+  // Announced R data slots. The head is held in flops so that the data
+  // writes do not wait on the 256-way read of the queue.
+  wire exp_pop;
+  wire exp_fifo_valid;
+  wire exp_fifo_pop;
+  wire [EXP_W-1:0] exp_fifo_head;
+  reg exp_valid_reg;
+  reg [EXP_W-1:0] exp_head_reg;
+  // The expect queue is paced by its ready alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [8:0] exp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  abd_fifo #(
+      .WIDTH(EXP_W),
+      .DEPTH(EXP_DEPTH),
+      .AW   (8)
+  ) u_expect (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(exp_push),
+      .s_ready(exp_ready),
+      .s_data (exp_word),
+      .m_valid(exp_fifo_valid),
+      .m_ready(exp_fifo_pop),
+      .m_data (exp_fifo_head),
+      .count  (exp_count)
+  );
+
+  assign exp_fifo_pop = exp_fifo_valid && (!exp_valid_reg || exp_pop);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      exp_valid_reg <= 1'b0;
+    end else if (exp_fifo_pop) begin
+      exp_valid_reg <= 1'b1;
+    end else if (exp_pop) begin
+      exp_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (exp_fifo_pop) begin
+      exp_head_reg <= exp_fifo_head;
+    end
+  end
+
+  // Data writes into the reorder RAM
+  wire [TAG_W-1:0] w_tag = exp_head_reg[EXP_W-1-:TAG_W];
+  wire [3:0] w_start = exp_head_reg[7:4];
+  wire [2:0] w_slots = exp_head_reg[3:1];
+  wire w_last = exp_head_reg[0];
+  reg [2:0] w_done_reg;
+  wire [2:0] w_left = w_slots - w_done_reg;
+  wire [2:0] w_try = (w_left < data_count) ? w_left : data_count;
+  wire [3:0] w_first = w_start + {1'b0, w_done_reg};
+  reg [BANKS-1:0] w_mask;
+  reg [BANKS-1:0] rd_need;
+  wire [BANKS-1:0] rd_mask;
+  always @(*) begin
+    w_mask = {BANKS{1'b0}};
+    for (i = 0; i < 4; i = i + 1) begin
+      if (i < w_try) begin
+        w_mask[w_first[2:0]+i[2:0]] = 1'b1;
+      end
+    end
+  end
+  // Writes win a bank over reads, so the R data path always drains
+  wire w_fire = exp_valid_reg && (w_try != 3'd0) && !flush;
+  wire w_end = w_fire && (w_try == w_left);
+
+  assign data_take = w_fire ? w_try : 3'd0;
+  assign exp_pop   = w_end;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      w_done_reg <= 3'd0;
+    end else if (w_fire) begin
+      w_done_reg <= w_end ? 3'd0 : w_done_reg + w_try;
+    end
+  end
+
+  // Output engine
+  reg out_active_reg;
+  reg [TAG_W-1:0] out_tag_reg;
+  reg [`ABD_AXI_ID_W-1:0] out_id_reg;
+  reg [11:0] out_addr_reg;
+  reg [7:0] out_len_reg;
+  reg [2:0] out_size_reg;
+  reg [1:0] out_burst_reg;
+  reg out_err_reg;
+  reg [7:0] out_beat_reg;
+  reg [8:0] out_pbytes_reg;
+  reg s1_valid_reg;
+  reg s2_valid_reg;
+  wire [2:0] rq_count;
+  wire rq_space = ({1'b0, rq_count} + {3'd0, s1_valid_reg} + {3'd0, s2_valid_reg}) < RQ_DEPTH[3:0];
+  wire resp_busy = resp_we && !out_err_reg && (out_beat_reg[2:0] == 3'd0);
+  wire issue = out_active_reg && rq_space && !resp_busy &&
+      ((rd_need & (w_fire ? w_mask : {BANKS{1'b0}})) == 0);
+  wire issue_last = issue && (out_beat_reg == out_len_reg);
+  // The next tag is picked while the last beat of the current one issues
+  wire out_start = pick_valid && (!out_active_reg || issue_last);
+
+  assign serving = out_active_reg ? ({{(TAGS - 1) {1'b0}}, 1'b1} << out_tag_reg) : {TAGS{1'b0}};
+  assign release_valid = issue_last;
+  assign release_tag = out_tag_reg;
+
+  wire [6:0] o_size_bytes = 7'd1 << out_size_reg;
+  wire [5:0] o_size_mask = o_size_bytes[5:0] - 6'd1;
+  wire [5:0] o_lane = out_addr_reg[5:0];
+  wire [6:0] o_bytes = o_size_bytes - {1'b0, o_lane & o_size_mask};
+  wire [3:0] o_offset = out_pbytes_reg[3:0];
+  wire [3:0] o_slot = out_pbytes_reg[7:4];
+  // Slots touched by the beat, one to five
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [6:0] o_span = {3'd0, o_offset} + o_bytes + 7'd15;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] o_touch = o_span[6:4];
+  always @(*) begin
+    rd_need = {BANKS{1'b0}};
+    for (i = 0; i < 5; i = i + 1) begin
+      if (!out_err_reg && (i < o_touch)) begin
+        rd_need[o_slot[2:0]+i[2:0]] = 1'b1;
+      end
+    end
+  end
+  assign rd_mask = issue ? rd_need : {BANKS{1'b0}};
+
+  wire [11:0] o_size12 = {5'd0, o_size_bytes};
+  wire [11:0] o_wrap12 = ({4'd0, out_len_reg} + 12'd1) << out_size_reg;
+  wire [11:0] o_incr = (out_addr_reg & ~(o_size12 - 12'd1)) + o_size12;
+  wire [11:0] o_wrap = (out_addr_reg & ~(o_wrap12 - 12'd1)) |
+                       ((out_addr_reg + o_size12) & (o_wrap12 - 12'd1));
+  wire [11:0] o_addr_next = (out_burst_reg == `ABD_BURST_INCR) ? o_incr :
+                            (out_burst_reg == `ABD_BURST_WRAP) ? o_wrap : out_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_active_reg <= 1'b0;
+    end else if (out_start) begin
+      out_active_reg <= 1'b1;
+    end else if (issue_last) begin
+      out_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_start) begin
+      out_tag_reg    <= pick_tag;
+      out_id_reg     <= pick_id;
+      out_addr_reg   <= addr_reg[pick_tag];
+      out_len_reg    <= len_reg[pick_tag];
+      out_size_reg   <= size_reg[pick_tag];
+      out_burst_reg  <= burst_reg[pick_tag];
+      out_err_reg    <= err_reg[pick_tag];
+      out_beat_reg   <= 8'd0;
+      out_pbytes_reg <= 9'd0;
+    end else if (issue) begin
+      out_beat_reg   <= out_beat_reg + 8'd1;
+      out_pbytes_reg <= out_pbytes_reg + {2'b00, o_bytes};
+      out_addr_reg   <= o_addr_next;
+    end
+  end
+
+  // Completion and error state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_reg <= {TAGS{1'b0}};
+      err_reg      <= {TAGS{1'b0}};
+    end else begin
+      if (w_end && w_last) begin
+        complete_reg[w_tag] <= 1'b1;
+      end
+      if (release_valid) begin
+        complete_reg[release_tag] <= 1'b0;
+      end
+      if (alloc_valid) begin
+        complete_reg[alloc_tag] <= alloc_err;
+        err_reg[alloc_tag]      <= alloc_err;
+      end
+      if (flush) begin
+        for (t = 0; t < TAGS; t = t + 1) begin
+          if (busy[t] && !complete_reg[t]) begin
+            complete_reg[t] <= 1'b1;
+            err_reg[t]      <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Reorder RAM, bank = packed slot index mod 8
+  reg [BANKS-1:0] bank_ce;
+  reg [BANK_AW-1:0] bank_addr[0:BANKS-1];
+  reg [`ABD_SLOT_W-1:0] bank_wdata[0:BANKS-1];
+  wire [`ABD_SLOT_W-1:0] bank_rdata[0:BANKS-1];
+
+  function automatic [1:0] lane_of;
+    input [1:0] bank;
+    input [1:0] first;
+    begin
+      lane_of = bank - first;
+    end
+  endfunction
+
+  // Row of the packed slot held by a bank, counting up from a base slot
+  function automatic row_of;
+    input [2:0] bank;
+    input [3:0] base;
+    begin
+      row_of = base[3] ^ (bank < base[2:0]);
+    end
+  endfunction
+
+  always @(*) begin
+    for (t = 0; t < BANKS; t = t + 1) begin
+      bank_ce[t] = rd_mask[t] || (w_fire && w_mask[t]);
+      bank_wdata[t] = data_slots[128*lane_of(t[1:0], w_first[1:0])+:128];
+      bank_addr[t] = rd_mask[t] ?
+          {out_tag_reg, row_of(t[2:0], o_slot)} : {w_tag, row_of(t[2:0], w_first)};
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_bank
+      abd_ram_sp #(
+          .DEPTH(TAGS * 2),
+          .WIDTH(`ABD_SLOT_W),
+          .AW   (BANK_AW)
+      ) u_bank (
+          .clk  (clk),
+          .ce   (bank_ce[g]),
+          .we   (!rd_mask[g]),
+          .addr (bank_addr[g]),
+          .wdata(bank_wdata[g]),
+          .rdata(bank_rdata[g])
+      );
+    end
+  endgenerate
+
+  // Response RAM, single port. A descriptor write wins over a read, and the
+  // beat that needs the read waits a cycle.
+  wire resp_re = issue && !out_err_reg && (out_beat_reg[2:0] == 3'd0);
+  wire [15:0] resp_rdata;
+
+  abd_ram_sp #(
+      .DEPTH(TAGS * 32),
+      .WIDTH(16),
+      .AW   (RESP_AW)
+  ) u_resp (
+      .clk  (clk),
+      .ce   (resp_we || resp_re),
+      .we   (resp_we),
+      .addr (resp_we ? {r_tag, r_beat[7:3]} : {out_tag_reg, out_beat_reg[7:3]}),
+      .wdata(racc_next),
+      .rdata(resp_rdata)
+  );
+
+  // Beat pipeline: RAM read, slot alignment, lane placement
+  reg [`ABD_AXI_ID_W-1:0] s1_id_reg;
+  reg s1_last_reg;
+  reg s1_err_reg;
+  reg [5:0] s1_lane_reg;
+  reg [6:0] s1_bytes_reg;
+  reg [3:0] s1_offset_reg;
+  reg [2:0] s1_bank_reg;
+  reg [2:0] s1_beat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue;
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_id_reg     <= out_id_reg;
+    s1_last_reg   <= (out_beat_reg == out_len_reg);
+    s1_err_reg    <= out_err_reg;
+    s1_lane_reg   <= o_lane;
+    s1_bytes_reg  <= o_bytes;
+    s1_offset_reg <= o_offset;
+    s1_bank_reg   <= o_slot[2:0];
+    s1_beat_reg   <= out_beat_reg[2:0];
+  end
+
+  reg [5*`ABD_SLOT_W-1:0] window;
+  always @(*) begin
+    for (i = 0; i < 5; i = i + 1) begin
+      window[128*i+:128] = bank_rdata[s1_bank_reg+i[2:0]];
+    end
+  end
+  // The top slot of the window is only ever shifted down
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5*`ABD_SLOT_W-1:0] window_shifted = window >> {s1_offset_reg, 3'b000};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [`ABD_AXI_ID_W-1:0] s2_id_reg;
+  reg s2_last_reg;
+  reg s2_err_reg;
+  reg [5:0] s2_lane_reg;
+  reg [6:0] s2_bytes_reg;
+  reg [1:0] s2_resp_reg;
+  reg [`ABD_AXI_DATA_W-1:0] s2_data_reg;
+
+  always @(posedge clk) begin
+    s2_id_reg    <= s1_id_reg;
+    s2_last_reg  <= s1_last_reg;
+    s2_err_reg   <= s1_err_reg;
+    s2_lane_reg  <= s1_lane_reg;
+    s2_bytes_reg <= s1_bytes_reg;
+    s2_resp_reg  <= s1_err_reg ? `ABD_RESP_SLVERR : resp_rdata[2*s1_beat_reg+:2];
+    s2_data_reg  <= window_shifted[`ABD_AXI_DATA_W-1:0];
+  end
+
+  wire [63:0] lane_count = s2_bytes_reg[6] ? {64{1'b1}} : ((64'd1 << s2_bytes_reg[5:0]) - 64'd1);
+  wire [63:0] lane_mask = s2_err_reg ? 64'd0 : (lane_count << s2_lane_reg);
+  wire [`ABD_AXI_DATA_W-1:0] lane_data = s2_data_reg << {s2_lane_reg, 3'b000};
+  reg [`ABD_AXI_DATA_W-1:0] beat_data;
+  always @(*) begin
+    for (i = 0; i < 64; i = i + 1) begin
+      beat_data[8*i+:8] = lane_mask[i] ? lane_data[8*i+:8] : 8'h00;
+    end
+  end
+
+  // Read data queue
+  wire rq_valid;
+  wire [RQ_W-1:0] rq_head;
+  // Space is reserved at issue, so the queue never refuses a beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rq_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  abd_fifo #(
+      .WIDTH(RQ_W),
+      .DEPTH(RQ_DEPTH),
+      .AW   (2)
+  ) u_rq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (1'b0),
+      .s_valid(s2_valid_reg),
+      .s_ready(rq_ready),
+      .s_data ({s2_id_reg, beat_data, s2_resp_reg, s2_last_reg}),
+      .m_valid(rq_valid),
+      .m_ready(s_axi_rready),
+      .m_data (rq_head),
+      .count  (rq_count)
+  );
+
+  assign s_axi_rvalid = rst_n && rq_valid;
+  assign {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast} = rq_head;
+
+endmodule

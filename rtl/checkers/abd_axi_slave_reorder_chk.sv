@@ -1,0 +1,108 @@
+// Bound checker of the read reorder engine
+`include "abd_defines.vh"
+module abd_axi_slave_reorder_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       flush,
+    input logic                       alloc_valid,
+    input logic [     `ABD_TAG_W-1:0] alloc_tag,
+    input logic [      `ABD_TAGS-1:0] busy,
+    input logic [                2:0] data_count,
+    input logic [                2:0] data_take,
+    input logic                       exp_push,
+    input logic                       exp_ready,
+    input logic                       w_fire,
+    input logic [                7:0] w_mask,
+    input logic [                7:0] rd_mask,
+    input logic                       w_complete,
+    input logic [     `ABD_TAG_W-1:0] w_tag,
+    input logic                       release_valid,
+    input logic [     `ABD_TAG_W-1:0] release_tag,
+    input logic                       resp_we,
+    input logic                       resp_re,
+    input logic                       rq_push,
+    input logic                       rq_ready,
+    input logic                       s_axi_rvalid,
+    input logic                       s_axi_rready,
+    input logic [  `ABD_AXI_ID_W-1:0] s_axi_rid,
+    input logic [`ABD_AXI_DATA_W-1:0] s_axi_rdata,
+    input logic [                1:0] s_axi_rresp,
+    input logic                       s_axi_rlast
+);
+
+  assert property (@(posedge clk) !rst_n |-> !s_axi_rvalid)
+  else $error("R valid in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      s_axi_rid
+  ) && $stable(
+      s_axi_rdata
+  ) && $stable(
+      s_axi_rresp
+  ) && $stable(
+      s_axi_rlast
+  ))
+  else $error("R changed before it was taken");
+
+  // Queues never overflow
+  assert property (@(posedge clk) disable iff (!rst_n) exp_push |-> exp_ready)
+  else $error("expect queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rq_push |-> rq_ready)
+  else $error("read data queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) data_take <= data_count)
+  else $error("took more R data slots than offered");
+
+  // A bank serves one access a cycle
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> (w_mask & rd_mask) == 8'd0)
+  else $error("reorder RAM bank read and written in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(resp_we && resp_re))
+  else $error("response RAM read and written in one cycle");
+
+  // Tags
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !busy[alloc_tag])
+  else $error("read tag allocated twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> busy[release_tag])
+  else $error("free read tag released");
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush) w_complete |-> busy[w_tag])
+  else $error("R data completed a free read tag");
+
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire && (rd_mask != 8'd0));
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && !s_axi_rready);
+
+endmodule
+
+bind abd_axi_slave_reorder abd_axi_slave_reorder_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .alloc_valid  (alloc_valid),
+    .alloc_tag    (alloc_tag),
+    .busy         (busy),
+    .data_count   (data_count),
+    .data_take    (data_take),
+    .exp_push     (exp_push),
+    .exp_ready    (exp_ready),
+    .w_fire       (w_fire),
+    .w_mask       (w_mask),
+    .rd_mask      (rd_mask),
+    .w_complete   (w_end && w_last),
+    .w_tag        (w_tag),
+    .release_valid(release_valid),
+    .release_tag  (release_tag),
+    .resp_we      (resp_we),
+    .resp_re      (resp_re),
+    .rq_push      (s2_valid_reg),
+    .rq_ready     (rq_ready),
+    .s_axi_rvalid (s_axi_rvalid),
+    .s_axi_rready (s_axi_rready),
+    .s_axi_rid    (s_axi_rid),
+    .s_axi_rdata  (s_axi_rdata),
+    .s_axi_rresp  (s_axi_rresp),
+    .s_axi_rlast  (s_axi_rlast)
+);
