@@ -1,0 +1,263 @@
+Replay and receive check
+========================
+
+Sequenced flits are protected by go-back-N replay. The sender numbers every
+sequenced flit, keeps a copy until the far receiver acknowledges it and sends
+the copies again when the receiver asks for them with a nak, when nothing has
+been acknowledged for a while, or when the link comes back from a retrain. The
+receiver accepts sequenced flits strictly in order. Every flit of any kind
+carries the receiver's current ack and nak for the other direction, so the
+acknowledgements ride on the traffic and on the null flits that fill the link
+when there is no traffic. Null and time flits are never numbered, stored or
+replayed.
+
+This page gives the rules as they can be seen on the wire, on the flit-layer
+buses and in the registers. Field positions are those of the flit format
+specification (section Header).
+
+Sending
+-------
+
+Sequence numbers count modulo 256 and start at 0 with every link
+initialisation (``ls_link_init``). A flit is *outstanding* from the moment
+the replay unit takes it from the packer until the far receiver acknowledges
+it. At most 64 flits can be outstanding, and ``rp_full`` is high exactly
+while 64 are. The packer must not offer a sequenced flit while ``rp_full`` is
+high. Time flits are taken whether or not ``rp_full`` is high.
+
+Whenever the lane can take a new flit, the replay unit chooses, in this order:
+
+#. the next flit of a replay that is running,
+#. the flit offered by the packer (sequenced or time),
+#. a null flit.
+
+``rp_flit_ready`` is high in a cycle where the lane can take a new flit and no
+replay is running, whether or not the packer offers one, so the packer is held
+for the whole of a replay. A sequenced flit taken from the packer gets the
+next sequence number in bits 9:2 and is stored. A time flit goes out once
+with sequence number 0. A null flit is all zero apart from the ack, nak and
+nak id.
+
+Every flit that leaves gets these header fields filled in, in the cycle its
+header is built:
+
+==========  ===================================================================
+Field       Value
+==========  ===================================================================
+ack         ``rx_my_ack_seq``, the number the local receiver expects next
+nak         ``rx_my_nak``
+nak id      ``rx_my_nak_id``
+late        the packer's late bit, or 1 when the det bit is set and the flit is
+            late as defined below
+==========  ===================================================================
+
+Then the CRC-32 of each 124-byte half goes into bytes 124 to 127 of its beat
+as the flit format specification gives it. A replayed flit is otherwise bit
+for bit the flit that was first sent, including its credit return, run map,
+launch time and deterministic message.
+
+**Late bit.** For every stored flit the replay unit keeps the deadline that
+came with it (``pk_flit_deadline``, in 1/16 ns). A flit whose det bit is set
+is late when ``tm_mono[43:12] - deadline``, taken as a signed 32-bit number,
+is zero or positive in the cycle its header is built. That cycle is two
+cycles before its first beat is offered on ``rp_beat_data``, or earlier by
+the number of cycles the lane held the beats in between. The check is made
+on the first send and again on every replay, so a message that misses its
+deadline during a retrain arrives flagged late whatever the wrap of the launch
+field.
+
+**Beats.** The first beat of every flit has ``rp_beat_first`` set and both
+beats of a time flit have ``rp_beat_time`` set. A beat stays on
+``rp_beat_data`` until ``lt_beat_ready`` takes it. While the link is active
+``rp_beat_valid`` is high from the fifth cycle after ``ls_active`` rises, or
+after ``ls_link_init`` when that comes later, counting that cycle as the first.
+When the link stops (``ls_active`` low or ``ls_retrain`` high) no new flit
+starts, and a flit whose first beat the lane has already taken still offers its
+second beat until the lane takes it. A flit whose first beat was not taken is
+dropped. A sequenced one goes out again in the replay after the retrain, and a
+time flit is lost.
+
+Receiving
+---------
+
+The receiver checks the CRC of each half against the value in its beat. The
+header sits in the first half, so a flit whose first half is good delivers its
+ack, nak and nak id to the local replay unit (``rx_ack_*``), whatever the
+second half holds. All other outcomes need both halves good.
+
+The receiver keeps one expected sequence number ``E`` (``rx_my_ack_seq``),
+which starts at 0 on link initialisation. For a sequenced flit with number
+``S`` let ``D = (S - E) mod 256``. The flit is *expected* when ``D`` is 0,
+*ahead* when ``D`` is 1 to 127 and *behind* when ``D`` is 128 to 255.
+
+=========================================  ====================================
+Flit                                       Outcome
+=========================================  ====================================
+sequenced, both CRCs good, expected        accepted: ``rx_flit_valid`` with its
+                                           slots, its credit return and slot 14
+                                           message if any, ``E`` advances by
+                                           one, an outstanding nak ends
+sequenced, both CRCs good, ahead           dropped, starts a nak if none is
+                                           outstanding (see also the second
+                                           nak below)
+sequenced, both CRCs good, behind          dropped silently (a duplicate)
+time, both CRCs good                       ``rx_time_valid`` with slots 0 and 1
+                                           and the stamp of its first beat
+null, both CRCs good                       nothing beyond the ack and nak
+kind 3, both CRCs good                     nothing beyond the ack and nak
+any CRC bad                                dropped, ``ev_crc_err``, starts a
+                                           nak if none is outstanding
+second beat without a first                dropped, no event
+first beat while a first is held           the held one is dropped, no event
+=========================================  ====================================
+
+A nak names ``E``: the flit that is wanted next. Starting a nak sets
+``rx_my_nak`` and toggles ``rx_my_nak_id``, and pulses ``ev_nak_sent``. The
+nak stays set until the expected flit is accepted, and every flit sent in the
+meantime repeats it with the same id.
+
+**Second nak for the same number.** A sender always rewinds to a flit at or
+before ``E``, so while a nak is outstanding the ahead flits that arrive have
+increasing numbers until the sender goes back. If an ahead flit arrives whose
+``D`` is not larger than that of the last ahead flit seen since the nak
+started, the sender has resent ``E`` and it was lost again. That flit starts a
+new nak for the same ``E`` with the id toggled. When no ahead flit arrives
+between the two losses, the sender's replay timer resends instead.
+
+The receive path never stalls. The slot classes on ``rx_flit_types`` follow
+the run map: slot ``s`` belongs to run 0 when ``s < b0``, else to run 1 when
+``s < b1``, else to run 2 when ``s < N``, and is idle otherwise, with ``N`` as
+in the flit format specification. Slot 14, when outside the run map, is
+``DET`` if the det bit is set and ``IDLE`` if not. A control slot is classed
+by bits 3:0 when they hold 1 to 4, and is ``IDLE`` for any other value. A run
+map that breaks ``b0 <= b1 <= N`` is decoded by the same comparisons.
+
+Acting on acks and naks
+-----------------------
+
+Let ``A`` be the oldest outstanding number and ``W`` the next number to be
+given out. An ack ``K`` from ``rx_ack_seq`` is *in the window* when
+``(K - A) mod 256 <= (W - A) mod 256``. An ack in the window frees every
+flit before ``K``, and an ack outside it is ignored entirely. The replay unit
+remembers the nak id of every ack in the window, whether its nak bit is set
+or not.
+
+A nak is *new* when it is in the window, its nak bit is set and its nak id
+differs from the one remembered. A new nak rewinds the sender to flit ``K``
+and every flit from ``K`` to ``W - 1`` is sent again in order before any new
+flit. When ``K`` equals ``W`` nothing is outstanding and nothing is sent
+again. Copies of a nak with the same id are ignored.
+
+The replay timer counts cycles while the link is active and flits are
+outstanding. It starts again from zero whenever ``A`` changes, whenever a
+replay starts and whenever nothing is outstanding. When it reaches
+``cfg_replay_timeout`` the sender replays from ``A``. A value of 0 turns the
+timer off.
+
+When ``ls_active`` returns high after a retrain the sender replays from ``A``
+if anything is outstanding. Everything else is kept through a retrain: the
+numbers, the RAM, the remembered nak id and the receiver's ``E`` and nak. An
+ack or nak that arrives while the link is down still frees flits and updates
+the remembered nak id, so a nak received during a retrain costs the one replay
+that follows the retrain and no more.
+
+Each of these starts one replay and one ``ev_replay`` pulse: a new nak, a
+timer expiry (also an ``ev_timeout`` pulse) and the return from a retrain.
+The replays started since ``A`` last moved are counted. When a replay starts
+and ``cfg_replay_limit`` replays have already started since ``A`` last moved,
+``rp_retrain_req`` pulses for one cycle and the count starts again from zero.
+With the default limit a single error never asks for a retrain.
+
+``rst_n``, ``ls_flush`` and ``ls_link_init`` clear all replay and receive
+state. The numbers start at 0, nothing is outstanding, the remembered and the
+sent nak id are 0 and no nak is outstanding. On ``ls_flush`` the flit being
+sent is dropped except for a second beat that the lane is owed. On
+``ls_link_init`` and in reset that beat is dropped too.
+
+Events in one cycle
+-------------------
+
+=====================================  ======================================
+Events that meet                       Outcome
+=====================================  ======================================
+ack that moves ``A`` and timer expiry  no timeout, the timer starts again
+new nak and timer expiry               one replay from the nak, no timeout
+nak for a flit the replay has passed   the replay goes back to that flit
+ack beyond the flit being replayed     the replay skips to the ack
+packer offers while a nak arrives      ``rp_flit_ready`` low, the replay goes
+                                       first
+``ls_link_init`` or ``ls_flush`` with  the clear wins
+anything
+=====================================  ======================================
+
+Errors
+------
+
+=========================================  ====================================
+Case                                       Outcome
+=========================================  ====================================
+one bad CRC on a sequenced flit            one nak, one replay from that flit,
+                                           no timeout, no retrain request
+bad CRC on several flits in a row          one nak, one replay from the first
+bad CRC on a null or time flit             a nak for ``E``, one replay of any
+                                           flits still in flight after it, none
+                                           if there are none
+replayed flit lost again                   a second nak with a new id and a
+                                           second replay, or a timeout when no
+                                           later flit showed the loss
+every flit carrying the nak lost           one replay after the timeout
+bad null or time flit, then the next       the nak for it is still outstanding,
+sequenced flit lost                        so no new nak; one replay after the
+                                           timeout
+acks lost for a while                      replay after each timeout, the
+                                           receiver drops the copies
+ack outside the window                     ignored
+RAM full                                   ``rp_full``, the packer waits
+replays without progress past the limit    ``rp_retrain_req``
+time flit with a bad CRC                   lost, no replay of it
+=========================================  ====================================
+
+Ports and registers
+-------------------
+
+===================  ===  ===================================================
+Signal               Dir  Meaning
+===================  ===  ===================================================
+``rp_full``          out  64 flits outstanding
+``rp_flit_ready``    out  a flit offered by the packer is taken
+``rp_beat_*``        out  beats to lane transmit, ``valid`` held until ready
+``rp_retrain_req``   out  one-cycle request for a retrain
+``ev_replay``        out  one pulse per replay started
+``ev_timeout``       out  one pulse per timer expiry that started a replay
+``ev_flit_sent``     out  one pulse per sequenced flit whose first beat the
+                          lane took, first sends and replays alike
+``rx_my_*``          out  ack, nak and nak id that the local sender fills in
+``rx_ack_*``         out  ack and nak of a received flit, to the replay unit
+``rx_flit_*``        out  one accepted flit, one cycle
+``rx_cr_ret_*``      out  credit return of an accepted flit with count above 0
+``rx_det_*``         out  slot 14 message, launch field and late bit
+``rx_time_*``        out  time flit payload and the stamp of its first beat
+``ev_crc_err``       out  one pulse per flit with a bad CRC
+``ev_nak_sent``      out  one pulse per nak started
+===================  ===  ===================================================
+
+``cfg_replay_timeout`` (16 bits, cycles) and ``cfg_replay_limit`` (8 bits) come
+from the register map, where they reset to 256 and 8. A timeout must exceed the
+link round trip, about 40 cycles with the standard 8-cycle channel, and 256
+leaves room for 8 lanes and PHY gaps. While ``rst_n`` is low every valid and
+ready output of both units is low.
+
+Latency
+-------
+
+=======================================================  =======
+Path (16 lanes, lane always ready)                       Cycles
+=======================================================  =======
+bad beat at rxcheck to the nak's first beat at the lane  4 or 5
+nak's first beat at rxcheck to the replayed first beat   5 or 6
+flit taken from the packer to its first beat             3
+=======================================================  =======
+
+The first two rows were measured by the ``budgets`` test of
+``dv/unit/replay/test_replay.py``, in both phases of the flit cadence. The
+lane transmit unit adds one cycle to the PHY port.

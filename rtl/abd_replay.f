@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/common/abd_ram_sp.v
+rtl/flit/abd_crc32.v
+rtl/flit/abd_replay.v
+rtl/flit/abd_rxcheck.v
