@@ -1,21 +1,42 @@
 +incdir+rtl
-rtl/common/abd_ram_sp.v
-rtl/common/abd_ram_1r1w.v
-rtl/common/abd_sync.v
 rtl/common/abd_fifo.v
-rtl/lane/abd_lane_tx.v
+rtl/common/abd_ram_1r1w.v
+rtl/common/abd_ram_sp.v
+rtl/common/abd_sync.v
 rtl/lane/abd_deskew.v
 rtl/lane/abd_lane_rx.v
+rtl/lane/abd_lane_tx.v
 rtl/link/abd_link.v
+rtl/link/abd_ltsm.v
+rtl/link/abd_ltsm_map.v
+rtl/link/abd_ltsm_request.v
+rtl/link/abd_sideband.v
+rtl/link/abd_sideband_crc8.v
+rtl/link/abd_sideband_rx.v
+rtl/link/abd_sideband_tx.v
+rtl/flit/abd_crc32.v
+rtl/flit/abd_credit.v
 rtl/flit/abd_packer.v
+rtl/flit/abd_packer_buf.v
+rtl/flit/abd_packer_copy.v
+rtl/flit/abd_packer_plan.v
 rtl/flit/abd_replay.v
 rtl/flit/abd_rxcheck.v
-rtl/flit/abd_credit.v
-rtl/axi/abd_axi_slave.v
 rtl/axi/abd_axi_master.v
-rtl/stream/abd_stream.v
-rtl/stream/abd_det_tx.v
+rtl/axi/abd_axi_master_idq.v
+rtl/axi/abd_axi_master_r.v
+rtl/axi/abd_axi_master_reqq.v
+rtl/axi/abd_axi_master_rsp.v
+rtl/axi/abd_axi_master_w.v
+rtl/axi/abd_axi_master_wbuf.v
+rtl/axi/abd_axi_slave.v
+rtl/axi/abd_axi_slave_reorder.v
+rtl/axi/abd_axi_slave_stage.v
+rtl/axi/abd_axi_slave_tags.v
+rtl/axi/abd_axi_slave_wbuf.v
 rtl/stream/abd_det_release.v
+rtl/stream/abd_det_tx.v
+rtl/stream/abd_stream.v
 rtl/time/abd_time.v
 rtl/regs/abd_regs.v
 rtl/abd_top.v
