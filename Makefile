@@ -7,7 +7,13 @@ export TMPDIR ?= /tmp
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 
 # Shipped build and unit builds: top module and file list
-LINT_BUILDS := abd_top:abd.f
+LINT_BUILDS := abd_top:abd.f \
+               abd_lane_tx:abd_lane.f abd_deskew:abd_lane.f abd_lane_rx:abd_lane.f \
+               abd_link:abd_link.f \
+               abd_packer:abd_packer.f abd_credit:abd_packer.f \
+               abd_replay:abd_replay.f abd_rxcheck:abd_replay.f \
+               abd_axi_slave:abd_axi_slave.f abd_axi_master:abd_axi_master.f \
+               abd_regs:abd_regs.f
 
 .PHONY: all ci lint test elab model mutants coverage formal synth pnr clean
 
