@@ -1,0 +1,248 @@
+Design review
+=============
+
+The architecture was reviewed before design work started, against the
+requirements and the plan alone. Each finding below was shown with a concrete
+case and the plan was changed as given. A second reading of the plan
+added cases R1 to R6. The last column names the test or run that covers each
+row. Where the feature is not built yet, the row says so, and the rule is
+already in the specification or named as missing. This page records no test
+results.
+
+Unit tests are named as ``file::pytest function (cocotb test)``.
+
+Findings of the review
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The receiver repeats its nak in every flit until the named flit comes
+       back, about 24 flits. A sender that rewinds on each copy sends the flit
+       24 times, makes everything behind it late and soon hits the replay
+       limit. If each rewind restarts the read pipeline the flit never leaves.
+     - serious
+     - A nak id in the header toggles for every new nak, and the sender acts
+       once per id. Replays are counted as started, not as naks seen. The
+       replay timer covers a missed id change.
+     - ``dv/unit/replay/test_replay.py::test_replay`` (``single_errors``,
+       ``replay_fails_again``, ``replay_fails_again_idle``),
+       ``dv/top/test_top_errors.py::test_top_crc_single``, and ``make model``
+       ("Replay protocol models"). The check that no deterministic message is
+       late waits for the deterministic class.
+   * - 2
+     - Two writes from the host with one ID become two AXI IDs at the far
+       side when the tag is used as the ID. The far memory completes them in
+       either order and the address keeps the older data.
+     - serious
+     - AW and AR carry the host ID and the master side issues with it. A
+       per-ID queue of tags maps responses back.
+     - ``dv/top/test_top_axi.py::test_top_axi_same_id``,
+       ``dv/unit/axi_slave/test_axi_slave.py::test_axi_slave``
+       (``same_id_same_address``)
+   * - 3
+     - A legal 256-byte burst of 32 narrow beats does not fit a reorder entry
+       of four full beats, and 256 one-byte write beats would need 16 KB of W
+       buffer.
+     - serious
+     - Only active bytes travel and are stored, at most 16 slots a burst.
+       Buffers are indexed by byte offset and byte lanes are rebuilt from
+       address, size and burst type.
+     - ``dv/top/test_top_axi.py::test_top_axi_narrow``,
+       ``dv/unit/axi_master/test_axi_master.py::test_axi_master``
+       (``every_size_and_burst``)
+   * - 4
+     - With two words of skew in one direction only, deskew delays one path
+       by two cycles and the offset estimate is a full cycle off. A PHY gap
+       between stamp and wire adds another cycle to one side.
+     - serious
+     - The send stamp is taken when the PHY takes the first word and sent in
+       the next time flit. The receive stamp is the arrival on the earliest
+       lane.
+     - The lane units provide both stamps (``dv/unit/lane/test_lane.py``).
+       The time unit is not built yet, so the offset test with one-sided
+       skew and PHY gaps does not exist.
+   * - 5
+     - With a shared clock the locked offset sits near zero, so servo noise
+       moves releases between L and L+1. A launch time truncated to the
+       field can release a message a cycle early.
+     - serious
+     - Exact stamps (row 4) and a servo dead band below half a cycle hold the
+       offset still. The launch time is rounded up.
+     - Not built yet (time unit, deterministic class). The target test is
+       10,000 deterministic events with a shared clock, full load, maximum
+       skew and one CRC error per 500 flits.
+   * - 6
+     - After a reset of die A, die B returns its full buffer sizes as
+       credits while its W buffer and a stalled stream buffer are still
+       occupied, so A sends into space that is not free.
+     - serious
+     - After link initialisation the receiver returns credits for free
+       entries only, and occupied entries return theirs as they drain.
+       Partly unpacked messages are dropped and a started W burst ends with
+       all strobes low.
+     - ``dv/unit/credit/test_credit.py::test_credit``
+       (``link_init_occupied``, ``flush_in_traffic``),
+       ``dv/top/test_top_errors.py::test_top_reset_a`` and
+       ``test_top_reset_b``. Stalled stream consumers wait for the stream
+       classes, which are not built yet.
+   * - 7
+     - A step back of the time counter holds pending deterministic messages
+       while new ones arrive and the release buffer overflows. A step forward
+       releases several at once without a late flag. A message held through a
+       long retrain compares as a future time after the launch field wraps.
+     - serious
+     - Deadlines are kept on a monotonic time base that never steps. A
+       message delivered after its deadline is flagged late, and the sender
+       sets the late bit on one whose release time has passed. The port
+       accepts only while ACTIVE and locked.
+     - The late bit on send and replay is covered by
+       ``dv/unit/replay/test_replay.py::test_replay`` (``late_bit``). The
+       release buffer and the time unit are not built yet, so the step and
+       lane-repair tests with pending messages do not exist.
+   * - 8
+     - A remote write to the time-step control is resent after its reply is
+       lost and the far die steps twice. A remote clear-on-read loses counts
+       the same way.
+     - serious
+     - A one-bit request tag. The responder keeps the last tag and reply and
+       answers a repeat from the store.
+     - ``dv/unit/link/test_sideband.py::test_sideband``
+       (``lost_reply_runs_once``)
+   * - 9
+     - Three deterministic messages accepted back to back wait for three
+       reserved slots, and a replay of other traffic lets six reserved slots
+       pass unused, so the backlog never drains at full rate.
+     - serious
+     - The port takes at most one message per four flit times, and a waiting
+       message takes slot 14 of any sequenced flit. Slot 14 stays reserved in
+       every fourth flit.
+     - Slot 14 handling in ``dv/unit/packer/test_packer.py::test_packer``
+       (``slot14_reserved_and_taken``). The deterministic send queue is not
+       built yet, so the full-rate test under load and errors does not exist.
+   * - 10
+     - At 8 lanes a flit takes four cycles, the reserved-slot wait grows to
+       16 cycles and one replay needs about 99 cycles, more than L = 96.
+     - serious
+     - With row 9 the wait is one flit time. The specification gives the
+       8-lane budget.
+     - Not built yet (deterministic class). The target test runs the class at
+       8 lanes with one CRC error and L = 96.
+   * - 11
+     - Unaligned 256-byte writes carry two strobe slots each, and with reads
+       in the same mix payload falls to 85.8% of raw.
+     - serious
+     - AW carries the first and last byte offsets, and strobe slots travel
+       only for strobes that are not one contiguous range.
+     - ``dv/top/test_top_axi.py::test_top_axi_strobes`` for the rule. The
+       efficiency measurement needs the stream and deterministic classes of
+       the target mix, which are not built yet.
+   * - 12
+     - One return field a flit shared by eight classes adds up to 7 flits to
+       the 55-cycle credit round trip, so a 256-slot W buffer covers only 57
+       cycles and writes run at about 82% of the port rate.
+     - serious
+     - The return goes to the class with the most units waiting. Buffers
+       cover at least 70 cycles, the W buffer holds 320 slots, and the
+       specification states the measured round trip.
+     - ``dv/unit/credit/test_credit.py::test_credit``
+       (``most_waiting_offer``). The top-level test of writes alone at the
+       port rate is not written yet (``dv/top/test_top_axi.py``, next to
+       ``test_top_axi_bandwidth``, which measures reads).
+   * - 13
+     - The 32-entry release buffer exceeds 4,096 bits and becomes a
+       single-port RAM, where a release read on an exact cycle can meet an
+       arrival write, and the receive path cannot stall.
+     - minor
+     - The head entry is prefetched into flops.
+     - Not built yet (release buffer). The target test runs the class at full
+       rate with L = 255.
+
+Cases of the second reading
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Markers carry no protection. At one error per 500 flits a marker is
+       hit about every 0.8 ms, and if one bad marker fails a lane, three hits
+       use up both spares and drop a healthy link to 8 lanes.
+     - serious
+     - A lane fails only after ``cfg_lane_fail_limit`` bad markers in a row
+       (4 by default). Alignment and reseeding go on from the expected marker
+       position, and each bad marker is counted.
+     - ``dv/unit/lane/test_lane.py::test_lane`` (``lane_marker_errors``)
+   * - R2
+     - Die B resets while die A's AW queue holds an AW with only part of its
+       W data. A new burst after training is matched to the old AW, so wrong
+       data reach its address and every later write is shifted.
+     - serious
+     - At a link flush the master side keeps queued AWs whose W data is
+       complete, discards the first incomplete one with everything behind it
+       and its data, and ends issued bursts with strobes low, so new W data
+       start at a burst boundary.
+     - ``dv/unit/axi_master/test_axi_master.py::test_axi_master``
+       (``flush_case_two``, ``flush_random``)
+   * - R3
+     - After a reset of die B alone its request tag restarts, and if its
+       first request reuses the tag of its last one before the reset, die A
+       answers from its store and never runs it. About half of all resets
+       would hang or take a stale reply.
+     - serious
+     - The SBINIT request has no tag and can be repeated. Entering SBINIT, or
+       receiving its request, restarts the tags and empties the stores on both
+       dies.
+     - ``dv/unit/link/test_sideband.py::test_sideband``
+       (``reset_one_side_restarts_tags``, ``resend_after_restart_not_run_again``)
+   * - R4
+     - A deterministic message sent on time and replayed after a long repair
+       keeps late = 0. Its launch field has wrapped, so the receiver reads
+       the deadline as 484 ns ahead, holds it another 161 cycles and
+       delivers it as on time.
+     - serious
+     - The replay unit keeps the full deadline of each stored flit beside the
+       RAM and sets the late bit again whenever the flit leaves.
+     - ``dv/unit/replay/test_replay.py::test_replay`` (``late_bit``). The
+       end-to-end case through a lane repair waits for the release buffer.
+   * - R5
+     - Software steps the master's time by 1,000 ns. Until the slave follows,
+       messages are launched 1,000 ns ahead of the slave's clock, wait 429
+       cycles instead of 96 without a late flag and can overflow the release
+       buffer. A step back releases messages early.
+     - serious
+     - Launch stamps and deadlines use the monotonic base, which the servo
+       keeps in step across the dies and which is never stepped after lock.
+       Set and step act only on an offset added for the visible time.
+     - Not built yet (time unit, deterministic class). The rule is in the
+       "Unit interfaces" (section Time). The target test steps the
+       master's time with messages pending and checks release at L.
+   * - R6
+     - Each time flit carries the departure stamp of the one before. When one
+       time flit is damaged, the next exchange pairs a departure and an
+       arrival of different flits, and the offset is off by 128 cycles.
+     - serious
+     - Still open. Time flits are to be numbered and each departure stamp is
+       to carry the number of its flit, so stamps are used only when the
+       numbers match. The time flit payload is defined by the time unit,
+       which is not built yet.
+     - Not built yet (time unit). The target test damages one time flit in
+       a locked run and checks the offset stays within one cycle.
+
+The replay protocol itself was also checked with the Murphi models described
+in the design document "Replay protocol models". They found no fault in the
+rules of the architecture once its open points were settled, and the four RTL
+pitfalls they showed are kept as directed cases for the replay testbench.

@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Apply each mutant of mutants.rst to a copy of the tree and run its test."""
+import argparse
+import os
+import shutil
+import signal
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+from draw_mutants import COLUMNS, ROOT, TABLE, read_table
+
+IGNORE = shutil.ignore_patterns("build", "sim_build", "__pycache__", ".git", "*.pyc")
+MAX_WAIVERS = 2
+
+
+def joined_units(text):
+    for line in text.splitlines():
+        if line.startswith("Joined units:"):
+            return set(line.split(":", 1)[1].replace(",", " ").split())
+    return set()
+
+
+def unit_of(path):
+    """A row joins by its module (replay for abd_replay.v) or its rtl folder."""
+    rel = Path(path)
+    return {rel.stem.removeprefix("abd_"), rel.parent.name}
+
+
+def run_one(row, args):
+    entry = dict(zip(COLUMNS, row))
+    copy = args.work / entry["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(args.root / part, copy / part, ignore=IGNORE)
+
+    target = copy / entry["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(entry["line"])
+    if number > len(lines) or lines[number - 1].strip() != entry["old"]:
+        return entry, "line gone"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + entry["new"] + "\n"
+    target.write_text("".join(lines))
+
+    # The watchdog of a test fails it, which is a kill. Our own wall-clock
+    # limit is not, because a slow host would then count as a kill.
+    test = subprocess.Popen(
+        [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+         entry["test"].removeprefix("dv/")],
+        cwd=copy / "dv", stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+        start_new_session=True)
+    try:
+        output, _ = test.communicate(timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(test.pid, signal.SIGKILL)
+        test.communicate()
+        return entry, "timeout"
+    (copy / "test.log").write_text(output)
+    if test.returncode == 0:
+        return entry, "survived"
+
+    # No results file means the simulation never ran, so the build failed
+    ran = any((copy / "build").glob("*/results_*.xml"))
+    return entry, "killed" if ran else "no build"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, default=ROOT)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--id", nargs="*", help="run these rows, joined or not")
+    args = parser.parse_args()
+
+    if not args.table.exists():
+        print(f"no mutant table at {args.table}")
+        return 1
+    text, rows = read_table(args.table)
+    waived = [r for r in rows if r[6]]
+    if len(waived) > MAX_WAIVERS:
+        print(f"{len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+        return 1
+    joined = joined_units(text)
+    chosen = [r for r in rows
+              if (r[0] in args.id if args.id else unit_of(r[1]) & joined)]
+    print(f"{len(chosen)} of {len(rows)} mutants to run, joined: {' '.join(sorted(joined))}")
+
+    args.work.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, args), chosen))
+
+    failed = 0
+    for entry, outcome in results:
+        waiver = entry["waiver"]
+        bad = outcome in ("survived", "timeout") and not waiver
+        failed += bad
+        note = f" (waived: {waiver})" if waiver and outcome != "killed" else ""
+        print(f"{entry['id']:5} {outcome:9} {entry['file']}:{entry['line']}{note}")
+    print(f"{failed} unwaived survivors")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
