@@ -143,6 +143,9 @@ def main():
         rel = path.relative_to(args.root).as_posix()
         if rel.startswith(("rtl/common/", "rtl/checkers/")) or path.name == "abd_top.v":
             continue
+        # Stubs of units not built yet have no logic to mutate
+        if "not built yet" in path.read_text():
+            continue
         for number, line in enumerate(path.read_text().splitlines(), 1):
             if (SKIP.match(line) or BARE_CONSTANT.match(line) or not mutations(line)
                     or (rel, str(number)) in taken):

@@ -1,5 +1,7 @@
 // Deterministic release buffer
 `include "abd_defines.vh"
+// The unit is not built yet, so its inputs are ignored and its outputs held idle
+/* verilator lint_off UNUSEDSIGNAL */
 module abd_det_release (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -30,4 +32,5 @@ module abd_det_release (
   assign st_det_slack_min = 16'hFFFF;
   assign ev_det_late      = 1'b0;
 
+/* verilator lint_on UNUSEDSIGNAL */
 endmodule

@@ -1,5 +1,7 @@
 // Deterministic-class send queue with launch stamp and deadline
 `include "abd_defines.vh"
+// The unit is not built yet, so its inputs are ignored and its outputs held idle
+/* verilator lint_off UNUSEDSIGNAL */
 module abd_det_tx (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -29,4 +31,5 @@ module abd_det_tx (
   assign dt_launch   = {`ABD_LAUNCH_W{1'b0}};
   assign dt_deadline = {`ABD_DEADLINE_W{1'b0}};
 
+/* verilator lint_on UNUSEDSIGNAL */
 endmodule

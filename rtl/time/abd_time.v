@@ -1,5 +1,7 @@
 // Time unit: time counter, sync exchange, PI servo and event scheduler
 `include "abd_defines.vh"
+// The unit is not built yet, so its inputs are ignored and its outputs held idle
+/* verilator lint_off UNUSEDSIGNAL */
 module abd_time (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -57,4 +59,5 @@ module abd_time (
   assign tp_event       = {`ABD_EVENTS{1'b0}};
   assign st_evt_pending = {`ABD_EVENTS{1'b0}};
 
+/* verilator lint_on UNUSEDSIGNAL */
 endmodule
