@@ -37,6 +37,8 @@ rtl/axi/abd_axi_slave_wbuf.v
 rtl/stream/abd_det_release.v
 rtl/stream/abd_det_tx.v
 rtl/stream/abd_stream.v
+rtl/stream/abd_stream_rx.v
+rtl/stream/abd_stream_tx.v
 rtl/time/abd_time.v
 rtl/regs/abd_regs.v
 rtl/abd_top.v
