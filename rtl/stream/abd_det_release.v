@@ -1,36 +1,304 @@
 // Deterministic release buffer
+//
+// We turn the 16-bit launch field of each arriving message into a full deadline on tm_mono, keep
+// the messages in arrival order in a single-port RAM, and release the head in the first cycle
+// whose time is at or after its deadline. The two oldest entries sit in flops, so a release never
+// waits on the RAM. A message released after its deadline, or flagged late by the sender, goes
+// out with m_det_late set.
 `include "abd_defines.vh"
-// The unit is not built yet, so its inputs are ignored and its outputs held idle
-/* verilator lint_off UNUSEDSIGNAL */
 module abd_det_release (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          ls_flush,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     ls_flush,
     // from rxcheck
-    input  wire                          rx_det_valid,
-    input  wire [        `ABD_DET_W-1:0] rx_det_msg,
-    input  wire [     `ABD_LAUNCH_W-1:0] rx_det_launch,
-    input  wire                          rx_det_late,
+    input  wire                     rx_det_valid,
+    input  wire [   `ABD_DET_W-1:0] rx_det_msg,
+    input  wire [`ABD_LAUNCH_W-1:0] rx_det_launch,
+    input  wire                     rx_det_late,
     // time and L
-    input  wire [       `ABD_TIME_W-1:0] tm_mono,
-    input  wire [                   7:0] cfg_det_l,
-    input  wire                          cfg_det_l_commit,
+    input  wire [  `ABD_TIME_W-1:0] tm_mono,
+    input  wire [              7:0] cfg_det_l,
+    input  wire                     cfg_det_l_commit,
     // deterministic master port, no ready
-    output wire                          m_det_valid,
-    output wire [        `ABD_DET_W-1:0] m_det_data,
-    output wire                          m_det_late,
+    output wire                     m_det_valid,
+    output wire [   `ABD_DET_W-1:0] m_det_data,
+    output wire                     m_det_late,
     // status and events
-    output wire [                   7:0] st_det_l_active,
-    output wire [                  15:0] st_det_slack_min,
-    output wire                          ev_det_late
+    output wire [              7:0] st_det_l_active,
+    output wire [             15:0] st_det_slack_min,
+    output wire                     ev_det_late
 );
 
-  assign m_det_valid      = 1'b0;
-  assign m_det_data       = {`ABD_DET_W{1'b0}};
-  assign m_det_late       = 1'b0;
-  assign st_det_l_active  = `ABD_DET_L_DEF;
-  assign st_det_slack_min = 16'hFFFF;
-  assign ev_det_late      = 1'b0;
+  localparam integer MW = `ABD_DET_W;
+  localparam integer LW = `ABD_LAUNCH_W;
+  localparam integer DW = `ABD_DEADLINE_W;
+  localparam integer EW = MW + DW + 1;
+  localparam integer DEPTH = `ABD_REL_DEPTH;
+  localparam integer AW = 5;
+  localparam integer SPAN_W = 14;
+  localparam integer SLACK_W = 17;
+  localparam integer CYC_W = 12;
+  // floor(x / 3) is (x * 2731) >> 13 for every x below 4,096
+  localparam [13:0] THIRD = 14'd2731;
+  // Default L of 96 cycles in 1/16 ns
+  localparam [SPAN_W-1:0] SPAN_DEF = 14'd4608;
 
-/* verilator lint_on UNUSEDSIGNAL */
+  // Time in 1/16 ns
+  wire [DW-1:0] now = tm_mono[DW+11:12];
+  wire [DW-1:0] now_up = now + {{(DW - 1) {1'b0}}, |tm_mono[11:0]};
+  wire [19:0] unused_time_high = tm_mono[`ABD_TIME_W-1:DW+12];
+  reg [DW-1:0] now_prev_reg;
+
+  // Committed L
+  wire [7:0] l_active;
+  wire l_apply;
+  wire [SPAN_W-1:0] span_active = {l_active, 5'd0} + {1'b0, l_active, 4'd0};
+  reg [DW-1:0] commit_reg;
+  reg [SPAN_W-1:0] span_old_reg;
+  reg [SPAN_W-1:0] span_new_reg;
+
+  // Deadline pipeline
+  reg a_valid_reg;
+  reg [MW-1:0] a_msg_reg;
+  reg a_late_reg;
+  reg [LW-1:0] a_delta_reg;
+  reg [DW-1:0] a_now_reg;
+  reg [DW-1:0] a_since_reg;
+  reg [SPAN_W-1:0] a_span_old_reg;
+  reg [SPAN_W-1:0] a_span_new_reg;
+
+  reg b_valid_reg;
+  reg [MW-1:0] b_msg_reg;
+  reg b_late_reg;
+  reg [LW-1:0] b_delta_reg;
+  reg [DW-1:0] b_base_reg;
+  reg [SPAN_W-1:0] b_span_reg;
+
+  reg c_valid_reg;
+  reg [MW-1:0] c_msg_reg;
+  reg c_late_reg;
+  reg [DW-1:0] c_deadline_reg;
+  reg [CYC_W-1:0] c_slack_ns_reg;
+
+  wire [DW-1:0] a_delta_wide = {{(DW - LW) {a_delta_reg[LW-1]}}, a_delta_reg};
+  wire [DW-1:0] a_before = a_since_reg - a_delta_wide;
+  wire [SPAN_W-1:0] a_span = a_before[DW-1] ? a_span_old_reg : a_span_new_reg;
+  wire [   SLACK_W-1:0] b_slack = {{(SLACK_W - SPAN_W) {1'b0}}, b_span_reg} -
+      {{(SLACK_W - LW) {b_delta_reg[LW-1]}}, b_delta_reg};
+
+  // Slack statistic
+  reg d_valid_reg;
+  reg [CYC_W-1:0] d_slack_ns_reg;
+  reg e_valid_reg;
+  reg [15:0] e_cycles_reg;
+  reg [15:0] slack_min_reg;
+  wire [CYC_W+13:0] d_product = d_slack_ns_reg * THIRD;
+  wire [15:0] d_cycles = {{(16 - CYC_W) {1'b0}}, d_product[CYC_W+12:13]};
+  wire unused_product = d_product[CYC_W+13];
+
+  // Buffer
+  reg [AW-1:0] wr_ptr_reg;
+  reg [AW-1:0] rd_ptr_reg;
+  reg [AW:0] ram_count_reg;
+  reg rd_inflight_reg;
+  wire [EW-1:0] ram_rdata;
+  wire [EW-1:0] c_entry = {c_late_reg, c_deadline_reg, c_msg_reg};
+  wire ram_empty = (ram_count_reg == {(AW + 1) {1'b0}});
+  wire ram_full = (ram_count_reg == DEPTH[AW:0]);
+
+  reg head_valid_reg;
+  reg [EW-1:0] head_reg;
+  reg next_valid_reg;
+  reg [EW-1:0] next_reg;
+
+  wire bypass;
+  wire wr;
+  wire rd;
+  wire push;
+  wire [EW-1:0] push_entry;
+
+  // Release
+  wire [DW-1:0] head_deadline = head_reg[MW+:DW];
+  wire [DW-1:0] head_wait = now - head_deadline;
+  wire [DW-1:0] head_past = now_prev_reg - head_deadline;
+  wire pop = head_valid_reg && !head_wait[DW-1];
+  wire overdue = !head_past[DW-1];
+
+  abd_det_commit u_commit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_det_l       (cfg_det_l),
+      .cfg_det_l_commit(cfg_det_l_commit),
+      .l_active        (l_active),
+      .l_apply         (l_apply)
+  );
+
+  // L before and after the last commit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_reg   <= {DW{1'b0}};
+      span_old_reg <= SPAN_DEF;
+      span_new_reg <= SPAN_DEF;
+    end else if (l_apply) begin
+      commit_reg   <= now_up;
+      span_old_reg <= span_new_reg;
+      span_new_reg <= span_active;
+    end
+  end
+
+  always @(posedge clk) begin
+    now_prev_reg <= now;
+  end
+
+  // Pipeline valids
+  always @(posedge clk) begin
+    if (!rst_n || ls_flush) begin
+      a_valid_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= rx_det_valid;
+      b_valid_reg <= a_valid_reg;
+      c_valid_reg <= b_valid_reg;
+    end
+  end
+
+  // Launch recovery
+  // The launch is at most a few hundred cycles old, well inside half the 4,096 ns wrap of the
+  // field, so the signed 16-bit distance from now gives the full value.
+  always @(posedge clk) begin
+    a_msg_reg      <= rx_det_msg;
+    a_late_reg     <= rx_det_late;
+    a_delta_reg    <= now[LW-1:0] - rx_det_launch;
+    a_now_reg      <= now;
+    a_since_reg    <= now - commit_reg;
+    a_span_old_reg <= span_old_reg;
+    a_span_new_reg <= span_new_reg;
+  end
+
+  // A message that arrives flagged late gets the arrival time as its deadline, because its launch
+  // field may have wrapped.
+  always @(posedge clk) begin
+    b_msg_reg   <= a_msg_reg;
+    b_late_reg  <= a_late_reg;
+    b_delta_reg <= a_delta_reg;
+    if (a_late_reg) begin
+      b_base_reg <= a_now_reg;
+      b_span_reg <= {SPAN_W{1'b0}};
+    end else begin
+      b_base_reg <= a_now_reg - a_delta_wide;
+      b_span_reg <= a_span;
+    end
+  end
+
+  // Deadline and slack
+  always @(posedge clk) begin
+    c_msg_reg      <= b_msg_reg;
+    c_late_reg     <= b_late_reg;
+    c_deadline_reg <= b_base_reg + {{(DW - SPAN_W) {1'b0}}, b_span_reg};
+    if (b_late_reg || b_slack[SLACK_W-1]) begin
+      c_slack_ns_reg <= {CYC_W{1'b0}};
+    end else begin
+      c_slack_ns_reg <= b_slack[CYC_W+3:4];
+    end
+  end
+
+  // Slack statistic
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_reg   <= 1'b0;
+      e_valid_reg   <= 1'b0;
+      slack_min_reg <= 16'hFFFF;
+    end else begin
+      d_valid_reg <= c_valid_reg;
+      e_valid_reg <= d_valid_reg;
+      if (e_valid_reg && e_cycles_reg < slack_min_reg) begin
+        slack_min_reg <= e_cycles_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    d_slack_ns_reg <= c_slack_ns_reg;
+    e_cycles_reg   <= d_cycles;
+  end
+
+  // RAM port
+  // The head pair is refilled only when the RAM is not written, and an entry goes straight to
+  // the flops when nothing older is in the RAM.
+  assign bypass = c_valid_reg && ram_empty && !rd_inflight_reg && !next_valid_reg;
+  assign wr = c_valid_reg && !bypass && !ram_full;
+  assign rd = !ls_flush && !wr && !ram_empty && !next_valid_reg &&
+      !(head_valid_reg && rd_inflight_reg);
+  assign push = bypass || rd_inflight_reg;
+  assign push_entry = rd_inflight_reg ? ram_rdata : c_entry;
+
+  abd_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(EW),
+      .AW   (AW)
+  ) u_ram (
+      .clk  (clk),
+      .ce   (wr || rd),
+      .we   (wr),
+      .addr (wr ? wr_ptr_reg : rd_ptr_reg),
+      .wdata(c_entry),
+      .rdata(ram_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || ls_flush) begin
+      wr_ptr_reg      <= {AW{1'b0}};
+      rd_ptr_reg      <= {AW{1'b0}};
+      ram_count_reg   <= {(AW + 1) {1'b0}};
+      rd_inflight_reg <= 1'b0;
+    end else begin
+      if (wr) begin
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (rd) begin
+        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      end
+      ram_count_reg   <= ram_count_reg + {{AW{1'b0}}, wr} - {{AW{1'b0}}, rd};
+      rd_inflight_reg <= rd;
+    end
+  end
+
+  // Head pair
+  always @(posedge clk) begin
+    if (!rst_n || ls_flush) begin
+      head_valid_reg <= 1'b0;
+      next_valid_reg <= 1'b0;
+    end else begin
+      if (pop) begin
+        head_valid_reg <= next_valid_reg || push;
+        next_valid_reg <= next_valid_reg && push;
+      end else if (push) begin
+        head_valid_reg <= 1'b1;
+        next_valid_reg <= head_valid_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      head_reg <= next_valid_reg ? next_reg : push_entry;
+      next_reg <= push_entry;
+    end else if (push) begin
+      if (head_valid_reg) begin
+        next_reg <= push_entry;
+      end else begin
+        head_reg <= push_entry;
+      end
+    end
+  end
+
+  // Outputs
+  assign m_det_valid      = pop;
+  assign m_det_data       = head_reg[MW-1:0];
+  assign m_det_late       = pop && (head_reg[EW-1] || overdue);
+  assign ev_det_late      = m_det_late;
+  assign st_det_l_active  = l_active;
+  assign st_det_slack_min = slack_min_reg;
+
 endmodule
