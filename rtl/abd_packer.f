@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/flit/abd_packer_buf.v
+rtl/flit/abd_packer_plan.v
+rtl/flit/abd_packer_copy.v
+rtl/flit/abd_packer.v
+rtl/flit/abd_credit.v
