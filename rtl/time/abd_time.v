@@ -1,63 +1,171 @@
-// Time unit: time counter, sync exchange, PI servo and event scheduler
+// Time unit
 `include "abd_defines.vh"
-// The unit is not built yet, so its inputs are ignored and its outputs held idle
-/* verilator lint_off UNUSEDSIGNAL */
+// tm_mono is a monotonic base that only the servo trims and, before lock,
+// steps; tm_time adds an offset that software sets or steps on the master and
+// that the slave copies from the master's time flits. Both dies exchange
+// numbered time flits, and the slave steers its base onto the master's with a
+// PI servo. Eight timers fire at absolute visible times.
 module abd_time (
-    input  wire                              clk,
-    input  wire                              rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // configuration
-    input  wire                              cfg_time_master,
-    input  wire [                      31:0] cfg_time_inc,
-    input  wire [                      15:0] cfg_sync_interval,
-    input  wire [                       7:0] cfg_servo_gain,
-    input  wire [                      31:0] cfg_servo_step,
-    input  wire                              cfg_time_set,
-    input  wire                              cfg_time_step,
-    input  wire [           `ABD_TIME_W-1:0] cfg_time_value,
-    input  wire                              cfg_evt_wr,
-    input  wire [                       2:0] cfg_evt_idx,
-    input  wire [           `ABD_TIME_W-1:0] cfg_evt_time,
-    input  wire                              cfg_evt_cancel,
+    input  wire                           cfg_time_master,
+    input  wire [                   31:0] cfg_time_inc,
+    input  wire [                   15:0] cfg_sync_interval,
+    input  wire [                    7:0] cfg_servo_gain,
+    input  wire [                   31:0] cfg_servo_step,
+    input  wire                           cfg_time_set,
+    input  wire                           cfg_time_step,
+    input  wire [        `ABD_TIME_W-1:0] cfg_time_value,
+    input  wire                           cfg_evt_wr,
+    input  wire [                    2:0] cfg_evt_idx,
+    input  wire [        `ABD_TIME_W-1:0] cfg_evt_time,
+    input  wire                           cfg_evt_cancel,
     // link state
-    input  wire                              ls_active,
-    input  wire                              ls_retrain,
+    input  wire                           ls_active,
+    input  wire                           ls_retrain,
     // time flit send
-    output wire                              tm_tx_req,
-    output wire [   `ABD_TIME_PAYLOAD_W-1:0] tm_tx_payload,
-    input  wire                              pk_tm_ack,
-    input  wire                              lt_time_stamp_valid,
-    input  wire [           `ABD_TIME_W-1:0] lt_time_stamp,
+    output wire                           tm_tx_req,
+    output wire [`ABD_TIME_PAYLOAD_W-1:0] tm_tx_payload,
+    input  wire                           pk_tm_ack,
+    input  wire                           lt_time_stamp_valid,
+    input  wire [        `ABD_TIME_W-1:0] lt_time_stamp,
     // time flit receive
-    input  wire                              rx_time_valid,
-    input  wire [   `ABD_TIME_PAYLOAD_W-1:0] rx_time_payload,
-    input  wire [           `ABD_TIME_W-1:0] rx_time_stamp,
+    input  wire                           rx_time_valid,
+    input  wire [`ABD_TIME_PAYLOAD_W-1:0] rx_time_payload,
+    input  wire [        `ABD_TIME_W-1:0] rx_time_stamp,
     // time to other units
-    output wire [           `ABD_TIME_W-1:0] tm_mono,
-    output wire [           `ABD_TIME_W-1:0] tm_time,
-    output wire                              tm_locked,
-    output wire [                      31:0] tm_offset,
+    output wire [        `ABD_TIME_W-1:0] tm_mono,
+    output wire [        `ABD_TIME_W-1:0] tm_time,
+    output wire                           tm_locked,
+    output wire [                   31:0] tm_offset,
     // timing port
-    output wire [           `ABD_TIME_W-1:0] tp_time,
-    output wire                              tp_locked,
-    input  wire                              tp_sched_valid,
-    output wire                              tp_sched_ready,
-    input  wire [                       2:0] tp_sched_idx,
-    input  wire [           `ABD_TIME_W-1:0] tp_sched_time,
-    output wire [          `ABD_EVENTS-1:0]  tp_event,
-    output wire [          `ABD_EVENTS-1:0]  st_evt_pending
+    output wire [        `ABD_TIME_W-1:0] tp_time,
+    output wire                           tp_locked,
+    input  wire                           tp_sched_valid,
+    output wire                           tp_sched_ready,
+    input  wire [                    2:0] tp_sched_idx,
+    input  wire [        `ABD_TIME_W-1:0] tp_sched_time,
+    output wire [        `ABD_EVENTS-1:0] tp_event,
+    output wire [        `ABD_EVENTS-1:0] st_evt_pending
 );
 
-  assign tm_tx_req      = 1'b0;
-  assign tm_tx_payload  = {`ABD_TIME_PAYLOAD_W{1'b0}};
-  assign tm_mono        = {`ABD_TIME_W{1'b0}};
-  assign tm_time        = {`ABD_TIME_W{1'b0}};
-  assign tm_locked      = 1'b0;
-  assign tm_offset      = 32'd0;
-  assign tp_time        = {`ABD_TIME_W{1'b0}};
-  assign tp_locked      = 1'b0;
-  assign tp_sched_ready = 1'b0;
-  assign tp_event       = {`ABD_EVENTS{1'b0}};
-  assign st_evt_pending = {`ABD_EVENTS{1'b0}};
+  // Servo and lock
+  wire                   mono_step;
+  wire [`ABD_TIME_W-1:0] mono_step_value;
+  wire                   slew_start;
+  wire [           32:0] slew_rate;
+  wire [           31:0] rate_trim;
+  wire                   servo_locked;
 
-/* verilator lint_on UNUSEDSIGNAL */
+  // Exchange results
+  wire                   far_valid;
+  wire                   far_master;
+  wire [`ABD_TIME_W-1:0] far_offset;
+  wire                   meas_valid;
+  wire                   meas_master;
+  wire [`ABD_TIME_W-1:0] meas_offset;
+  wire [`ABD_TIME_W-1:0] offset;
+
+  // Software changes to the offset
+  wire                   offset_set = cfg_time_master && cfg_time_set;
+  wire                   offset_step = cfg_time_master && cfg_time_step && !cfg_time_set;
+  wire                   offset_copy = !cfg_time_master && far_valid && far_master;
+  wire                   link_lost = !ls_active && !ls_retrain;
+  wire                   flush = link_lost || mono_step;
+
+  abd_time_count u_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_time_inc   (cfg_time_inc),
+      .rate_trim      (rate_trim),
+      .slew_start     (slew_start),
+      .slew_rate      (slew_rate),
+      .mono_step      (mono_step),
+      .mono_step_value(mono_step_value),
+      .offset_set     (offset_set),
+      .offset_step    (offset_step),
+      .offset_copy    (offset_copy),
+      .offset_value   (offset_copy ? far_offset : cfg_time_value),
+      .mono           (tm_mono),
+      .visible        (tm_time),
+      .offset         (offset)
+  );
+
+  abd_time_sync u_sync (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_time_master    (cfg_time_master),
+      .cfg_sync_interval  (cfg_sync_interval),
+      .ls_active          (ls_active),
+      .flush              (flush),
+      .offset             (offset),
+      .tm_tx_req          (tm_tx_req),
+      .tm_tx_payload      (tm_tx_payload),
+      .pk_tm_ack          (pk_tm_ack),
+      .lt_time_stamp_valid(lt_time_stamp_valid),
+      .lt_time_stamp      (lt_time_stamp),
+      .rx_time_valid      (rx_time_valid),
+      .rx_time_payload    (rx_time_payload),
+      .rx_time_stamp      (rx_time_stamp),
+      .far_valid          (far_valid),
+      .far_master         (far_master),
+      .far_offset         (far_offset),
+      .meas_valid         (meas_valid),
+      .meas_master        (meas_master),
+      .meas_offset        (meas_offset)
+  );
+
+  abd_time_servo u_servo (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_time_master(cfg_time_master),
+      .cycle_length   (cfg_time_inc[31:8]),
+      .cfg_servo_gain (cfg_servo_gain),
+      .cfg_servo_step (cfg_servo_step),
+      .ls_active      (ls_active),
+      .ls_retrain     (ls_retrain),
+      .meas_valid     (meas_valid),
+      .meas_master    (meas_master),
+      .meas_offset    (meas_offset),
+      .mono_step      (mono_step),
+      .mono_step_value(mono_step_value),
+      .slew_start     (slew_start),
+      .slew_rate      (slew_rate),
+      .rate_trim      (rate_trim),
+      .locked         (servo_locked),
+      .offset_ns      (tm_offset)
+  );
+
+  abd_time_events u_events (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .visible       (tm_time),
+      .cfg_evt_wr    (cfg_evt_wr),
+      .cfg_evt_idx   (cfg_evt_idx),
+      .cfg_evt_time  (cfg_evt_time),
+      .cfg_evt_cancel(cfg_evt_cancel),
+      .tp_sched_valid(tp_sched_valid),
+      .tp_sched_ready(tp_sched_ready),
+      .tp_sched_idx  (tp_sched_idx),
+      .tp_sched_time (tp_sched_time),
+      .tp_event      (tp_event),
+      .st_evt_pending(st_evt_pending)
+  );
+
+  // The master is locked whenever the link is up
+  reg master_locked_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_lost) begin
+      master_locked_reg <= 1'b0;
+    end else if (ls_active) begin
+      master_locked_reg <= 1'b1;
+    end
+  end
+
+  assign tm_locked = cfg_time_master ? master_locked_reg : servo_locked;
+  assign tp_time   = tm_time;
+  assign tp_locked = tm_locked;
+
 endmodule

@@ -1,0 +1,136 @@
+Time unit
+=========
+
+The time unit is four modules under ``abd_time``. ``abd_time_count`` holds
+the base, the offset and the output registers. ``abd_time_sync`` sends and
+receives time flits and turns four matching stamps into a measured offset.
+``abd_time_servo`` turns measurements into a step, a slew, a trim and the
+lock. ``abd_time_events`` holds the eight timers and the timing-port stage.
+
+.. code-block:: text
+
+   cfg_time_inc + trim --> base reg --> + slew --> inc reg --+
+                                                            v
+   mono_step ---------------------------------------> low half (40 b) --carry--> high half (40 b)
+                                                            |                        |
+                                                            +--> low view ----------+--> tm_mono reg
+                                                                                     +--> + offset --> tm_time reg
+
+   tm_tx_req/payload <-- interval timer, payload snapshot <-- last departure, last arrival
+   rx_time_* --> stage --> look up t2, t3 by number --> t2-t1, t4-t3 --> offset, delay --> servo
+
+   servo: magnitude --> compare, clamp --> shift by gains --> step / slew / trim / lock
+
+Time base
+---------
+
+The base is an 80-bit accumulator, 48 bits of ns and 32 of fraction. An
+80-bit add does not fit in a 3 ns cycle at the slow corner, so we split it
+into two 40-bit halves and let the low half run one cycle ahead. Its carry
+(two bits, because a step adds a third operand) is registered and added into
+the high half in the next cycle, and a delayed copy of the low half lines up
+with the high half. The value ``{high, low view}`` is therefore always
+consistent, and it is simply one cycle late, which nobody can see because
+``tm_mono`` and ``tm_time`` are both registered from it.
+
+The increment is built in two registered steps (nominal plus trim, then plus
+slew), so no add in the loop is wider than 40 bits and the three-input add in
+each half is a carry-save level in front of one adder. A servo step enters as
+the third operand, its low 40 bits at once and its high 40 bits one cycle
+later, which matches the skew. ``tm_time`` is ``tm_mono`` plus the offset, a
+64-bit add from flops to flops.
+
+For example, a step of -1,000 ns asked for in cycle ``s`` reaches the low half
+in cycle ``s+1``, the high half in cycle ``s+2`` and ``tm_mono`` in cycle
+``s+3``. The checker allows ``tm_mono`` to fall only in that cycle.
+
+Exchange and measurement
+------------------------
+
+The departure and arrival records are two entries each, indexed by the low
+bit of the flit number, with the full number kept beside the stamp. Two are
+enough because the far flit always names either our latest departure or the
+one before it, and our latest arrival is written after the lookup. The
+receive side is a four-stage pipeline (payload, lookup, two differences,
+sum and difference), one measurement per time flit.
+
+The payload is captured in the cycle the request rises and stays fixed until
+``pk_tm_ack``. A departure stamp is paired with the number of the flit last
+handed over, which is safe because the lane unit stamps time flits in the
+order the packer hands them over and the interval is far longer than the
+send pipeline.
+
+Servo
+-----
+
+The servo takes four cycles per measurement: magnitude, comparisons and
+clamp, gain shifts, then the action. The slew is always 64 cycles long, and
+the per-cycle amount is the offset shifted left by 10 (from 2^-16 ns to
+2^-32 ns per cycle over 64 cycles) and then right by ``P``. The total
+therefore matches the shifted offset exactly and does not depend on the sync
+interval. Offsets are clamped to 32 ns before scaling, so the slew never
+exceeds 0.5 ns per cycle and the base always moves forward.
+
+Stamps are whole cycles, so with independent clocks a measurement is close to
+a multiple of half a cycle. It stays at zero while the clock phases drift and
+then jumps by half a cycle, which is also where the dead band ends. The trim
+therefore moves in a few large corrections rather than smoothly, and it must
+not overreact to them. The rate shift carries a fixed extra 12 for that
+reason. With an extra shift of only 8 the trim swung by about 300 ppm and the
+offset reached 3.06 ns in the 100 ppm test. With 12 the worst offset is 1.6 ns
+and the trim stays between 20 and 95 ppm, the slews making up the rest of the
+100 ppm.
+
+The master runs the same exchange logic and reports its own measured offset
+on ``tm_offset``, but the servo ignores its measurements, so its base is never
+trimmed or stepped.
+
+Timers
+------
+
+Every timer compares its target with ``tm_time`` in every cycle into a
+register, so a 64-bit compare sits alone between flops. A target written in
+the last cycle has not been compared yet, and a ``fresh`` bit blocks the
+firing for that one cycle. The timing-port stage drains in the first cycle
+without a register pulse, so the register path never waits.
+
+Timing
+------
+
+The widest logic between flops is one 64-bit add or compare (visible time,
+offset set, one-way differences, timer compares) or a 40-bit three-input add
+with a mux (the base halves). Synthesis has not been run on the unit yet.
+
+Results
+-------
+
+The unit testbench joins two ``abd_time`` instances through a Python model of
+the flit path. Each direction has four cycles from handover to the PHY plus
+up to two cycles of PHY gaps, 24 ns on the wire and six cycles from the
+earliest lane to ``rx_time_valid``. One direction adds two cycles of deskew
+wait that the arrival stamp does not see. The sync interval is 256 cycles and
+the gains are 0x42. The offset is measured at every slave clock edge against
+the master's time interpolated to that instant.
+
+==========================================  ==================================
+Run                                         Result
+==========================================  ==================================
+shared clock, lock                          1,819 cycles after reset
+shared clock, offset after lock             0 over 38,181 cycles, bases equal
+slave clock 100 ppm slow, lock              1,826 cycles
+slave clock 100 ppm slow, offset            1.6 ns worst over 78,174 cycles,
+                                            0.6 ns from cycle 13,826 on
+master clock 100 ppm slow, lock             1,824 cycles
+master clock 100 ppm slow, offset           1.6 ns worst over 48,176 cycles
+three lost time flits while locked          offset stays 0, no step, locked
+retrain of 3,000 cycles at 100 ppm          trim held, 1.05 ns worst
+relock after a link loss at 100 ppm         1,311 cycles, 1.0 ns worst after
+master steps of +1,000, -300 and +7 ns      slave follows, bases unchanged
+timers with random steps                    58 firings, all as predicted
+timers through the timing port              3,047 transfers, 948 stalls
+==========================================  ==================================
+
+After lock at 100 ppm the trim stays at zero for about 8,000 cycles, because
+the measurement reads zero until the offset has drifted by half a cycle. The
+first corrections then bring the trim to the right side of the clock
+difference.

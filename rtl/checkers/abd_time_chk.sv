@@ -1,0 +1,90 @@
+// Time unit assertions
+`include "abd_defines.vh"
+module abd_time_chk (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           cfg_time_master,
+    input logic                           ls_active,
+    input logic                           tm_tx_req,
+    input logic [`ABD_TIME_PAYLOAD_W-1:0] tm_tx_payload,
+    input logic                           pk_tm_ack,
+    input logic [        `ABD_TIME_W-1:0] tm_mono,
+    input logic                           tm_locked,
+    input logic                           tp_sched_ready,
+    input logic [        `ABD_EVENTS-1:0] tp_event,
+    input logic [        `ABD_EVENTS-1:0] st_evt_pending,
+    input logic                           mono_step,
+    input logic                           servo_locked
+);
+
+  // The base steps three cycles after the servo asks for it
+  property p_mono_rises;
+    @(posedge clk) disable iff (!rst_n) ($past(
+        rst_n, 4
+    ) && !$past(
+        mono_step, 3
+    )) |-> $signed(
+        tm_mono - $past(tm_mono)
+    ) > 0;
+  endproperty
+  a_mono_rises :
+  assert property (p_mono_rises);
+
+  // Send request
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tm_tx_req && !pk_tm_ack && ls_active) |=> tm_tx_req);
+  a_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tm_tx_req && !pk_tm_ack && ls_active) |=> $stable(
+      tm_tx_payload
+  ));
+  a_req_needs_link :
+  assert property (@(posedge clk) disable iff (!rst_n) tm_tx_req |-> $past(ls_active));
+
+  // Quiet in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> (!tm_tx_req && !tp_sched_ready && tp_event == '0));
+
+  // Timers
+  generate
+    for (genvar i = 0; i < `ABD_EVENTS; i++) begin : g_event
+      a_event_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n) tp_event[i] |=> !tp_event[i]);
+      a_event_was_pending :
+      assert property (@(posedge clk) disable iff (!rst_n) tp_event[i] |-> ($past(
+          st_evt_pending[i]
+      ) && !st_evt_pending[i]));
+    end
+  endgenerate
+
+  // Servo
+  a_step_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) mono_step |-> !servo_locked);
+  a_master_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_time_master |-> !mono_step);
+  a_lock_needs_link :
+  assert property (@(posedge clk) disable iff (!rst_n) (tm_locked && cfg_time_master) |-> $past(
+      ls_active
+  ) || $past(
+      tm_locked
+  ));
+
+endmodule
+
+bind abd_time abd_time_chk u_time_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_time_master(cfg_time_master),
+    .ls_active      (ls_active),
+    .tm_tx_req      (tm_tx_req),
+    .tm_tx_payload  (tm_tx_payload),
+    .pk_tm_ack      (pk_tm_ack),
+    .tm_mono        (tm_mono),
+    .tm_locked      (tm_locked),
+    .tp_sched_ready (tp_sched_ready),
+    .tp_event       (tp_event),
+    .st_evt_pending (st_evt_pending),
+    .mono_step      (u_servo.step_reg),
+    .servo_locked   (u_servo.locked_reg)
+);

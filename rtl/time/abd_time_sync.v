@@ -1,0 +1,277 @@
+// Time flit exchange and offset measurement
+`include "abd_defines.vh"
+// Every sync interval we send a numbered time flit that carries the departure
+// stamp of our previous time flit and the arrival stamp of the last one we got,
+// each with its flit number. When a far flit arrives we look up our own two
+// stamps by those numbers, and a measurement is made only when all four
+// stamps belong together. Offset and delay then come from two subtractions.
+module abd_time_sync (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           cfg_time_master,
+    input  wire [                   15:0] cfg_sync_interval,
+    input  wire                           ls_active,
+    input  wire                           flush,
+    input  wire [        `ABD_TIME_W-1:0] offset,
+    // time flit send
+    output wire                           tm_tx_req,
+    output wire [`ABD_TIME_PAYLOAD_W-1:0] tm_tx_payload,
+    input  wire                           pk_tm_ack,
+    input  wire                           lt_time_stamp_valid,
+    input  wire [        `ABD_TIME_W-1:0] lt_time_stamp,
+    // time flit receive
+    input  wire                           rx_time_valid,
+    input  wire [`ABD_TIME_PAYLOAD_W-1:0] rx_time_payload,
+    input  wire [        `ABD_TIME_W-1:0] rx_time_stamp,
+    // results
+    output wire                           far_valid,
+    output wire                           far_master,
+    output wire [        `ABD_TIME_W-1:0] far_offset,
+    output wire                           meas_valid,
+    output wire                           meas_master,
+    output wire [        `ABD_TIME_W-1:0] meas_offset
+);
+
+  localparam integer NumW = 8;
+  localparam integer TimeW = `ABD_TIME_W;
+
+  // Payload fields
+  localparam integer PlNumLo = 0;
+  localparam integer PlMaster = 8;
+  localparam integer PlDepValid = 9;
+  localparam integer PlArrValid = 10;
+  localparam integer PlDepNumLo = 16;
+  localparam integer PlArrNumLo = 24;
+  localparam integer PlDepLo = 32;
+  localparam integer PlArrLo = 96;
+  localparam integer PlOffsetLo = 160;
+
+  // Interval timer
+  reg [15:0] interval_reg;
+  reg req_reg;
+  wire interval_done = (cfg_sync_interval != 16'd0) && (interval_reg >= cfg_sync_interval - 16'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n || !ls_active) begin
+      interval_reg <= 16'd0;
+    end else if (interval_done) begin
+      interval_reg <= 16'd0;
+    end else begin
+      interval_reg <= interval_reg + 16'd1;
+    end
+  end
+
+  // Departure records
+  reg  [ NumW-1:0] tx_num_reg;
+  reg              ack_wait_reg;
+  reg  [ NumW-1:0] ack_num_reg;
+  reg  [      1:0] dep_valid_reg;
+  reg  [ NumW-1:0] dep_num_reg                                      [0:1];
+  reg  [TimeW-1:0] dep_stamp_reg                                    [0:1];
+  reg              dep_last_reg;
+
+  wire             stamp_take = lt_time_stamp_valid && ack_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_num_reg    <= {NumW{1'b0}};
+      ack_wait_reg  <= 1'b0;
+      ack_num_reg   <= {NumW{1'b0}};
+      dep_valid_reg <= 2'b00;
+      dep_last_reg  <= 1'b0;
+    end else begin
+      if (pk_tm_ack && req_reg) begin
+        tx_num_reg  <= tx_num_reg + 1'b1;
+        ack_num_reg <= tx_num_reg;
+      end
+
+      if (flush) begin
+        ack_wait_reg <= 1'b0;
+      end else if (pk_tm_ack && req_reg) begin
+        ack_wait_reg <= 1'b1;
+      end else if (stamp_take) begin
+        ack_wait_reg <= 1'b0;
+      end
+
+      if (flush) begin
+        dep_valid_reg <= 2'b00;
+      end else if (stamp_take) begin
+        dep_valid_reg[ack_num_reg[0]] <= 1'b1;
+        dep_last_reg                  <= ack_num_reg[0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stamp_take) begin
+      dep_num_reg[ack_num_reg[0]]   <= ack_num_reg;
+      dep_stamp_reg[ack_num_reg[0]] <= lt_time_stamp;
+    end
+  end
+
+  // Arrival records
+  reg [                    1:0] arr_valid_reg;
+  reg [               NumW-1:0] arr_num_reg   [0:1];
+  reg [              TimeW-1:0] arr_stamp_reg [0:1];
+  reg                           arr_last_reg;
+
+  // Send request and payload
+  reg [`ABD_TIME_PAYLOAD_W-1:0] payload_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !ls_active) begin
+      req_reg <= 1'b0;
+    end else if (pk_tm_ack && req_reg) begin
+      req_reg <= 1'b0;
+    end else if (interval_done && !req_reg) begin
+      req_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (interval_done && !req_reg) begin
+      payload_reg                    <= {`ABD_TIME_PAYLOAD_W{1'b0}};
+      payload_reg[PlNumLo+:NumW]     <= tx_num_reg;
+      payload_reg[PlMaster]          <= cfg_time_master;
+      payload_reg[PlDepValid]        <= dep_valid_reg[dep_last_reg];
+      payload_reg[PlArrValid]        <= arr_valid_reg[arr_last_reg];
+      payload_reg[PlDepNumLo+:NumW]  <= dep_num_reg[dep_last_reg];
+      payload_reg[PlArrNumLo+:NumW]  <= arr_num_reg[arr_last_reg];
+      payload_reg[PlDepLo+:TimeW]    <= dep_stamp_reg[dep_last_reg];
+      payload_reg[PlArrLo+:TimeW]    <= arr_stamp_reg[arr_last_reg];
+      payload_reg[PlOffsetLo+:TimeW] <= offset;
+    end
+  end
+
+  assign tm_tx_req     = req_reg && rst_n;
+  assign tm_tx_payload = payload_reg;
+
+  // Receive stage
+  reg             rx_valid_reg;
+  reg [ NumW-1:0] rx_num_reg;
+  reg             rx_master_reg;
+  reg             rx_dep_valid_reg;
+  reg             rx_arr_valid_reg;
+  reg [ NumW-1:0] rx_dep_num_reg;
+  reg [ NumW-1:0] rx_arr_num_reg;
+  reg [TimeW-1:0] rx_dep_reg;
+  reg [TimeW-1:0] rx_arr_reg;
+  reg [TimeW-1:0] rx_offset_reg;
+  reg [TimeW-1:0] rx_stamp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rx_valid_reg <= 1'b0;
+    end else begin
+      rx_valid_reg <= rx_time_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rx_time_valid) begin
+      rx_num_reg       <= rx_time_payload[PlNumLo+:NumW];
+      rx_master_reg    <= rx_time_payload[PlMaster];
+      rx_dep_valid_reg <= rx_time_payload[PlDepValid];
+      rx_arr_valid_reg <= rx_time_payload[PlArrValid];
+      rx_dep_num_reg   <= rx_time_payload[PlDepNumLo+:NumW];
+      rx_arr_num_reg   <= rx_time_payload[PlArrNumLo+:NumW];
+      rx_dep_reg       <= rx_time_payload[PlDepLo+:TimeW];
+      rx_arr_reg       <= rx_time_payload[PlArrLo+:TimeW];
+      rx_offset_reg    <= rx_time_payload[PlOffsetLo+:TimeW];
+      rx_stamp_reg     <= rx_time_stamp;
+    end
+  end
+
+  // Stamp matching
+  wire t2_found = rx_dep_valid_reg && arr_valid_reg[rx_dep_num_reg[0]] &&
+                  (arr_num_reg[rx_dep_num_reg[0]] == rx_dep_num_reg);
+  wire t3_found = rx_arr_valid_reg && dep_valid_reg[rx_arr_num_reg[0]] &&
+                  (dep_num_reg[rx_arr_num_reg[0]] == rx_arr_num_reg);
+
+  reg match_valid_reg;
+  reg match_master_reg;
+  reg [TimeW-1:0] t1_reg;
+  reg [TimeW-1:0] t2_reg;
+  reg [TimeW-1:0] t3_reg;
+  reg [TimeW-1:0] t4_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      match_valid_reg <= 1'b0;
+      arr_valid_reg   <= 2'b00;
+      arr_last_reg    <= 1'b0;
+    end else begin
+      match_valid_reg <= rx_valid_reg && t2_found && t3_found;
+      if (rx_valid_reg) begin
+        arr_valid_reg[rx_num_reg[0]] <= 1'b1;
+        arr_last_reg                 <= rx_num_reg[0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rx_valid_reg) begin
+      arr_num_reg[rx_num_reg[0]]   <= rx_num_reg;
+      arr_stamp_reg[rx_num_reg[0]] <= rx_stamp_reg;
+      match_master_reg             <= rx_master_reg;
+      t1_reg                       <= rx_dep_reg;
+      t2_reg                       <= arr_stamp_reg[rx_dep_num_reg[0]];
+      t3_reg                       <= dep_stamp_reg[rx_arr_num_reg[0]];
+      t4_reg                       <= rx_arr_reg;
+    end
+  end
+
+  // One-way differences
+  reg             diff_valid_reg;
+  reg             diff_master_reg;
+  reg [TimeW-1:0] there_reg;
+  reg [TimeW-1:0] back_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      diff_valid_reg <= 1'b0;
+    end else begin
+      diff_valid_reg <= match_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (match_valid_reg) begin
+      diff_master_reg <= match_master_reg;
+      there_reg       <= t2_reg - t1_reg;
+      back_reg        <= t4_reg - t3_reg;
+    end
+  end
+
+  // Offset and delay
+  reg             sum_valid_reg;
+  reg             sum_master_reg;
+  reg [TimeW-1:0] twice_offset_reg;
+  reg [  TimeW:0] twice_delay_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sum_valid_reg <= 1'b0;
+    end else begin
+      sum_valid_reg <= diff_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (diff_valid_reg) begin
+      sum_master_reg   <= diff_master_reg;
+      twice_offset_reg <= there_reg - back_reg;
+      twice_delay_reg  <= {there_reg[TimeW-1], there_reg} + {back_reg[TimeW-1], back_reg};
+    end
+  end
+
+  // A negative path delay means the stamps cannot belong together, so we drop it
+  assign meas_valid  = sum_valid_reg && !twice_delay_reg[TimeW];
+  assign meas_master = sum_master_reg;
+  assign meas_offset = {twice_offset_reg[TimeW-1], twice_offset_reg[TimeW-1:1]};
+
+  assign far_valid   = rx_valid_reg;
+  assign far_master  = rx_master_reg;
+  assign far_offset  = rx_offset_reg;
+
+endmodule
