@@ -1,0 +1,361 @@
+Top-level verification
+======================
+
+The top-level testbench puts two complete adapters back to back, each with its
+own clock and reset, and joins their lanes through a channel model written in
+Python. Both hosts issue AXI traffic at the same time, the far memories answer
+it, and one transaction-level reference model predicts every response, every
+byte of read data, the final contents of both memories and a cycle window for
+every delivery. The testbench and the model are written from the interface
+specification, the flit format and the lane specification. They look at the
+ports of ``abd_top`` only, so the same tests hold whatever the units do inside.
+
+Testbench
+---------
+
+``dv/top/abd_tb_top.sv`` instantiates ``abd_top`` twice (``u_die_a`` and
+``u_die_b``) and brings every port of both out under the prefix ``a_`` or
+``b_``. The sideband bits are wired straight across, and two inputs
+(``sb_cut_ab`` and ``sb_cut_ba``) hold a direction at its idle level so that a
+test can lose sideband messages. Everything else is driven from Python.
+
+==============================  ===============================================================================
+File                            Contents
+==============================  ===============================================================================
+``dv/top/abd_tb_top.sv``        the two adapters and the sideband wiring
+``dv/lib/abd_tb_env.py``        clocks, resets, the per-die loop, register access, traffic generators, watchdog
+``dv/lib/abd_tb_channel.py``    lane channel and PHY ready gaps
+``dv/lib/abd_tb_axi.py``        burst arithmetic, AXI host, out-of-order far memory
+``dv/lib/abd_tb_model.py``      reference model, scoreboard, address book, cover points
+``dv/lib/abd_tb_flit.py``       flit monitor on the transmit lanes
+``dv/lib/abd_tb_run.py``        shared build and run helper for pytest
+``dv/top/tb_*.py``              one cocotb test module per pytest function
+``dv/top/test_*.py``            pytest functions
+==============================  ===============================================================================
+
+Each die has a single cocotb coroutine that runs on its clock and steps the
+channel ports, the AXI host and the far memory in turn, because one wake-up per
+cycle is much cheaper in cocotb than one per model. Signals are read raw and
+written only when they change. With the full design the testbench runs 600 to
+1,000 cycles of both dies a second, of which the Python side takes about 200 µs
+a cycle.
+
+Clocks and resets
+~~~~~~~~~~~~~~~~~
+
+The simulation precision is 1 fs. With a shared clock both dies run at
+3,000,000 fs. With 100 ppm clocks die ``b`` runs at 3,000,300 fs. The two
+resets are separate and synchronous. A test starts both dies from Verilator's
+random initial state (``+verilator+rand+reset+2``) and holds both resets low
+for 20 cycles.
+
+Channel
+~~~~~~~
+
+Each direction is one ``LaneChannel``. A word that the sender's PHY takes at
+time ``t`` (``phy_tx_ready`` high at a clock edge) is offered to the receiver
+at its first clock edge at or after ``t + 8 * T`` (``T`` the sender's period)
+and sampled at the edge after that, so the channel adds 8 to 9 cycles each
+way. A receive cycle with no word due has ``phy_rx_valid`` low. With different
+clocks the channel moves words between the two clock domains this way, and
+the receiver sees gaps. It never sees more words than it can take, because each
+PHY drops ``phy_tx_ready`` for one cycle in every 2,000 to 4,000, which is a
+rate margin of at least 250 ppm. The queue depth is recorded and the 100 ppm
+test checks it.
+
+The impairments are:
+
+* per-lane skew of 0 to 2 words (lane ``l`` carries the word sent
+  ``skew[l]`` words before the one on a lane with no skew),
+* lane reversal (transmit lane ``k`` arrives on receive lane ``17 - k``),
+* bit errors at a rate per word, at chosen word numbers, and in bursts of
+  consecutive words, each a single flipped bit on a random lane of 0 to 15,
+* lane failure, stuck at zero, stuck at one, or random data.
+
+At 16 lanes a flit is two words, so one error per 500 flits is a rate of one
+per 1,000 words.
+
+Flit monitor
+~~~~~~~~~~~~
+
+A ``FlitMonitor`` can sit on either direction, before the impairments. It
+follows the transmitter as the lane specification describes it. It finds the
+alignment markers, descrambles each data word with the PRBS31 keystream of its
+frame position (checked against the table in the lane specification), takes
+as the lane map the first choice of 16 lanes and order under which the beat
+passes its CRC, and decodes the header of every flit at 16 lanes. An idle flit
+passes under several maps, so the map is searched again whenever a beat fails. It counts sequenced, null and
+time flits, naks (changes of nak id) and rewinds (a sequenced flit whose number
+does not follow the previous one). It can also damage a chosen flit, for
+example the first copy of a sequenced flit, or its replay, by flipping one bit
+in the header lane of its first beat. The monitor does not follow 8-lane
+frames.
+
+AXI host
+~~~~~~~~
+
+``AxiHost`` drives one adapter's AXI slave port. It issues requests in the
+order they are queued, keeps at most 64 reads and 64 writes outstanding, sends
+the W beats of each burst in AW order once its AW has been taken, and inserts
+random valid gaps (a raised valid always stays until it is taken). B and R
+ready are random, or held low to stall the host. Every B and every R beat is
+handed to the scoreboard with the cycle it was taken in.
+
+Far memory
+~~~~~~~~~~
+
+``FarMemory`` is the AXI slave on each adapter's master port. It keeps a
+separate queue per ID for writes and reads, picks among the IDs whose head is
+due at random, so different IDs complete out of order while one ID stays in
+order, and interleaves the R beats of different IDs. Each request gets a random
+latency (4 to 60 cycles by default, or a fixed one). Address ranges can be set
+to answer SLVERR or DECERR, and such writes change nothing. The model checks
+every AW and AR that arrives, every W beat's strobes (none outside the active
+byte lanes of its beat) and WLAST. Some tests use cocotbext-axi ``AxiRam``
+instead, which completes in order.
+
+Registers
+~~~~~~~~~
+
+Each APB port has a cocotbext-apb ``ApbMaster`` (APB4, with PSTRB and PPROT).
+Link up is taken from the STATUS register. The testbench reads the link state
+from STATUS bits 3:0 and waits for ACTIVE (5) on both dies, polling every 256
+cycles. The field positions, the ID value (0xABD20100) and the SCRATCH offset
+come from the software register header, and they are set in one place
+(``abd_tb_env.py``).
+
+Reference model
+---------------
+
+The model works on whole transactions. It predicts the outcome of each request
+in the cycle its AW or AR is taken.
+
+* A burst whose length times size is over 256 bytes, or whose bytes cross a
+  4 KB boundary, gets SLVERR from the near adapter, and nothing reaches the far
+  memory. A read of this kind returns its full beat count with SLVERR.
+* Any other burst reaches the far memory with the original ID and every AXI
+  field unchanged, in issue order among requests of the same ID and channel.
+  Its response is what the far memory answers (OKAY, or SLVERR or DECERR of an
+  error range).
+* Responses come back per ID in issue order, local errors included, so a local
+  SLVERR waits behind earlier remote responses of its ID. Different IDs may
+  come back in any order.
+* A write changes the far memory at the bytes of its active lanes whose strobe
+  is set. Beat addresses follow AXI for INCR, WRAP and FIXED, and a beat's
+  active lanes run from its address up to the end of its size container.
+* The read data of each beat, on its active lanes, are the far memory contents
+  when the AR was taken. Every other lane is zero, and a refused read returns
+  zero data.
+* A B transfer never comes before the last W beat of its burst has been taken.
+
+Each delivery must fall inside a window counted in the host's cycles from the
+cycle its request was taken. A remote response cannot come earlier than twice
+the channel latency (16 cycles), and a local error not before the next cycle.
+The latest cycle is a per-test bound (6,000 cycles by default, more in the
+tests with errors or held responses) plus 4 cycles for every beat of the same
+channel that was outstanding at that host when the request was taken,
+including its own. The second term covers the time the host itself needs to
+take the beats ahead of it under random backpressure. The scoreboard fails at once on a response with no request
+outstanding on its ID, a response code that is not predicted, a data byte that
+differs, a wrong RLAST or a delivery outside its window. At the end of a test
+it fails on any response still missing, any request that never reached the
+far memory, and any byte of either memory that differs from the model.
+
+To keep the outcome independent of arrival order, the generators pass every
+request through an address book, and a request that it refuses is dropped and
+another one drawn. A write may overlap outstanding writes of its
+own ID only, and a read may not overlap any outstanding write. AXI orders
+neither different IDs nor reads against writes, so these are exactly the cases
+where the model would otherwise have to accept more than one answer.
+
+Reset of one die alone
+~~~~~~~~~~~~~~~~~~~~~~
+
+When a test resets one die, every transaction outstanding at either host may
+end in its predicted response or in SLVERR, because the specification of the
+slave-side bridge completes with SLVERR every request whose response had not
+been received at the flush. The bytes of every write then in flight become
+unknown, since the write may or may not have reached the memory, and requests
+in flight toward a far memory may never arrive. The reset die's host forgets
+its own requests. Requests presented after the reset must wait for the new
+link (ready low while the link is down) and then complete normally, and the
+reset tests check that the write and read presented in the first cycle after
+reset were taken more than 300 cycles later and ended OKAY.
+
+Later classes
+~~~~~~~~~~~~~
+
+The stream, deterministic and timing inputs are tied idle. Every test checks
+in every cycle out of reset that ``m_stream_valid``, ``m_det_valid`` and
+``tp_event`` stay low.
+
+Reset checks
+~~~~~~~~~~~~
+
+From the second clock edge with ``rst_n`` low until reset ends, every ready and
+valid output of that die and ``s_apb_pready`` must be low and ``phy_tx_data``
+must be zero. The first edge is excluded because the outputs come from random
+initial state until the synchronous reset has been sampled once.
+
+Test plan
+---------
+
+Every test runs with every bound checker found in ``rtl/checkers`` at build
+time and a cycle watchdog. The numbers are for the default run. Setting
+``ABD_SOAK=1`` makes the random tests several times longer.
+
++------------------------+----------------------------------------------------+----------------------------------------+
+| Test                   | Stimulus and checks                                | Cover points                           |
++========================+====================================================+========================================+
+| test_top_reset_idle    | Both dies in reset for 40 cycles, then idle for    | outputs quiet in reset, APB strobes,   |
+|                        | 3,000 cycles. Reset checks, idle later classes. On | PSLVERR                                |
+|                        | both dies the ID register reads 0xABD20100,        |                                        |
+|                        | SCRATCH takes a full and a partial-strobe write,   |                                        |
+|                        | and an unmapped address answers PSLVERR.           |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_link_basic    | Link up on both dies, then one 256-byte write and  | link up with a shared clock, and with  |
+|                        | one read each way. A second case with 100 ppm      | 100 ppm clocks, skew and reversal      |
+|                        | clocks, random skew on both directions and lane    |                                        |
+|                        | reversal from a to b.                              |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_axi_random    | 400 random requests from each host at once, IDs 0  | every burst type with every size both  |
+|                        | to 7, every size from 1 to 64 bytes, INCR, WRAP    | ways (checked), 64 reads and 64 writes |
+|                        | and FIXED, unaligned starts, bursts up to 256      | outstanding (checked), same-ID         |
+|                        | bytes, partial strobes, 64-bit addresses, random   | requests outstanding, partial strobes, |
+|                        | backpressure on every channel, out-of-order far    | unaligned starts                       |
+|                        | memory. B and R ready are held low for 4,000       |                                        |
+|                        | cycles to fill the tags.                           |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_axi_ram       | 200 random requests each way against AxiRam.       | in-order memory                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_axi_strobes   | One write at a time with chosen strobes (full, one | contiguous and non-contiguous strobes, |
+|                        | hole, sparse, none) for 64-byte, narrow, unaligned | strobe slots, no strobe set, bursts    |
+|                        | INCR, WRAP and FIXED bursts, each read back. Then  | back to back under backpressure        |
+|                        | four rounds of all cases back to back, the last    |                                        |
+|                        | two with gaps in W valid, B and R ready and the    |                                        |
+|                        | far memory's ready.                                |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_axi_same_id   | Eight writes of one ID to one line, repeated, then | same-ID writes to one address under a  |
+|                        | reads of every line on four IDs, with background   | reordering far memory (design review   |
+|                        | traffic on other IDs. Memory and read data match   | finding 2)                             |
+|                        | the model.                                         |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_axi_narrow    | Half the requests are 256-byte bursts of 1 to 8    | narrow 256-byte bursts of every type   |
+|                        | byte beats, INCR, WRAP and FIXED.                  | (finding 3)                            |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_axi_errors    | A quarter of the requests are over 256 bytes or    | local SLVERR of both kinds, far SLVERR |
+|                        | cross 4 KB, mixed on four IDs with normal          | and DECERR, each in per-ID order       |
+|                        | requests. Two far ranges answer SLVERR and DECERR. |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_axi_bandwidth | 600 reads of 256 bytes from a, with a far memory   | sustained read rate                    |
+|                        | latency chosen so that one read takes 180 cycles   |                                        |
+|                        | (540 ns) from AR to the last R beat. The steady    |                                        |
+|                        | rate goes to build/top_tb/bandwidth.txt.           |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_crc_single    | Eight single damaged sequenced flits from a, 1,500 | one replay per error, a second replay  |
+|                        | words apart, one of them flit 255 so that the      | when a replayed flit fails (finding    |
+|                        | replay crosses the sequence wrap, and the replay   | 1), sequence wrap during a replay      |
+|                        | of another damaged again, under AXI load. The flit |                                        |
+|                        | monitor must count exactly 9 rewinds from a and 9  |                                        |
+|                        | naks from b.                                       |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_crc_rate      | Bit errors at one per 1,000 words both ways (one   | CRC errors in both directions under    |
+|                        | per 500 flits) under random load.                  | load                                   |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_crc_burst     | Twelve bursts of 2 to 20 damaged words,            | error bursts, naks lost with the flits |
+|                        | alternating direction, under load.                 |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_lost_acks     | Every word from b to a damaged for 40, 120 and 300 | lost acks and naks, replay timeout,    |
+|                        | words, under load.                                 | marker errors                          |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_reset_a       | Load both ways, the survivor's far memory and its  | reset of each die alone with buffers   |
+| test_top_reset_b       | host B and R ready stalled for 3,000 cycles, then  | full and consumers stalled, accesses   |
+|                        | one die reset alone for 24 cycles. In the first    | in the first cycle after reset         |
+|                        | cycle after reset an AXI write, an AXI read and an | (finding 6)                            |
+|                        | APB read on the reset die. Then the stalls end,    |                                        |
+|                        | the link must come up again, everything drains and |                                        |
+|                        | 60 more requests each way complete.                |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_lane_repair   | Lane 5 from a stuck at zero, then lane 12 from b   | repair onto a spare in each direction, |
+|                        | sending random data, 3,000 cycles apart, under     | stuck and random lanes                 |
+|                        | load that continues 8,000 cycles past the last     |                                        |
+|                        | failure. Both directions must end at 16 lanes in   |                                        |
+|                        | ACTIVE. The longest pause in sequenced flits from  |                                        |
+|                        | a is logged.                                       |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_lane_degrade  | Lanes 2, 9 and 14 from a fail one after another    | degrade to 8 lanes with traffic        |
+|                        | under load. STATUS must show a transmitting and b  |                                        |
+|                        | receiving at 8 lanes, the other direction at 16.   |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_top_clocks_ppm    | 300 random requests each way with 100 ppm clocks,  | clock crossing in the channel, no      |
+|                        | random skew both ways and reversal from b. The     | overflow                               |
+|                        | channel depth stays bounded.                       |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+| test_tb_selfcheck_*    | Host, far memory, model and scoreboard against an  | scoreboard catches a data error and a  |
+|                        | ideal pair of adapters in Python, with no          | same-ID reorder, flit monitor decodes  |
+|                        | simulator. Two cases plant faults that must be     | the lane format                        |
+|                        | caught. The flit monitor decodes frames built by   |                                        |
+|                        | an encoder written from the lane specification.    |                                        |
++------------------------+----------------------------------------------------+----------------------------------------+
+
+Running
+-------
+
+``cd dv && python -m pytest -n 8 top`` runs the top-level tests. The first test
+to start builds ``build/top_tb`` under a lock, and the others wait for it and
+share the model. ``ABD_TB_NO_CHECKERS=1`` builds ``build/top_tb_nochk`` without
+the bound checkers, which helps to tell a checker failure from a scoreboard
+failure. ``ABD_TB_SEED=n`` moves every seed of a test away from its fixed
+default. Each test module leaves its results in
+``build/top_tb/results_<module>.xml``.
+
+Results
+-------
+
+The figures below come from one run of ``python -m pytest -n 8 top`` in
+``dv`` with every bound checker built in.
+
++----------------------------------------+--------------------------------+------------------------------+
+| Quantity                               | Result                         | Measured by                  |
++========================================+================================+==============================+
+| Cycles from reset to link up, polled   | 3,936                          | test_top_link_basic          |
+| every 256 cycles                       |                                |                              |
++----------------------------------------+--------------------------------+------------------------------+
+| Unloaded read round trip, 256 bytes,   | 78 cycles                      | test_top_axi_bandwidth       |
+| memory answering at once               |                                |                              |
++----------------------------------------+--------------------------------+------------------------------+
+| Sustained 256-byte reads at a 540 ns   | 38.1 bytes a cycle (12.7 GB/s),| test_top_axi_bandwidth       |
+| unloaded round trip, 64 outstanding    | loaded round trip 426 cycles   |                              |
++----------------------------------------+--------------------------------+------------------------------+
+| Replays for 9 damaged flits            | 9 rewinds, 9 naks              | test_top_crc_single          |
++----------------------------------------+--------------------------------+------------------------------+
+| Longest pause in sequenced flits after | 1,258 cycles, on the tree      | test_top_lane_repair         |
+| a lane fails, detection included       | before the time unit joined    |                              |
++----------------------------------------+--------------------------------+------------------------------+
+| Top-level suite on 8 idle workers      | about 2 minutes after a build  | pytest -n 8 top              |
+|                                        | of about 4 minutes             |                              |
++----------------------------------------+--------------------------------+------------------------------+
+
+The requirements ask for 21.3 GB/s of remote reads at a 540 ns round trip.
+The measured rate is well below that. The loaded round trip grows to 426
+cycles, so 64 reads in flight carry only 38 bytes a cycle.
+
+Status
+------
+
+On the tree that the figures above were taken from, every top-level test
+passes except the two lane failure tests, which are marked as expected
+failures. In both, the packer's bound checker (``a_tm_ack``) fires in die
+``b`` about 1,900 cycles after the lane fails, during the retrain. The same
+tests passed before the time unit joined the build.
+
+A longer run of ``test_top_axi_random`` (``ABD_SOAK=1``, 3,000 requests each
+way) fails at cycle 36,920: a WRAP write of 2 beats of 32 bytes reaches the far
+memory with every strobe low. Earlier trees also lost write data under
+backpressure in ``test_top_axi_narrow`` and ``test_top_axi_strobes``, which
+pass now. The soak versions of ``test_top_axi_narrow``, ``test_top_crc_rate``,
+``test_top_clocks_ppm`` and ``test_top_axi_ram`` pass.
+
+The testbench does not cover the stream, deterministic and timing classes yet,
+nor 8-lane operation in the flit monitor, sideband message loss, or register
+contents beyond the ID, SCRATCH and STATUS registers.

@@ -1,0 +1,177 @@
+"""Flit monitor on a transmitter's lanes: markers, descrambling, CRC, header decode and chosen-flit errors."""
+import zlib
+from functools import lru_cache
+
+LANES = 18
+LANE_BITS = 64
+LANE_MASK = (1 << LANE_BITS) - 1
+MAGIC_HI = 0xB4D2E17C
+MAGIC_LO = 0x5A3C
+SEED = 0x4B3C2D1E
+FRAME_WORDS_MAX = 512
+
+KIND_NULL = 0
+KIND_SEQ = 1
+KIND_TIME = 2
+
+
+def looks_like_marker(word):
+    return (word >> 32) == MAGIC_HI and (word & 0xFFFF) == MAGIC_LO and ((word >> 21) & 7) == 0
+
+
+def lane_seed(lane):
+    return SEED ^ (lane << 25 | lane << 20 | lane << 15 | lane << 10 | lane << 5 | lane)
+
+
+@lru_cache(maxsize=None)
+def keystream(lane, words):
+    """Keystream words 0 to ``words - 1`` of a frame on transmit lane ``lane`` (PRBS31 x^31 + x^28 + 1)."""
+    seed = lane_seed(lane)
+    total = 31 + 64 * words
+    bits = bytearray(total)
+    for i in range(31):
+        bits[i] = (seed >> i) & 1
+    for i in range(31, total):
+        bits[i] = bits[i - 31] ^ bits[i - 28]
+    out = []
+    for j in range(words):
+        chunk = bits[31 + 64 * j:31 + 64 * j + 64]
+        out.append(int("".join("1" if b else "0" for b in reversed(chunk)), 2))
+    return out
+
+
+@lru_cache(maxsize=None)
+def keystream_all(words):
+    """Keystream of all 18 lanes as one 1152-bit word per frame position."""
+    lanes = [keystream(lane, words) for lane in range(LANES)]
+    return [sum(lanes[lane][j] << (LANE_BITS * lane) for lane in range(LANES))
+            for j in range(words)]
+
+
+def header_fields(header):
+    return dict(kind=header & 3, seq=(header >> 2) & 0xFF, ack=(header >> 10) & 0xFF,
+                nak=(header >> 18) & 1, nak_id=(header >> 19) & 1)
+
+
+def beat_crc_ok(beat):
+    data = beat.to_bytes(128, "little")
+    return zlib.crc32(data[:124]) == int.from_bytes(data[124:], "little")
+
+
+class FlitMonitor:
+    """Follows the flits one transmitter sends at 16 lanes and can damage chosen ones.
+
+    It sits on the transmitter's own lane numbering, before the channel. The lane
+    map is the first choice of 16 lanes, in ascending or descending order, under
+    which the beat passes its CRC. An idle flit passes under several maps, so the
+    map is searched again whenever a beat fails.
+    """
+
+    def __init__(self, name, frame_words=256):
+        self.name = name
+        self.keys = keystream_all(FRAME_WORDS_MAX)
+        self.position = None
+        self.order = None
+        self.misses = 0
+        self.pending = None
+        self.flits = []
+        self.damage = None
+        self.damaged = []
+        self.bad_crc = 0
+        self.last_seq = None
+        self.rewinds = 0
+        self.seq_sent = 0
+        self.null_sent = 0
+        self.time_sent = 0
+        self.nak_ids = []
+        self.cycle = 0
+
+    def _logical(self, plain, order):
+        out = 0
+        for i, lane in enumerate(order[:16]):
+            out |= ((plain >> (LANE_BITS * lane)) & LANE_MASK) << (LANE_BITS * i)
+        return out
+
+    def _orders(self):
+        """Candidate lane orders, the last good one first, then every 16 of 18 both ways.
+
+        A full search costs about a millisecond, so after many misses in a row (an
+        8-lane link, for example) it runs only once in 256 beats.
+        """
+        if self.order:
+            yield self.order
+        if self.misses > 16 and self.misses % 256:
+            return
+        for skip_low in range(LANES):
+            for skip_high in range(skip_low + 1, LANES):
+                lanes = [lane for lane in range(LANES) if lane not in (skip_low, skip_high)]
+                yield lanes
+                yield lanes[::-1]
+
+    def observe(self, word, cycle):
+        """Look at one word taken by the PHY, return it, damaged if a rule says so."""
+        self.cycle = cycle
+        lane0 = word & LANE_MASK
+        if looks_like_marker(lane0) and all(looks_like_marker((word >> (LANE_BITS * lane)) & LANE_MASK)
+                                            for lane in range(1, LANES)):
+            self.position = 0
+            self.pending = None
+            return word
+        if self.position is None or self.position >= FRAME_WORDS_MAX:
+            return word
+        position = self.position
+        self.position += 1
+        plain = word ^ self.keys[position]
+        if not plain:
+            self.pending = None
+            return word
+
+        # Flit slots are two words at 16 lanes, starting after the marker
+        if position % 2 == 0:
+            for order in self._orders():
+                beat = self._logical(plain, order)
+                if beat_crc_ok(beat):
+                    self.misses = 0
+                    self.order = order
+                    self.pending = (beat, order)
+                    fields = header_fields(beat & LANE_MASK)
+                    if self.damage and self.damage(fields, self):
+                        # Any flipped bit breaks the CRC, and the header lane is known to carry the flit
+                        word ^= 1 << (LANE_BITS * order[0] + 40)
+                        self.damaged.append((cycle, fields))
+                        self.pending = (beat, order, True)
+                    return word
+            self.pending = None
+            self.bad_crc += 1
+            self.misses += 1
+            return word
+        if self.pending is not None:
+            beat0 = self.pending[0]
+            beat1 = self._logical(plain, self.pending[1])
+            self.pending = None
+            self._record(header_fields(beat0 & LANE_MASK), beat_crc_ok(beat1))
+        return word
+
+    def _record(self, fields, second_ok):
+        fields["cycle"] = self.cycle
+        fields["second_ok"] = second_ok
+        kind = fields["kind"]
+        if kind == KIND_SEQ:
+            self.seq_sent += 1
+            if self.last_seq is not None and fields["seq"] != (self.last_seq + 1) & 0xFF:
+                self.rewinds += 1
+            self.last_seq = fields["seq"]
+        elif kind == KIND_NULL:
+            self.null_sent += 1
+        elif kind == KIND_TIME:
+            self.time_sent += 1
+        if fields["nak"]:
+            if not self.nak_ids or self.nak_ids[-1] != fields["nak_id"]:
+                self.nak_ids.append(fields["nak_id"])
+        if len(self.flits) < 100000:
+            self.flits.append(fields)
+
+    def summary(self):
+        return (f"{self.name}: {self.seq_sent} sequenced, {self.null_sent} null, {self.time_sent} time "
+                f"flits, {self.rewinds} rewinds, {len(self.damaged)} damaged on purpose, "
+                f"{self.bad_crc} beats not decoded")

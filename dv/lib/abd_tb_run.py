@@ -1,0 +1,38 @@
+"""Build the two-adapter testbench once per tree and run one cocotb module against it."""
+import fcntl
+import os
+from pathlib import Path
+
+import abd_runner
+
+TOP_DIR = Path(__file__).resolve().parents[1] / "top"
+BUILD_NAME = "top_tb"
+TIMESCALE = ("1ns", "1fs")
+
+
+def checker_sources():
+    """Every bound checker present at build time, unless ABD_TB_NO_CHECKERS is set."""
+    if os.environ.get("ABD_TB_NO_CHECKERS"):
+        return []
+    return sorted((abd_runner.RTL / "checkers").glob("*.sv"))
+
+
+def run_top(test_module, testcase=None, seed=1):
+    """Build under a lock so parallel pytest workers share one model, then run."""
+    checkers = checker_sources()
+    build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
+    common = dict(
+        toplevel="abd_tb_top",
+        filelists=["abd.f"],
+        test_dir=str(TOP_DIR),
+        build_name=build_name,
+        extra_sources=[TOP_DIR / "abd_tb_top.sv", *checkers],
+        timescale=TIMESCALE,
+        seed=seed,
+    )
+    lock = abd_runner.ROOT / "build" / f"{build_name}.lock"
+    lock.parent.mkdir(exist_ok=True)
+    with open(lock, "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        abd_runner.run(test_module="tb_build", **common)
+    abd_runner.run(test_module=test_module, testcase=testcase, **common)
