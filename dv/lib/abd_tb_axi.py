@@ -522,7 +522,8 @@ class FarMemory:
         # Next cycle
         drives["aw"] = not self.stall and rng.random() < self.ready_chance
         drives["ar"] = not self.stall and rng.random() < self.ready_chance
-        drives["w"] = not self.stall and rng.random() < self.ready_chance
+        # WREADY waits for an AW, which AXI allows, so no beat arrives ahead of its burst
+        drives["w"] = not self.stall and bool(self.w_orders) and rng.random() < self.ready_chance
         self.aw["ready"].set(int(drives["aw"]))
         self.ar["ready"].set(int(drives["ar"]))
         self.w["ready"].set(int(drives["w"]))
