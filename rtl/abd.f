@@ -40,10 +40,10 @@ rtl/stream/abd_det_tx.v
 rtl/stream/abd_stream.v
 rtl/stream/abd_stream_rx.v
 rtl/stream/abd_stream_tx.v
+rtl/time/abd_time.v
 rtl/time/abd_time_count.v
 rtl/time/abd_time_events.v
 rtl/time/abd_time_servo.v
 rtl/time/abd_time_sync.v
-rtl/time/abd_time.v
 rtl/regs/abd_regs.v
 rtl/abd_top.v
