@@ -118,8 +118,10 @@ module abd_time_sync (
   // Send request and payload
   reg [`ABD_TIME_PAYLOAD_W-1:0] payload_reg;
 
+  // A request stays up until the packer takes it, even through a retrain,
+  // because the packer may already hold the flit and hand it over later
   always @(posedge clk) begin
-    if (!rst_n || !ls_active) begin
+    if (!rst_n) begin
       req_reg <= 1'b0;
     end else if (pk_tm_ack && req_reg) begin
       req_reg <= 1'b0;
