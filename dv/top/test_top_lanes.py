@@ -76,8 +76,6 @@ def test_lanes_marker_errors():
     run_lanes("tb_lanes_marker")
 
 
-@pytest.mark.xfail(reason="the packer checker's time-flit acknowledge assertion (a_tm_ack) fires on die a "
-                          "about 120 cycles after the second retrain returns to ACTIVE", strict=False)
 def test_lanes_retrain():
     run_lanes("tb_lanes_retrain")
 

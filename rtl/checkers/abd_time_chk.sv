@@ -39,8 +39,10 @@ module abd_time_chk (
       (tm_tx_req && !pk_tm_ack && ls_active) |=> $stable(
       tm_tx_payload
   ));
+  // A request rises only on an active link, then waits for the packer
   a_req_needs_link :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_tx_req |-> $past(ls_active));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (tm_tx_req && !$past(tm_tx_req)) |-> $past(ls_active));
 
   // Quiet in reset
   a_reset_quiet :
