@@ -115,3 +115,6 @@ time (``tm_mono`` plus the offset set or stepped by software), which is what
 the timing port, events and registers show. The launch field is the launch
 instant rounded up to 1/16 ns, bits 15:0 of that count. The time flit payload
 (256 bits, slots 0 and 1 of a time flit) is defined by the time unit.
+``tm_tx_req`` rises only while ``ls_active`` is high and then stays high until
+``pk_tm_ack``, through a retrain too, because the packer may already hold the
+time flit in its output register and hand it over once the link is active again.
