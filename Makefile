@@ -44,7 +44,13 @@ model:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
 
-coverage formal synth pnr:
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+coverage formal:
 	@echo "$@: not built yet, see README known issues"; exit 1
 
 clean:

@@ -10,18 +10,39 @@ module abd_ram_1r1w #(
     input  wire [WIDTH-1:0] wdata,
     input  wire             re,
     input  wire [   AW-1:0] raddr,
-    output reg  [WIDTH-1:0] rdata
+    output wire [WIDTH-1:0] rdata
 );
 
+`ifdef ABD_ASAP7
+  // Only the ASAP7 synthesis flow defines ABD_ASAP7
+  abd_ram_1r1w_asap7 #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH),
+      .AW   (AW)
+  ) u_macro (
+      .clk  (clk),
+      .we   (we),
+      .waddr(waddr),
+      .wdata(wdata),
+      .re   (re),
+      .raddr(raddr),
+      .rdata(rdata)
+  );
+`else
+  // Behavioural array
   reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
 
   always @(posedge clk) begin
     if (we) begin
       mem[waddr] <= wdata;
     end
     if (re) begin
-      rdata <= mem[raddr];
+      rdata_reg <= mem[raddr];
     end
   end
+
+  assign rdata = rdata_reg;
+`endif
 
 endmodule

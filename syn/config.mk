@@ -1,0 +1,51 @@
+# OpenROAD flow configuration for Abha-D2D on ASAP7
+#
+# ABD_UNIT picks the block. The default is the whole adapter, and the
+# layout runs set it to one unit module (for example abd_replay) because
+# the whole design is past the size that routes in reasonable time.
+
+ABD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ABD_UNIT ?= abd_top
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(ABD_UNIT)
+export DESIGN_NICKNAME = $(ABD_UNIT)
+
+# Sources, from the shipped file list plus the macro mapping
+ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/abd.f)
+
+export VERILOG_FILES = $(addprefix $(ABD_ROOT)/,$(filter-out +%,$(ABD_FILE_LIST))) \
+                       $(ABD_ROOT)/rtl/common/abd_ram_sp_asap7.v \
+                       $(ABD_ROOT)/rtl/common/abd_ram_1r1w_asap7.v
+export VERILOG_INCLUDE_DIRS = $(addprefix $(ABD_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(ABD_FILE_LIST))))
+export VERILOG_DEFINES      = -D ABD_ASAP7
+export SDC_FILE             = $(ABD_ROOT)/syn/abd.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+
+# FSM extraction is switched off because fsm_extract in this Yosys fails an
+# assertion on the full adapter. The state encodings are chosen by hand.
+export SYNTH_ARGS         = -noabc -nofsm
+export ADDER_MAP_FILE     =
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros
+ABD_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 fakeram7_2048x39 \
+             fakeram7_64x21 fakeram_64x22 fakeram7_64x28 \
+             fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach m,$(ABD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(ABD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
+export CORE_MARGIN       = 2

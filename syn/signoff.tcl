@@ -1,0 +1,65 @@
+# Layout sign-off of one block: every net routed, no router DRC violation,
+# and no negative setup or hold slack at either corner
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef]} {
+  read_spef $spef
+} else {
+  estimate_parasitics -placement
+}
+
+set failures 0
+
+# Routed nets
+set open_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] == "POWER" || [$net getSigType] == "GROUND"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] == "NULL"} {
+    incr open_nets
+  }
+}
+puts "signoff: unrouted nets $open_nets"
+if {$open_nets > 0} {
+  incr failures
+}
+
+# Router DRC
+set drc_count 0
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_file]} {
+  set handle [open $drc_file r]
+  foreach line [split [read $handle] "\n"] {
+    if {[string match "violation type:*" [string trim $line]]} {
+      incr drc_count
+    }
+  }
+  close $handle
+}
+puts "signoff: router DRC violations $drc_count"
+if {$drc_count > 0} {
+  incr failures
+}
+
+# Slack per corner
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -corner $corner -max]
+  set hold [worst_slack -corner $corner -min]
+  puts [format "signoff: corner %s setup %.1f ps hold %.1f ps" $corner $setup $hold]
+  if {$setup < 0 || $hold < 0} {
+    incr failures
+  }
+}
+
+if {$failures > 0} {
+  puts "signoff: FAIL"
+  exit 1
+}
+puts "signoff: PASS"

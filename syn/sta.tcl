@@ -1,0 +1,50 @@
+# Pre-layout timing of a synthesized block at the slow corner
+#
+# Run from the block's work directory. The netlist has no buffer trees yet,
+# so a net with thousands of sinks (rst_n above all) looks far slower than it
+# will after placement. We therefore leave rst_n untimed here.
+
+# Output pins with timing groups in the SIMPLE library
+suppress_msg 1212
+
+set flow_home $::env(FLOW_HOME)
+set unit $::env(ABD_UNIT)
+set lib_dir $flow_home/platforms/asap7/lib/NLDM
+set results results/asap7/$unit/base
+
+# Slow corner libraries
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+               OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+               SEQ_RVT_SS_nldm_220123.lib} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+foreach lib [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
+  read_liberty $lib
+}
+
+read_verilog $results/1_2_yosys.v
+link_design $unit
+read_sdc $results/1_2_yosys.sdc
+set_false_path -from [get_ports rst_n]
+
+# Give every clock sink the expected insertion delay that the port budgets
+# assume (latency_slow in abd.sdc), so that port paths are timed as they
+# will be after CTS
+set clock_sinks [get_pins -of_objects [get_nets clk] -filter "direction == input"]
+set_clock_latency 600 $clock_sinks
+
+# Summary
+report_units
+report_tns
+report_wns
+report_worst_slack -max
+report_checks -path_delay max -format end -group_path_count 40 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint
+
+# Worst paths in full
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
+  -digits 1
+
+# Every failing endpoint, for the per-unit count
+report_checks -path_delay max -format end -group_path_count 1000000 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0 > violators.rpt
