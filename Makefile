@@ -21,7 +21,7 @@ LINT_BUILDS := abd_top:abd.f \
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint:
 	@set -e; for b in $(LINT_BUILDS); do \
@@ -42,7 +42,7 @@ model:
 	$(MAKE) -C dv/model
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py
+	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth
