@@ -91,8 +91,74 @@ Verilator 5.052, slang, Yosys and Python 3.11 must be on the path.
 
 ## Measured results
 
-RESULTS_TABLE
+Every figure below comes from `make test` (the test that measured it is named)
+unless the row says otherwise. Top-level figures are two adapters back to back
+through the channel model with 8 cycles of latency each way.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Training, reset to both dies ACTIVE | none | 3,429 cycles | `dv/top/test_top_lanes.py::test_lanes_train` |
+| Lane repair, failure detected to traffic resumed | 2,000 cycles | 1,232 to 1,496 cycles | `test_lanes_repair`, `test_lanes_degrade` |
+| Training with one sideband message lost or corrupted | completes | 4,248 to 4,962 cycles | `test_lanes_sideband` |
+| Isolated marker bit errors (64 each way) | no lane lost | 0 replays, 0 retrains, maps kept | `test_lanes_marker_errors` |
+| Replays for single damaged flits | one each | 9 replays for 9 damaged flits | `dv/top/test_top_errors.py::test_top_crc_single` |
+| Read bandwidth, 540 ns unloaded round trip, 64 reads outstanding | 21.3 GB/s | 12.7 GB/s (38 bytes a cycle) | `dv/top/test_top_axi_errors.py::test_top_axi_bandwidth` |
+| Payload efficiency, AXI reads and writes of 256 bytes both ways | 88% | 44% and 47% | `test_lanes_efficiency` (expected failure) |
+| Receive latency, PHY to rxcheck input, 16 lanes | 4 cycles | 3 cycles | `dv/unit/lane/test_lane.py` |
+| Nak out, bad CRC to nak at the lane | 6 cycles | 4 to 5 cycles | `dv/unit/replay/test_replay.py` (`budgets`) |
+| Replay restart, nak in to replayed beat at the PHY | 6 cycles | 6 to 7 cycles | `dv/unit/replay/test_replay.py` (`budgets`) |
+| Deterministic message, port to packer hand-over, 16 lanes | a few cycles | 3 idle, 5 at full load | `dv/unit/packer/test_packer.py` (`latency`) |
+| Deterministic latency, L = 96, shared clock, 10,000 messages, model link | zero variation | 97 cycles every message | `dv/unit/det/test_det.py` |
+| Time lock, two time units, model flit path | 20,000 cycles | 1,819 to 1,826 cycles | `dv/unit/time/test_time.py` |
+| Time offset after lock, clocks 100 ppm apart, model flit path | 3 ns | 1.6 ns worst | `dv/unit/time/test_time.py` |
+| AXI master side, cycles per 256-byte write and read | 8 | 5.2 and 6.1 | `dv/unit/axi_master/test_axi_master.py` |
+| AXI slave side, cycles per 256-byte read | 8 | 6.5 | `dv/unit/axi_slave/test_axi_slave.py` |
+| Stream class rate at the port | 1 message a cycle | 1 message a cycle | `dv/unit/stream/test_stream.py` |
+| Planted faults caught | 30 of 30, at most 2 waived | 27 killed, 2 proved equivalent, 1 survivor | `make mutants` |
+| Replay protocol models | no error | no error, 2.8 million states | `make model` |
+| Replay unit, slow corner after clock tree, 3.0 ns | no negative slack | +0.6 ps setup, +0.002 ps hold | `make -C syn pnr` on the replay unit, routing not finished |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a failing test, a missed target, a feature not yet built or a
+weakness found by reasoning, with its reason.
+
+- Payload efficiency is 44% to 47% against the 88% target, and read bandwidth
+  12.7 GB/s against 21.3 GB/s. The packer plans at most three runs a flit and
+  the response stream alternates R descriptors and R data, so flits leave with
+  7 to 8 of their 15 slots. `test_lanes_efficiency` is kept as an expected
+  failure.
+- The packer fails 333 MHz: its run planner chains the three run decisions of a
+  flit, 7.2 ns at the slow corner after initial placement (measured on the
+  packer alone). The packer is also large, about 171,000 generic cells.
+- The replay unit's `rp_flit_ready` is combinational from the ack inputs and
+  the lane ready, about 1,150 ps of logic; it closed after placement only by
+  resizing.
+- The whole adapter has not been synthesized to a netlist: the ORFS synthesis
+  of `abd_top` (about 844,000 gates before mapping) had not finished, so
+  `make synth` has no cell count or timing yet and `make pnr` has not routed
+  any unit to the end. The gate-level test of the netlist has not run.
+- The replay restart is 6 to 7 cycles at the PHY against a 6-cycle budget.
+- At 8 lanes a deterministic message can wait up to 8 cycles in the packer,
+  against 4 cycles in the 8-lane budget.
+- A stream class moves at most 32 messages per credit round trip, about half
+  of its port rate over the link, because the receive buffer is 32 messages.
+- The stream, deterministic and time units are tested unit by unit with model
+  links. Their top-level tests are new and listed in the verification plan
+  with their results; the deterministic target (zero variation over 10,000
+  events under full random load with CRC errors) and the time-sync target
+  have not been measured at the top level.
+- Lane repair stays within 2,000 cycles only with a sideband bit time of 6 or
+  less and no lost sideband message; one lost message adds about 1,320 cycles.
+- The two dies can enter ACTIVE up to one sideband resend period apart when an
+  aligned reply is lost; flits sent in that window are recovered by replay.
+- A retrain requested through CTRL outside ACTIVE is dropped.
+- A time flit held by the packer across a link loss goes out after retraining
+  with its old departure stamp; its numbers do not match, so that exchange is
+  skipped.
+- Commits of L on the two dies at different instants can flag a message late
+  that the receiver delivers on time; software should stop the class around a
+  commit.
+- `make coverage` and `make formal` are not built yet.
+- Reed-Solomon FEC, bonding, low-power states, link encryption and a fifth
+  stream class are later work.
