@@ -5,9 +5,8 @@ The architecture was reviewed before design work started, against the
 requirements and the plan alone. Each finding below was shown with a concrete
 case and the plan was changed as given. A second reading of the plan
 added cases R1 to R6. The last column names the test or run that covers each
-row. Where the feature is not built yet, the row says so, and the rule is
-already in the specification or named as missing. This page records no test
-results.
+row. Where a test at the top level does not exist yet, the row says so. This
+page records no test results; the README lists them.
 
 Unit tests are named as ``file::pytest function (cocotb test)``.
 
@@ -35,8 +34,9 @@ Findings of the review
      - ``dv/unit/replay/test_replay.py::test_replay`` (``single_errors``,
        ``replay_fails_again``, ``replay_fails_again_idle``),
        ``dv/top/test_top_errors.py::test_top_crc_single``, and ``make model``
-       ("Replay protocol models"). The check that no deterministic message is
-       late waits for the deterministic class.
+       ("Replay protocol models"). No late deterministic message under one
+       error: ``dv/unit/det/test_det.py::test_det`` (``det_shared_clock``,
+       model link with replays). No top-level test yet.
    * - 2
      - Two writes from the host with one ID become two AXI IDs at the far
        side when the tag is used as the ID. The far memory completes them in
@@ -67,8 +67,9 @@ Findings of the review
        the next time flit. The receive stamp is the arrival on the earliest
        lane.
      - The lane units provide both stamps (``dv/unit/lane/test_lane.py``).
-       The time unit is not built yet, so the offset test with one-sided
-       skew and PHY gaps does not exist.
+       ``dv/unit/time/test_time.py::test_time`` (``lock_100ppm``) runs the
+       exchange with two cycles of one-sided deskew wait and PHY gaps. No
+       top-level test with one-sided skew yet.
    * - 5
      - With a shared clock the locked offset sits near zero, so servo noise
        moves releases between L and L+1. A launch time truncated to the
@@ -76,9 +77,11 @@ Findings of the review
      - serious
      - Exact stamps (row 4) and a servo dead band below half a cycle hold the
        offset still. The launch time is rounded up.
-     - Not built yet (time unit, deterministic class). The target test is
-       10,000 deterministic events with a shared clock, full load, maximum
-       skew and one CRC error per 500 flits.
+     - ``dv/unit/time/test_time.py::test_time`` (``lock_shared_clock``,
+       offset exactly 0) and ``dv/unit/det/test_det.py::test_det``
+       (``det_shared_clock``, 10,000 messages, one latency). The top-level
+       target run (full load, maximum skew, one CRC error per 500 flits) does
+       not exist yet.
    * - 6
      - After a reset of die A, die B returns its full buffer sizes as
        credits while its W buffer and a stalled stream buffer are still
@@ -91,8 +94,9 @@ Findings of the review
      - ``dv/unit/credit/test_credit.py::test_credit``
        (``link_init_occupied``, ``flush_in_traffic``),
        ``dv/top/test_top_errors.py::test_top_reset_a`` and
-       ``test_top_reset_b``. Stalled stream consumers wait for the stream
-       classes, which are not built yet.
+       ``test_top_reset_b``. A stalled stream consumer at the reset is
+       covered only by ``dv/unit/stream/test_stream.py::test_stream``
+       (``stalled_master_fills_buffer``, ``flush_under_traffic``).
    * - 7
      - A step back of the time counter holds pending deterministic messages
        while new ones arrive and the release buffer overflows. A step forward
@@ -104,9 +108,11 @@ Findings of the review
        sets the late bit on one whose release time has passed. The port
        accepts only while ACTIVE and locked.
      - The late bit on send and replay is covered by
-       ``dv/unit/replay/test_replay.py::test_replay`` (``late_bit``). The
-       release buffer and the time unit are not built yet, so the step and
-       lane-repair tests with pending messages do not exist.
+       ``dv/unit/replay/test_replay.py::test_replay`` (``late_bit``), late
+       paths of the release buffer by ``dv/unit/det/test_det.py::test_det``
+       (``det_late_paths``), events across steps by
+       ``dv/unit/time/test_time.py::test_time`` (``events_across_steps``).
+       No top-level step or lane-repair test with pending messages yet.
    * - 8
      - A remote write to the time-step control is resent after its reply is
        lost and the far die steps twice. A remote clear-on-read loses counts
@@ -125,25 +131,27 @@ Findings of the review
        message takes slot 14 of any sequenced flit. Slot 14 stays reserved in
        every fourth flit.
      - Slot 14 handling in ``dv/unit/packer/test_packer.py::test_packer``
-       (``slot14_reserved_and_taken``). The deterministic send queue is not
-       built yet, so the full-rate test under load and errors does not exist.
+       (``slot14_reserved_and_taken``), the port rate limit in
+       ``dv/unit/det/test_det.py::test_det`` (``det_rate_limit``). The
+       full-rate top-level test under load and errors does not exist yet.
    * - 10
      - At 8 lanes a flit takes four cycles, the reserved-slot wait grows to
        16 cycles and one replay needs about 99 cycles, more than L = 96.
      - serious
      - With row 9 the wait is one flit time. The specification gives the
        8-lane budget.
-     - Not built yet (deterministic class). The target test runs the class at
-       8 lanes with one CRC error and L = 96.
+     - Not covered yet. The packer lets a deterministic message wait up to 8
+       cycles at 8 lanes against 4 in the budget (README known issues), and
+       the target test (8 lanes, one CRC error, L = 96) does not exist yet.
    * - 11
      - Unaligned 256-byte writes carry two strobe slots each, and with reads
        in the same mix payload falls to 85.8% of raw.
      - serious
      - AW carries the first and last byte offsets, and strobe slots travel
        only for strobes that are not one contiguous range.
-     - ``dv/top/test_top_axi.py::test_top_axi_strobes`` for the rule. The
-       efficiency measurement needs the stream and deterministic classes of
-       the target mix, which are not built yet.
+     - ``dv/top/test_top_axi.py::test_top_axi_strobes`` for the rule.
+       ``dv/top/test_top_lanes.py::test_lanes_efficiency`` measures an AXI
+       mix and misses the target (README known issues).
    * - 12
      - One return field a flit shared by eight classes adds up to 7 flits to
        the 55-cycle credit round trip, so a 256-slot W buffer covers only 57
@@ -154,16 +162,15 @@ Findings of the review
        specification states the measured round trip.
      - ``dv/unit/credit/test_credit.py::test_credit``
        (``most_waiting_offer``). The top-level test of writes alone at the
-       port rate is not written yet (``dv/top/test_top_axi.py``, next to
-       ``test_top_axi_bandwidth``, which measures reads).
+       port rate is not written yet; ``test_top_axi_bandwidth`` in
+       ``dv/top/test_top_axi_errors.py`` measures reads.
    * - 13
      - The 32-entry release buffer exceeds 4,096 bits and becomes a
        single-port RAM, where a release read on an exact cycle can meet an
        arrival write, and the receive path cannot stall.
      - minor
      - The head entry is prefetched into flops.
-     - Not built yet (release buffer). The target test runs the class at full
-       rate with L = 255.
+     - ``dv/unit/det/test_det.py::test_det`` (``det_l255_full_rate``).
 
 Cases of the second reading
 ---------------------------
@@ -183,9 +190,10 @@ Cases of the second reading
        use up both spares and drop a healthy link to 8 lanes.
      - serious
      - A lane fails only after ``cfg_lane_fail_limit`` bad markers in a row
-       (4 by default). Alignment and reseeding go on from the expected marker
+       (3 by default). Alignment and reseeding go on from the expected marker
        position, and each bad marker is counted.
-     - ``dv/unit/lane/test_lane.py::test_lane`` (``lane_marker_errors``)
+     - ``dv/unit/lane/test_lane.py::test_lane`` (``lane_marker_errors``),
+       ``dv/top/test_top_lanes.py::test_lanes_marker_errors``
    * - R2
      - Die B resets while die A's AW queue holds an AW with only part of its
        W data. A new burst after training is matched to the old AW, so wrong
@@ -216,8 +224,9 @@ Cases of the second reading
      - serious
      - The replay unit keeps the full deadline of each stored flit beside the
        RAM and sets the late bit again whenever the flit leaves.
-     - ``dv/unit/replay/test_replay.py::test_replay`` (``late_bit``). The
-       end-to-end case through a lane repair waits for the release buffer.
+     - ``dv/unit/replay/test_replay.py::test_replay`` (``late_bit``) and
+       ``dv/unit/det/test_det.py::test_det`` (``det_late_paths``). No
+       end-to-end test through a lane repair yet.
    * - R5
      - Software steps the master's time by 1,000 ns. Until the slave follows,
        messages are launched 1,000 ns ahead of the slave's clock, wait 429
@@ -227,20 +236,17 @@ Cases of the second reading
      - Launch stamps and deadlines use the monotonic base, which the servo
        keeps in step across the dies and which is never stepped after lock.
        Set and step act only on an offset added for the visible time.
-     - Not built yet (time unit, deterministic class). The rule is in the
-       "Unit interfaces" (section Time). The target test steps the
-       master's time with messages pending and checks release at L.
+     - ``dv/unit/time/test_time.py::test_time`` (``master_step``: the step
+       reaches the slave's visible time and the monotonic base does not
+       move). No top-level test with messages pending yet.
    * - R6
      - Each time flit carries the departure stamp of the one before. When one
        time flit is damaged, the next exchange pairs a departure and an
        arrival of different flits, and the offset is off by 128 cycles.
      - serious
-     - Still open. Time flits are to be numbered and each departure stamp is
-       to carry the number of its flit, so stamps are used only when the
-       numbers match. The time flit payload is defined by the time unit,
-       which is not built yet.
-     - Not built yet (time unit). The target test damages one time flit in
-       a locked run and checks the offset stays within one cycle.
+     - Time flits are numbered and each stamp carries the number of its
+       flit, so a set of stamps is used only when all numbers match.
+     - ``dv/unit/time/test_time.py::test_time`` (``lost_time_flit``).
 
 The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
