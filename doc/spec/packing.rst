@@ -116,11 +116,13 @@ boundaries. A run may place more than its grant when the runs after it could
 not fill the flit, and the excess is deducted from that source's next grants.
 A source whose debt is more than one quantum sits out its turn while another
 source can go, and is credited one quantum for the turn it missed. A source
-of weight 0 is eligible only while no source of nonzero weight is, and it then
-gets four slots a grant. The exact interleaving of sources is not specified.
-While every source has slots and credit, each source of nonzero weight gets a
-share of the placed slots within 20% of its weight divided by the sum of the
-weights.
+that has no slot to place or keeps the grant misses no turn, so its debt
+stays until it is repaid in this way. Debt beyond 64 slots is forgiven. A
+source of weight 0 is eligible only while no source of nonzero weight is, and
+it then gets four slots a grant. The exact interleaving of sources is not
+specified. While every source has slots and credit, each source of nonzero
+weight gets a share of the placed slots within 20% of its weight divided by
+the sum of the weights.
 
 A flit is built when the packer has something to send and one of these
 holds: the flit would be full, a deterministic message waits, or something
