@@ -114,7 +114,7 @@ where ``w`` is its weight, before the grant passes on in round-robin order
 (source numbers ascending, wrapping from 6 to 0). A grant runs on across flit
 boundaries. A run may place more than its grant when the runs after it could
 not fill the flit, and the excess is deducted from that source's next grants.
-A source whose debt is more than one quantum sits out its turn while another
+A source whose debt is one quantum or more sits out its turn while another
 source can go, and is credited one quantum for the turn it missed. A source
 that has no slot to place or keeps the grant misses no turn, so its debt
 stays until it is repaid in this way. Debt beyond 64 slots is forgiven. A
