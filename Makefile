@@ -33,6 +33,7 @@ lint:
 	done
 
 elab:
+	mkdir -p build
 	yosys -q -l build/elab.log -s syn/elab.ys
 
 test:
