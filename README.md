@@ -108,9 +108,10 @@ through the channel model with 8 cycles of latency each way.
 | Nak out, bad CRC to nak at the lane | 6 cycles | 4 to 5 cycles | `dv/unit/replay/test_replay.py` (`budgets`) |
 | Replay restart, nak in to replayed beat at the PHY | 6 cycles | 6 to 7 cycles | `dv/unit/replay/test_replay.py` (`budgets`) |
 | Deterministic message, port to packer hand-over, 16 lanes | a few cycles | 3 idle, 5 at full load | `dv/unit/packer/test_packer.py` (`latency`) |
-| Deterministic latency, L = 96, shared clock, 10,000 messages, model link | zero variation | 97 cycles every message | `dv/unit/det/test_det.py` |
-| Time lock, two time units, model flit path | 20,000 cycles | 1,819 to 1,826 cycles | `dv/unit/time/test_time.py` |
-| Time offset after lock, clocks 100 ppm apart, model flit path | 3 ns | 1.6 ns worst | `dv/unit/time/test_time.py` |
+| Deterministic latency, L = 96, shared clock, 10,000 messages each way, no other traffic | zero variation | 96 cycles for every message, none late | `dv/top/test_top_classes.py::test_top_deterministic` |
+| Time lock after link up, clocks 100 ppm apart | 20,000 cycles | about 1,306 cycles | `dv/top/test_top_classes.py::test_top_time_sync` |
+| Offset between the dies' time after lock, 100 ppm, 20,000 cycles | within 3 ns | -0.76 to +1.50 ns | `dv/top/test_top_classes.py::test_top_time_sync` |
+| Stream classes, four both ways with AXI traffic | none lost or reordered | 2,000 messages each way in order, about 1.5 a cycle | `dv/top/test_top_classes.py::test_top_streams` |
 | AXI master side, cycles per 256-byte write and read | 8 | 5.2 and 6.1 | `dv/unit/axi_master/test_axi_master.py` |
 | AXI slave side, cycles per 256-byte read | 8 | 6.5 | `dv/unit/axi_slave/test_axi_slave.py` |
 | Stream class rate at the port | 1 message a cycle | 1 message a cycle | `dv/unit/stream/test_stream.py` |
@@ -143,11 +144,12 @@ weakness found by reasoning, with its reason.
   against 4 cycles in the 8-lane budget.
 - A stream class moves at most 32 messages per credit round trip, about half
   of its port rate over the link, because the receive buffer is 32 messages.
-- The stream, deterministic and time units are tested unit by unit with model
-  links. Their top-level tests are new and listed in the verification plan
-  with their results; the deterministic target (zero variation over 10,000
-  events under full random load with CRC errors) and the time-sync target
-  have not been measured at the top level.
+- The deterministic target has been measured at the top level only without
+  other traffic: zero variation over 10,000 events while the other classes
+  run at full random load with maximum skew and one CRC error per 500 flits
+  has not been run, nor the deterministic class with clocks 100 ppm apart at
+  the top level. Event timers, changes of L and link loss during stream or
+  deterministic traffic have unit tests only.
 - Lane repair stays within 2,000 cycles only with a sideband bit time of 6 or
   less and no lost sideband message; one lost message adds about 1,320 cycles.
 - The two dies can enter ACTIVE up to one sideband resend period apart when an
