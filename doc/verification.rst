@@ -182,12 +182,19 @@ link (ready low while the link is down) and then complete normally, and the
 reset tests check that the write and read presented in the first cycle after
 reset were taken more than 300 cycles later and ended OKAY.
 
-Later classes
-~~~~~~~~~~~~~
+Stream, deterministic and timing classes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The stream, deterministic and timing inputs are tied idle. Every test checks
-in every cycle out of reset that ``m_stream_valid``, ``m_det_valid`` and
-``tp_event`` stay low.
+The AXI and lane tests tie the stream, deterministic and timing inputs idle
+and check in every cycle out of reset that ``m_stream_valid``,
+``m_det_valid`` and ``tp_event`` stay low. ``dv/top/test_top_classes.py``
+drives these ports. Its stream test sends 500 messages on every class both
+ways with random valid gaps and ready backpressure beside AXI traffic, and
+checks each message once and in order. Its deterministic test makes die a the
+time master, waits for lock, sends 10,000 messages each way at the full
+permitted rate and checks each release against the first cycle whose visible
+time reaches the rounded launch time plus L. Its time test runs the clocks
+100 ppm apart and compares the two dies' visible time after lock.
 
 Reset checks
 ~~~~~~~~~~~~
@@ -329,8 +336,8 @@ The figures below come from one run of ``python -m pytest -n 8 top`` in
 +----------------------------------------+--------------------------------+------------------------------+
 | Replays for 9 damaged flits            | 9 rewinds, 9 naks              | test_top_crc_single          |
 +----------------------------------------+--------------------------------+------------------------------+
-| Longest pause in sequenced flits after | 1,258 cycles, on the tree      | test_top_lane_repair         |
-| a lane fails, detection included       | before the time unit joined    |                              |
+| Longest pause in sequenced flits after | 1,258 cycles                   | test_top_lane_repair         |
+| a lane fails, detection included       |                                |                              |
 +----------------------------------------+--------------------------------+------------------------------+
 | Top-level suite on 8 idle workers      | about 2 minutes after a build  | pytest -n 8 top              |
 |                                        | of about 4 minutes             |                              |
@@ -343,19 +350,21 @@ cycles, so 64 reads in flight carry only 38 bytes a cycle.
 Status
 ------
 
-On the tree that the figures above were taken from, every top-level test
-passes except the two lane failure tests, which are marked as expected
-failures. In both, the packer's bound checker (``a_tm_ack``) fires in die
-``b`` about 1,900 cycles after the lane fails, during the retrain. The same
-tests passed before the time unit joined the build.
+Every top-level test passes on the landed tree except
+``test_lanes_efficiency``, which is kept as an expected failure because the
+payload is about 45% of raw against the 88% target (README known issues).
+``doc/verification_link.rst`` lists the lane, training and repair tests.
 
-A longer run of ``test_top_axi_random`` (``ABD_SOAK=1``, 3,000 requests each
-way) fails at cycle 36,920: a WRAP write of 2 beats of 32 bytes reaches the far
-memory with every strobe low. Earlier trees also lost write data under
-backpressure in ``test_top_axi_narrow`` and ``test_top_axi_strobes``, which
-pass now. The soak versions of ``test_top_axi_narrow``, ``test_top_crc_rate``,
-``test_top_clocks_ppm`` and ``test_top_axi_ram`` pass.
+The testbench found one fault of its own: the far memory dropped W beats
+that arrived before their AW, which AXI allows. It now holds WREADY until the
+AW has arrived, and the ``ABD_SOAK=1`` run of ``test_top_axi_random`` passes.
+The soak versions of ``test_top_axi_narrow``, ``test_top_crc_rate``,
+``test_top_clocks_ppm`` and ``test_top_axi_ram`` pass too. Soak runs are not
+part of ``make test``.
 
-The testbench does not cover the stream, deterministic and timing classes yet,
-nor 8-lane operation in the flit monitor, sideband message loss, or register
-contents beyond the ID, SCRATCH and STATUS registers.
+Not covered yet: the deterministic class under full random load with CRC
+errors and maximum skew, the deterministic class with 100 ppm clocks at the
+top level, event timers, changes of L, link loss during stream or
+deterministic traffic, 8-lane frames in the flit monitor, and register
+contents beyond the ID, SCRATCH, STATUS, map and statistics registers that
+the tests read.
