@@ -336,8 +336,8 @@ The figures below come from one run of ``python -m pytest -n 8 top`` in
 +----------------------------------------+--------------------------------+------------------------------+
 | Replays for 9 damaged flits            | 9 rewinds, 9 naks              | test_top_crc_single          |
 +----------------------------------------+--------------------------------+------------------------------+
-| Longest pause in sequenced flits after | 1,258 cycles                   | test_top_lane_repair         |
-| a lane fails, detection included       |                                |                              |
+| Longest pause in sequenced flits after | 1,258 cycles, on the tree      | test_top_lane_repair         |
+| a lane fails, detection included       | before the time unit joined    |                              |
 +----------------------------------------+--------------------------------+------------------------------+
 | Top-level suite on 8 idle workers      | about 2 minutes after a build  | pytest -n 8 top              |
 |                                        | of about 4 minutes             |                              |
