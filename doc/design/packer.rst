@@ -23,8 +23,8 @@ Pipeline
 Stage         Work                                                                 Cycles
 ============  ===================================================================  =========
 take          each source writes up to 4 slots into its buffer                     1
-availability  slots each source could place, response slot groups, registered      1
-plan          choose up to three runs, credits, run map, slot 14                   1
+availability  slots each source could place, response slot groups, first run       1
+plan          second and third runs, credits, run map, slot 14                     1
 copy          gather the planned slots from the buffers into the output register   1
 output        the flit waits for ``rp_flit_ready``                                 0 or more
 ============  ===================================================================  =========
@@ -40,7 +40,9 @@ The availability register is safe because plans are never made in two
 consecutive cycles (the timing rule below makes sure of it, and a checker
 assertion watches it). Between two plans a source's buffered slots and its
 credit headroom can only grow, so last cycle's figures never promise more
-than is there. ``ls_flush`` and ``ls_link_init`` clear the register.
+than is there. ``ls_flush`` and ``ls_link_init`` clear the register. The
+same rule lets the planner decide the first run of a plan in the
+availability cycle, from the figures on their way into the register.
 
 Input buffers
 -------------
@@ -70,8 +72,7 @@ limit, so they are flops.
 The planner
 -----------
 
-``abd_packer_plan`` is a combinational block. It sees for each source how
-many slots it could place now (buffered slots, limited by credit, by the two
+``abd_packer_plan`` sees for each source how many slots it could place now (buffered slots, limited by credit, by the two
 AW and two AR per flit, and for a stream by the message starts its credits
 allow) and, for the response source, the lengths of the first three groups of
 one slot type. It walks at most three runs:
@@ -110,6 +111,24 @@ The grant start values (quantum, start deficit, held debt, whether a source
 sits out) depend only on the weights and the carries. Carries change only
 with a plan, so these are computed a cycle ahead and registered, like the
 availability figures.
+
+The walk is split over the two cycles that every plan has. In the
+availability cycle the planner orders the candidates and decides the first
+run from the unregistered figures, the grant state and the start values,
+and registers the walk's state after it (room and position, next candidate,
+response group, deficit and debt, the first run's record and the carries).
+In the plan cycle it continues with the second and third runs from that
+register and from the registered figures, which are the ones the first run
+saw, so the plan is the one a single-cycle walk would make. The room of the
+plan cycle is known a cycle ahead too, because the reserved slot follows the
+sequence count, which moves only with a plan, and a deterministic message
+accepted in the availability cycle is already counted. A reset, flush or
+link initialisation loads the register with an empty walk, which is what the
+cleared availability register would give.
+
+The plan register loads in every cycle that it is empty rather than on
+``plan_go``, so the end of the planner path does not also drive a wide
+enable. Nothing reads it while ``plan_valid_reg`` is low.
 
 The plan register holds only run records: three run sources, types and start
 positions, the fill, the first position of each source, the number of AW
@@ -177,35 +196,39 @@ Area and timing
 
 The packer holds about 16,000 flops: 13,400 in the input buffers, 2,000 in
 the output register and the rest in the plan register, the availability
-register and the arbitration state. The figures below were taken with Yosys
-and ABC on the ASAP7 RVT slow-corner libraries, then an OpenROAD initial
-placement at 45% utilization with ``repair_design`` and the ORFS wire RC, in
-``build/packer_synth2`` (scripts ``synth.ys`` and ``place.tcl`` there). There
-is no detailed placement, clock tree or routing behind them. The split by
-module comes from a separate hierarchical Yosys run in generic cells, and its
-top-level and planner figure predates the last arbitration changes.
+register, the first-run register and the arbitration state. The figures below
+were taken with Yosys and ABC on the ASAP7 RVT slow-corner libraries, then an
+OpenROAD initial placement at 45% utilization with ``repair_design`` and the
+ORFS wire RC, with 600 ps of input and output delay on every port. There is
+no detailed placement, clock tree or routing behind them. The split by module
+comes from a separate hierarchical Yosys run in generic cells, taken before
+the planner was split over two cycles.
 
 ==========================================  ==============  ==========================
 Figure                                      Value           Note
 ==========================================  ==============  ==========================
-cells after mapping                         171,033         flat
-cell area                                   17,091 um^2     before buffering
-buffers inserted by ``repair_design``       8,422
+cells after mapping                         170,190         flat
+buffers inserted by ``repair_design``       7,971
+design area after ``repair_design``         17,844 um^2
 generic cells, copy stage                   110,467         Yosys ``synth``, by module
 generic cells, input buffers                23,430          six of 16 and two of 4
 generic cells, top level and planner        15,214
-worst setup slack at 3.0 ns                 -4,220 ps       planner path, 7.2 ns
+worst setup slack at 3.0 ns                 -1,605 ps       first run, 4.6 ns
+worst setup slack, plan cycle               -1,228 ps       second and third runs
+worst setup slack, single-cycle planner     -4,220 ps       replaced, 7.2 ns
 first copy stage, per-position indexing     356,000 cells   replaced
 ==========================================  ==============  ==========================
 
-The planner does not meet 333 MHz. Its worst path runs from the registered
-availability and grant state through the candidate order and the three
-chained run decisions to the plan and buffer registers, about 100 cells deep.
-The loop from one plan to the next has two cycles at 16 lanes, one of which
-the availability register already uses, so the chain itself has to become
-shallower, for example by working out the second and third runs for both
-possible lengths of the first in parallel. That has not been done. The copy
-stage is wide but shallow and was not on the worst path.
+The planner does not meet 333 MHz yet. The availability cycle runs from
+``cr_avail`` and ``cfg_arb_weight`` through the headroom, the start values,
+the candidate order and the first run to the first-run register. The plan
+cycle runs from that register through the second and third runs and the
+grant and carry update to the arbitration registers. Both are about 60 cells
+deep, and the slack moves by about 300 ps from one synthesis run to the next.
+The loop from one plan to the next has only these two cycles at 16 lanes, so
+the runs themselves have to become shallower, for example by working out the
+later runs for every length of the earlier one in parallel. The copy stage is
+wide but shallow and is not on the worst path.
 
 Verification
 ------------

@@ -288,19 +288,24 @@ module abd_packer (
   assign plan_free = !plan_valid_reg || copy_go;
   assign pk_dt_ready = enable && !det_valid_reg;
 
-  // Credit headroom after the flits not yet handed over
+  // Credit headroom after the flits not yet handed over. The units held are
+  // summed first so that cr_avail passes a single subtractor.
   reg     [`ABD_CC_NUM*4-1:0] headroom;
   reg     [           RW-1:0] room_wide;
+  reg     [           RW-1:0] held;
+  reg     [  `ABD_CC_NUM-1:0] credit_open;
   integer                     c;
   always @* begin
     for (c = 0; c < `ABD_CC_NUM; c = c + 1) begin
-      room_wide = cr_avail[RW*c+:RW];
+      held = {RW{1'b0}};
       if (plan_valid_reg) begin
-        room_wide = room_wide - {{(RW - UW) {1'b0}}, plan_use_reg[UW*c+:UW]};
+        held = held + {{(RW - UW) {1'b0}}, plan_use_reg[UW*c+:UW]};
       end
       if (out_valid_reg && !out_time_reg) begin
-        room_wide = room_wide - {{(RW - UW) {1'b0}}, out_use_reg[UW*c+:UW]};
+        held = held + {{(RW - UW) {1'b0}}, out_use_reg[UW*c+:UW]};
       end
+      room_wide = cr_avail[RW*c+:RW] - held;
+      credit_open[c] = (cr_avail[RW*c+:RW] != held);
       headroom[4*c+:4] = (room_wide > 10'd15) ? 4'd15 : room_wide[3:0];
     end
   end
@@ -350,6 +355,21 @@ module abd_packer (
     end
   end
 
+  // Sources with anything to place, without the full availability sums. The
+  // candidate order needs only these, so it starts before the sums settle.
+  reg     [SOURCES-1:0] source_eligible;
+  integer               e;
+  always @* begin
+    source_eligible[SRC_CTRL] = (data_count[5*BUF_AW+:5] != 5'd0 && credit_open[BUF_AW]) ||
+        (data_count[5*BUF_AR+:5] != 5'd0 && credit_open[BUF_AR]);
+    source_eligible[SRC_W] = (data_count[5*BUF_W+:5] != 5'd0) && credit_open[BUF_W];
+    source_eligible[SRC_RSP] = (data_count[5*BUF_RSP+:5] != 5'd0) && credit_open[BUF_RSP];
+    for (e = 0; e < `ABD_STREAMS; e = e + 1) begin
+      source_eligible[SRC_ST0+e] = (data_count[5*(BUF_ST0+e)+:5] != 5'd0) &&
+          (st_index_reg[2*e+:2] != 2'd0 || credit_open[BUF_ST0+e]);
+    end
+  end
+
   // A source keeps its grant across flits while it has more to send
   wire [SOURCES-1:0] source_more;
   wire [`ABD_STREAMS-1:0] stream_more;
@@ -366,10 +386,12 @@ module abd_packer (
   endgenerate
   assign source_more[SOURCES-1:SRC_ST0] = stream_more;
 
-  // Response slot groups, from the buffer head
+  // Response slot groups, from the buffer head. The type changes are found
+  // from the flags alone and then cut at the availability, which arrives late.
   reg     [DEPTH-1:0] rsp_head_flags;
   reg     [  3*5-1:0] rsp_group_len;
   reg     [  3*3-1:0] rsp_group_type;
+  reg     [      4:0] change_at      [0:2];
   reg     [      4:0] group_end      [0:2];
   reg     [      1:0] change_count;
   reg     [      4:0] rsp_avail;
@@ -381,15 +403,18 @@ module abd_packer (
       head_index = rd_ptr[4+:4] + f[3:0];
       rsp_head_flags[f] = rsp_flags[head_index];
     end
-    group_end[0] = rsp_avail;
-    group_end[1] = rsp_avail;
-    group_end[2] = rsp_avail;
+    change_at[0] = 5'd15;
+    change_at[1] = 5'd15;
+    change_at[2] = 5'd15;
     change_count = 2'd0;
     for (f = 1; f < 15; f = f + 1) begin
-      if (f[4:0] < rsp_avail && rsp_head_flags[f] != rsp_head_flags[f-1] && change_count != 2'd3) begin
-        group_end[change_count] = f[4:0];
+      if (rsp_head_flags[f] != rsp_head_flags[f-1] && change_count != 2'd3) begin
+        change_at[change_count] = f[4:0];
         change_count = change_count + 2'd1;
       end
+    end
+    for (f = 0; f < 3; f = f + 1) begin
+      group_end[f] = (change_at[f] < rsp_avail) ? change_at[f] : rsp_avail;
     end
     rsp_group_len[0+:5]  = group_end[0];
     rsp_group_len[5+:5]  = group_end[1] - group_end[0];
@@ -400,8 +425,9 @@ module abd_packer (
   end
 
   // Availability register. Plans are never made in two consecutive cycles, and
-  // between plans the slots and credits of a source only grow, so the planner
-  // can work from last cycle's figures and keep this logic off its path.
+  // between plans the slots and credits of a source only grow, so a plan can
+  // work from last cycle's figures. The first run is planned from them before
+  // they are registered, and the later runs read the register.
   reg [          2:0] aw_avail_reg;
   reg [SOURCES*5-1:0] source_avail_reg;
   reg [  SOURCES-1:0] source_more_reg;
@@ -423,14 +449,12 @@ module abd_packer (
     end
   end
 
-  // Grant start values from the weights and carries. They change only with a
-  // plan or a register write, and plans are at least two cycles apart, so we
-  // compute them a cycle ahead to shorten the planner path.
+  // Grant start values from the weights and carries. The first run uses them
+  // as they are computed, a cycle ahead of the plan, and the later runs use the
+  // registered copy so that every run of a plan sees the same values.
   reg     [SOURCES*8-1:0] quantum_reg;
   reg     [SOURCES*8-1:0] start_deficit_reg;
   reg     [SOURCES*8-1:0] start_debt_reg;
-  reg     [  SOURCES-1:0] in_debt_reg;
-  reg     [  SOURCES-1:0] weighted_reg;
   reg     [SOURCES*8-1:0] quantum_next;
   reg     [SOURCES*8-1:0] start_deficit_next;
   reg     [SOURCES*8-1:0] start_debt_next;
@@ -460,20 +484,22 @@ module abd_packer (
       quantum_reg       <= {(SOURCES * 8) {1'b0}};
       start_deficit_reg <= {(SOURCES * 8) {1'b0}};
       start_debt_reg    <= {(SOURCES * 8) {1'b0}};
-      in_debt_reg       <= {SOURCES{1'b0}};
-      weighted_reg      <= {SOURCES{1'b0}};
     end else begin
       quantum_reg       <= quantum_next;
       start_deficit_reg <= start_deficit_next;
       start_debt_reg    <= start_debt_next;
-      in_debt_reg       <= in_debt_next;
-      weighted_reg      <= weighted_next;
     end
   end
 
   // Run plan
   wire                 reserved = (plan_seq_reg == 2'd0);
   wire [          3:0] room_total = (reserved || det_valid_reg) ? 4'd14 : 4'd15;
+
+  // The first run is planned a cycle ahead from the figures and the room that
+  // the registers will hold next cycle. Plans are never made in two consecutive
+  // cycles, so the grant state and the sequence count do not move in between.
+  wire                 det_next = det_valid_reg || (dt_valid && pk_dt_ready);
+  wire [          3:0] head_room = (reserved || det_next) ? 4'd14 : 4'd15;
   wire [          1:0] run_count;
   wire [      3*3-1:0] run_source;
   wire [      3*3-1:0] run_type;
@@ -488,6 +514,19 @@ module abd_packer (
   wire [SOURCES*8-1:0] carry_next;
 
   abd_packer_plan u_plan (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (ls_flush),
+      .link_init          (ls_link_init),
+      .head_avail         (source_avail),
+      .head_eligible      (source_eligible),
+      .head_group_len     (rsp_group_len),
+      .head_group_type    (rsp_group_type),
+      .head_start_deficit (start_deficit_next),
+      .head_start_debt    (start_debt_next),
+      .head_in_debt       (in_debt_next),
+      .head_weighted      (weighted_next),
+      .head_room          (head_room),
       .source_avail       (source_avail_reg),
       .source_type        (source_type),
       .source_more        (source_more_reg),
@@ -496,14 +535,11 @@ module abd_packer (
       .quantum_table      (quantum_reg),
       .start_deficit_table(start_deficit_reg),
       .start_debt_table   (start_debt_reg),
-      .in_debt_table      (in_debt_reg),
-      .weighted_table     (weighted_reg),
       .grant_valid        (grant_valid_reg),
       .grant_source       (grant_source_reg),
       .grant_deficit      (grant_deficit_reg),
       .last_source        (last_source_reg),
       .carry              (carry_reg),
-      .room_total         (room_total),
       .run_count          (run_count),
       .run_source         (run_source),
       .run_type           (run_type),
@@ -625,8 +661,11 @@ module abd_packer (
     end
   end
 
+  // The plan fields load in every cycle the register is empty, which covers
+  // every plan_go, so the end of the planner path does not also drive the
+  // enable of some 350 flops.
   always @(posedge clk) begin
-    if (plan_go) begin
+    if (!plan_valid_reg) begin
       plan_run_count_reg    <= run_count;
       plan_run_source_reg   <= run_source;
       plan_run_type_reg     <= run_type;

@@ -1,14 +1,30 @@
 // Packer run planner: picks up to three runs for the next sequenced flit
 //
-// The planner is combinational. It walks the grant holder first and then the
-// eligible sources in round-robin order, giving each new grant a quantum of
-// four slots per weight step. A run overdraws its quantum when the runs after
-// it could not fill the flit, and the debt comes off its later grants. A
-// response run ends where the slot type changes, and the response source may
-// then open the next run itself.
+// The planner walks the grant holder first and then the eligible sources in
+// round-robin order, giving each new grant a quantum of four slots per weight
+// step. A run overdraws its quantum when the runs after it could not fill the
+// flit, and the debt comes off its later grants. A response run ends where the
+// slot type changes, and the response source may then open the next run itself.
+// The walk is split over two cycles. The first run is worked out a cycle ahead
+// from this cycle's figures and registered, and the other two runs follow in the
+// cycle of the plan.
 `include "abd_defines.vh"
 module abd_packer_plan (
-    // availability per source, in slots placeable in this flit
+    input  wire           clk,
+    input  wire           rst_n,
+    input  wire           flush,
+    input  wire           link_init,
+    // figures for the first run of the next plan
+    input  wire [7*5-1:0] head_avail,
+    input  wire [    6:0] head_eligible,
+    input  wire [3*5-1:0] head_group_len,
+    input  wire [3*3-1:0] head_group_type,
+    input  wire [7*8-1:0] head_start_deficit,
+    input  wire [7*8-1:0] head_start_debt,
+    input  wire [    6:0] head_in_debt,
+    input  wire [    6:0] head_weighted,
+    input  wire [    3:0] head_room,
+    // the same figures as registered, for the later runs
     input  wire [7*5-1:0] source_avail,
     input  wire [7*3-1:0] source_type,
     // source holds or offers more slots than it can place now
@@ -20,15 +36,11 @@ module abd_packer_plan (
     input  wire [7*8-1:0] quantum_table,
     input  wire [7*8-1:0] start_deficit_table,
     input  wire [7*8-1:0] start_debt_table,
-    input  wire [    6:0] in_debt_table,
-    input  wire [    6:0] weighted_table,
     input  wire           grant_valid,
     input  wire [    2:0] grant_source,
     input  wire [    7:0] grant_deficit,
     input  wire [    2:0] last_source,
     input  wire [7*8-1:0] carry,
-    // flit room, 14 or 15 slots
-    input  wire [    3:0] room_total,
     // plan
     output reg  [    1:0] run_count,
     output reg  [3*3-1:0] run_source,
@@ -49,78 +61,123 @@ module abd_packer_plan (
   // Debt beyond 64 slots is forgiven
   localparam [7:0] DEBT_FLOOR = 8'hC0;
 
-  reg     [7:0] quantum                   [0:SOURCES-1];
-  reg     [7:0] start_deficit             [0:SOURCES-1];
-  reg     [7:0] start_debt                [0:SOURCES-1];
+  reg     [ 7:0] quantum                   [0:SOURCES-1];
+  reg     [ 7:0] start_deficit             [0:SOURCES-1];
+  reg     [ 7:0] start_debt                [0:SOURCES-1];
 
-  reg     [7:0] debt;
-  reg     [7:0] final_debt;
-  reg     [4:0] avail                     [0:SOURCES-1];
-  reg     [2:0] stype                     [0:SOURCES-1];
-  reg     [4:0] glen                      [        0:2];
-  reg     [2:0] gtype                     [        0:2];
-  reg     [6:0] eligible;
-  reg     [6:0] candidates;
-  reg     [2:0] order                     [        0:2];
-  reg     [1:0] order_count;
-  reg     [2:0] sequence_source           [        0:2];
-  reg     [1:0] sequence_count;
-  reg           grant_continues;
+  reg     [ 7:0] debt;
+  reg     [ 7:0] final_debt;
+  reg     [ 4:0] avail                     [0:SOURCES-1];
+  reg     [ 2:0] stype                     [0:SOURCES-1];
+  reg     [ 4:0] glen                      [        0:2];
+  reg     [ 2:0] gtype                     [        0:2];
+  reg     [ 6:0] eligible;
+  reg     [ 6:0] candidates;
+  reg     [ 2:0] order                     [        0:2];
+  reg     [ 1:0] order_count;
+  reg     [ 2:0] sequence_source           [        0:2];
+  reg     [ 1:0] sequence_count;
+  reg            grant_continues;
 
   // Chain variables
-  reg     [4:0] room;
-  reg     [4:0] position;
-  reg     [1:0] next_index;
-  reg           stop;
-  reg           rsp_continue;
-  reg     [1:0] group;
-  reg     [2:0] source;
-  reg     [7:0] deficit;
-  reg     [7:0] deficit_after;
-  reg     [4:0] length_max;
-  reg     [4:0] length_deficit;
-  reg     [4:0] length;
-  reg     [2:0] this_type;
-  reg           has_follower;
-  reg     [2:0] follower;
-  reg     [4:0] follower_avail;
-  reg     [2:0] follower_type;
-  reg     [5:0] capacity;
-  reg           fill_same;
-  reg           fill_other;
-  reg     [4:0] need;
-  reg     [2:0] final_source;
-  reg           fresh;
-  wire    [6:0] in_debt = in_debt_table;
-  wire    [6:0] weighted = weighted_table;
-  reg     [6:0] skipped;
-  reg     [2:0] distance;
-  reg     [2:0] turn_distance;
-  reg     [7:0] repaid;
-  reg     [2:0] turn_source;
-  reg     [7:0] final_deficit;
-  reg     [7:0] clamp;
-  reg     [2:0] wrapped;
+  reg     [ 4:0] room;
+  reg     [ 4:0] position;
+  reg     [ 1:0] next_index;
+  reg            stop;
+  reg            rsp_continue;
+  reg     [ 1:0] group;
+  reg     [ 2:0] source;
+  reg     [ 7:0] deficit;
+  reg     [ 7:0] deficit_after;
+  reg     [ 4:0] length_max;
+  reg     [ 4:0] length_deficit;
+  reg     [ 4:0] length;
+  reg     [ 2:0] this_type;
+  reg            has_follower;
+  reg     [ 2:0] follower;
+  reg     [ 4:0] follower_avail;
+  reg     [ 2:0] follower_type;
+  reg     [ 5:0] capacity;
+  reg            fill_same;
+  reg            fill_other;
+  reg     [ 4:0] need;
+  reg     [ 2:0] final_source;
+  reg            fresh;
+  wire    [ 6:0] in_debt = head_in_debt;
+  wire    [ 6:0] weighted = head_weighted;
+  reg     [ 6:0] skipped;
+  reg     [ 2:0] distance;
+  reg     [ 2:0] turn_distance;
+  reg     [ 7:0] repaid;
+  reg     [ 2:0] turn_source;
+  reg     [ 7:0] final_deficit;
+  reg     [ 7:0] clamp;
+  reg     [ 2:0] wrapped;
 
-  integer       i;
-  integer       k;
+  integer        i;
+  integer        k;
+
+  // First run of the next plan
+  reg     [ 4:0] first_room_reg;
+  reg     [ 4:0] first_position_reg;
+  reg     [ 1:0] first_index_reg;
+  reg            first_stop_reg;
+  reg            first_rsp_continue_reg;
+  reg     [ 1:0] first_group_reg;
+  reg     [ 2:0] first_source_reg;
+  reg     [ 7:0] first_deficit_reg;
+  reg     [ 7:0] first_deficit_after_reg;
+  reg     [ 7:0] first_debt_reg;
+  reg     [ 2:0] first_turn_source_reg;
+  reg     [ 2:0] first_final_source_reg;
+  reg     [ 7:0] first_final_deficit_reg;
+  reg     [ 1:0] first_run_count_reg;
+  reg     [ 2:0] first_run_source_reg;
+  reg     [ 2:0] first_run_type_reg;
+  reg     [34:0] first_source_used_reg;
+  reg     [27:0] first_source_start_reg;
+  reg     [ 8:0] first_sequence_reg;
+  reg     [ 1:0] first_sequence_count_reg;
+  reg     [ 6:0] first_skipped_reg;
+  reg     [ 4:0] first_room_next;
+  reg     [ 4:0] first_position_next;
+  reg     [ 1:0] first_index_next;
+  reg            first_stop_next;
+  reg            first_rsp_continue_next;
+  reg     [ 1:0] first_group_next;
+  reg     [ 2:0] first_source_next;
+  reg     [ 7:0] first_deficit_next;
+  reg     [ 7:0] first_deficit_after_next;
+  reg     [ 7:0] first_debt_next;
+  reg     [ 2:0] first_turn_source_next;
+  reg     [ 2:0] first_final_source_next;
+  reg     [ 7:0] first_final_deficit_next;
+  reg     [ 1:0] first_run_count_next;
+  reg     [ 2:0] first_run_source_next;
+  reg     [ 2:0] first_run_type_next;
+  reg     [34:0] first_source_used_next;
+  reg     [27:0] first_source_start_next;
+  reg     [ 8:0] first_sequence_next;
+  reg     [ 1:0] first_sequence_count_next;
+  reg     [ 6:0] first_skipped_next;
+
 
   always @* begin
-    // Per-source tables
+    // Per-source tables for the first run
     for (i = 0; i < SOURCES; i = i + 1) begin
       quantum[i] = quantum_table[8*i+:8];
-      start_deficit[i] = start_deficit_table[8*i+:8];
-      start_debt[i] = start_debt_table[8*i+:8];
-      avail[i] = source_avail[5*i+:5];
+      start_deficit[i] = head_start_deficit[8*i+:8];
+      start_debt[i] = head_start_debt[8*i+:8];
+      avail[i] = head_avail[5*i+:5];
       stype[i] = source_type[3*i+:3];
-      eligible[i] = (avail[i] != 5'd0);
     end
     for (i = 0; i < 3; i = i + 1) begin
-      glen[i]  = rsp_group_len[5*i+:5];
-      gtype[i] = rsp_group_type[3*i+:3];
+      glen[i]  = head_group_len[5*i+:5];
+      gtype[i] = head_group_type[3*i+:3];
     end
 
     // Candidates after the grant holder, weighted sources first
+    eligible = head_eligible;
     grant_continues = grant_valid && eligible[grant_source];
     candidates = eligible & weighted;
     if (grant_continues) begin
@@ -168,7 +225,7 @@ module abd_packer_plan (
     end
 
     // Run chain
-    room = {1'b0, room_total};
+    room = {1'b0, head_room};
     position = 5'd0;
     next_index = 2'd0;
     stop = 1'b0;
@@ -191,6 +248,71 @@ module abd_packer_plan (
     source_start = 28'd0;
     carry_next = carry;
     for (k = 0; k < 3; k = k + 1) begin
+      // Register the first run and continue from last cycle's
+      if (k == 1) begin
+        first_room_next = room;
+        first_position_next = position;
+        first_index_next = next_index;
+        first_stop_next = stop;
+        first_rsp_continue_next = rsp_continue;
+        first_group_next = group;
+        first_source_next = source;
+        first_deficit_next = deficit;
+        first_deficit_after_next = deficit_after;
+        first_debt_next = debt;
+        first_turn_source_next = turn_source;
+        first_final_source_next = final_source;
+        first_final_deficit_next = final_deficit;
+        first_run_count_next = run_count;
+        first_run_source_next = run_source[2:0];
+        first_run_type_next = run_type[2:0];
+        first_source_used_next = source_used;
+        first_source_start_next = source_start;
+        first_sequence_next = {sequence_source[2], sequence_source[1], sequence_source[0]};
+        first_sequence_count_next = sequence_count;
+        first_skipped_next = skipped;
+
+        for (i = 0; i < SOURCES; i = i + 1) begin
+          start_deficit[i] = start_deficit_table[8*i+:8];
+          start_debt[i] = start_debt_table[8*i+:8];
+          avail[i] = source_avail[5*i+:5];
+        end
+        for (i = 0; i < 3; i = i + 1) begin
+          glen[i] = rsp_group_len[5*i+:5];
+          gtype[i] = rsp_group_type[3*i+:3];
+          sequence_source[i] = first_sequence_reg[3*i+:3];
+        end
+        sequence_count = first_sequence_count_reg;
+        skipped = first_skipped_reg;
+        room = first_room_reg;
+        position = first_position_reg;
+        next_index = first_index_reg;
+        stop = first_stop_reg;
+        rsp_continue = first_rsp_continue_reg;
+        group = first_group_reg;
+        source = first_source_reg;
+        deficit = first_deficit_reg;
+        deficit_after = first_deficit_after_reg;
+        debt = first_debt_reg;
+        final_debt = first_debt_reg;
+        turn_source = first_turn_source_reg;
+        final_source = first_final_source_reg;
+        final_deficit = first_final_deficit_reg;
+        run_count = first_run_count_reg;
+        run_source = {6'd0, first_run_source_reg};
+        run_type = {6'd0, first_run_type_reg};
+        source_used = first_source_used_reg;
+        source_start = first_source_start_reg;
+        carry_next = carry;
+        if (first_run_count_reg != 2'd0) begin
+          clamp = (first_deficit_after_reg[7] ? first_deficit_after_reg : 8'd0) + first_debt_reg;
+          if ($signed(clamp) < $signed(DEBT_FLOOR)) begin
+            clamp = DEBT_FLOOR;
+          end
+          carry_next[8*first_source_reg+:8] = clamp;
+        end
+      end
+
       length = 5'd0;
       length_max = 5'd0;
       length_deficit = 5'd0;
@@ -374,6 +496,57 @@ module abd_packer_plan (
         (source_used[5*final_source+:5] < avail[final_source] || source_more[final_source])) begin
       grant_valid_next = 1'b1;
       carry_next[8*final_source+:8] = final_debt;
+    end
+  end
+
+  // A reset, flush or link initialisation leaves an empty walk, as the
+  // availability register does. Only a link initialisation keeps the
+  // round-robin pointer, because the grant state survives it.
+  always @(posedge clk) begin
+    if (!rst_n || flush || link_init) begin
+      first_room_reg <= 5'd0;
+      first_position_reg <= 5'd0;
+      first_index_reg <= 2'd0;
+      first_stop_reg <= 1'b1;
+      first_rsp_continue_reg <= 1'd0;
+      first_group_reg <= 2'd0;
+      first_source_reg <= 3'd0;
+      first_deficit_reg <= 8'd0;
+      first_deficit_after_reg <= 8'd0;
+      first_debt_reg <= 8'd0;
+      first_turn_source_reg <= (rst_n && !flush) ? last_source : 3'd0;
+      first_final_source_reg <= (rst_n && !flush) ? last_source : 3'd0;
+      first_final_deficit_reg <= 8'd0;
+      first_run_count_reg <= 2'd0;
+      first_run_source_reg <= 3'd0;
+      first_run_type_reg <= 3'd0;
+      first_source_used_reg <= 35'd0;
+      first_source_start_reg <= 28'd0;
+      first_sequence_reg <= 9'd0;
+      first_sequence_count_reg <= 2'd0;
+      first_skipped_reg <= 7'd0;
+    end else begin
+      first_room_reg <= first_room_next;
+      first_position_reg <= first_position_next;
+      first_index_reg <= first_index_next;
+      first_stop_reg <= first_stop_next;
+      first_rsp_continue_reg <= first_rsp_continue_next;
+      first_group_reg <= first_group_next;
+      first_source_reg <= first_source_next;
+      first_deficit_reg <= first_deficit_next;
+      first_deficit_after_reg <= first_deficit_after_next;
+      first_debt_reg <= first_debt_next;
+      first_turn_source_reg <= first_turn_source_next;
+      first_final_source_reg <= first_final_source_next;
+      first_final_deficit_reg <= first_final_deficit_next;
+      first_run_count_reg <= first_run_count_next;
+      first_run_source_reg <= first_run_source_next;
+      first_run_type_reg <= first_run_type_next;
+      first_source_used_reg <= first_source_used_next;
+      first_source_start_reg <= first_source_start_next;
+      first_sequence_reg <= first_sequence_next;
+      first_sequence_count_reg <= first_sequence_count_next;
+      first_skipped_reg <= first_skipped_next;
     end
   end
 
