@@ -129,9 +129,13 @@ weakness found by reasoning, with its reason.
   the response stream alternates R descriptors and R data, so flits leave with
   7 to 8 of their 15 slots. `test_lanes_efficiency` is kept as an expected
   failure.
-- The packer fails 333 MHz: its run planner chains the three run decisions of a
-  flit, 7.2 ns at the slow corner after initial placement (measured on the
-  packer alone). The packer is also large, about 171,000 generic cells.
+- The packer misses 333 MHz after two attempts. The best figure is a worst
+  path of 4.57 ns (slack -1,605 ps) at the slow corner after initial
+  placement, measured on the packer alone with Yosys, ABC and OpenROAD (the
+  first version had 7.21 ns). The path runs from the arbitration weights
+  through the candidate order into the first-run register, and the second
+  stage of the planner is about 1.2 ns over as well. The packer is also large,
+  about 170,000 cells.
 - The replay unit's `rp_flit_ready` is combinational from the ack inputs and
   the lane ready, about 1,150 ps of logic; it closed after placement only by
   resizing.
