@@ -115,7 +115,7 @@ through the channel model with 8 cycles of latency each way.
 | AXI master side, cycles per 256-byte write and read | 8 | 5.2 and 6.1 | `dv/unit/axi_master/test_axi_master.py` |
 | AXI slave side, cycles per 256-byte read | 8 | 6.5 | `dv/unit/axi_slave/test_axi_slave.py` |
 | Stream class rate at the port | 1 message a cycle | 1 message a cycle | `dv/unit/stream/test_stream.py` |
-| Planted faults caught | 30 of 30, at most 2 waived | 27 killed, 2 proved equivalent, 1 survivor | `make mutants` |
+| Planted faults caught | 30 of 30, at most 2 waived | 28 killed, 2 waived (M04 proved equivalent with eqy, M34 unobservable) | `make mutants` |
 | Replay protocol models | no error | no error, 2.8 million states | `make model` |
 | Replay unit, slow corner after clock tree, 3.0 ns | no negative slack | +0.6 ps setup, +0.002 ps hold | `make -C syn pnr` on the replay unit, routing not finished |
 
