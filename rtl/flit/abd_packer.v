@@ -558,9 +558,11 @@ module abd_packer (
   assign plan_full = (fill == room_total);
   // Plan only when the output register will be empty next cycle. Planned slots
   // then hold their buffer entries for one cycle, and a deterministic message
-  // never waits behind more than the flit on the wire.
-  assign plan_go   = enable && !rp_full && plan_free && queue_empty_next && busy &&
-      (plan_full || wait_reg || det_valid_reg);
+  // never waits behind more than the flit on the wire. No plan is made in the
+  // ls_link_init cycle, because the flit count restarts there and the replay
+  // unit numbers the first flit after it 0.
+  assign plan_go   = enable && !ls_link_init && !rp_full && plan_free && queue_empty_next &&
+      busy && (plan_full || wait_reg || det_valid_reg);
 
   // Buffer slots and credit units of the plan
   reg [           2:0] plan_aw_count;
