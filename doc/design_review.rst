@@ -248,6 +248,85 @@ Cases of the second reading
        flit, so a set of stamps is used only when all numbers match.
      - ``dv/unit/time/test_time.py::test_time`` (``lost_time_flit``).
 
+Review of the flit organisation by source and of the release field
+------------------------------------------------------------------
+
+Runs typed by source, the self-describing response stream, the wide W and
+response ports, the release time in the header, the commit of L on the
+sending die and the registered ``rp_flit_ready`` were reviewed against the
+requirements and the changed rules alone, before their RTL. The reviewer
+worked split response runs, replays from the middle of a run, flushes,
+reserved slots inside runs, commits of L in both directions and the one-replay
+budget at both lane counts. The six findings are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - L is 255 and a message is accepted with release 255. Commits to 100
+       and then 32 one cycle apart open the port after 69 cycles under a
+       plain L1 - L2 hold, and the next message is due at 188, behind the
+       first in the release FIFO, so it leaves 68 cycles late.
+     - serious
+     - The send queue keeps the release time of the last message it took and
+       accepts a new one only when its release is at least 8 cycles later
+       (16 at 8 lanes). This replaces the hold.
+     - Pending: det unit test with commits 255, 100, 32 one cycle apart.
+   * - F2
+     - A descriptor with a follow count of 9 and two of its data slots leave
+       just before the link is lost. If the master side still offers the
+       other seven data slots after the flush, the far side parses the first
+       as a descriptor, makes false entries for live tags and leaves a read
+       without RLAST.
+     - serious
+     - On ``ls_flush`` the master side drops every queued response slot and
+       the data still owed to a descriptor, and drops the AXI responses of
+       transactions issued before the flush. The slave side ends every
+       outstanding tag with SLVERR.
+     - Pending: master-side and slave-side unit tests with a flush between a
+       descriptor and its data, and a top-level link loss in the same place.
+   * - F3
+     - A message is held through a 1,000-cycle repair and arrives 2,800 ns
+       after its release time, outside the recovery window of the 16-bit
+       field, and would be held another 431 cycles without a late flag.
+     - serious
+     - Already the rule: the replay unit sets the late bit from the full
+       deadline on every send, so such a message arrives flagged late and is
+       released at once.
+     - Pending: top-level lane failure with messages in flight and a long
+       retrain.
+   * - F4
+     - After a 255 to 32 commit a blocked source offers every cycle. Messages
+       taken in consecutive cycles would queue behind one slot 14 a flit, and
+       two releases one cycle apart can share a receiver cycle at 100 ppm.
+     - serious
+     - Covered by the send queue's rate of one message per four flit times
+       and the floor of F1, which keep releases at least 8 cycles apart.
+     - Pending: top-level L = 32 at 100 ppm with a 255 to 32 commit in
+       mid-traffic.
+   * - F5
+     - If link initialisation cleared the receiver's response count while the
+       sender replays a flit that continues a descriptor's data, the first
+       data slot would be parsed as a descriptor.
+     - minor
+     - The count is cleared exactly when the expected sequence number is
+       reset (flush, and link initialisation after a full training). A
+       retrain keeps it.
+     - Pending: top-level lane failure between a descriptor and its data.
+   * - F6
+     - At 8 lanes a flit handed over in the cycle a nak arrives could go out
+       ahead of the replay and push the first replayed beat past 6 cycles.
+     - minor
+     - Such a flit is written to the replay RAM and goes out in its turn
+       within the replay.
+     - Pending: replay unit test with a nak at every offset from a hand-over.
+
 The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
 rules of the architecture once its open points were settled, and the four RTL

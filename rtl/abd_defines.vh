@@ -17,6 +17,8 @@
 `define ABD_DET_SLOT          14
 `define ABD_CRC_W             32
 `define ABD_WORD4_W           512
+`define ABD_WIDE_SLOTS        8
+`define ABD_WORD8_W           1024
 
 // Lane transmit and receive modes
 `define ABD_LMODE_OFF         2'd0
@@ -47,7 +49,7 @@
 `define ABD_H_CRCNT           27:23
 `define ABD_H_DETP            28
 `define ABD_H_DETL            29
-`define ABD_H_LAUNCH          45:30
+`define ABD_H_RELEASE         45:30
 `define ABD_H_RB0             49:46
 `define ABD_H_RB1             53:50
 `define ABD_H_RT0             56:54
@@ -58,8 +60,8 @@
 // Run types
 `define ABD_RUN_IDLE          3'd0
 `define ABD_RUN_CTRL          3'd1
-`define ABD_RUN_WDATA         3'd2
-`define ABD_RUN_RDATA         3'd3
+`define ABD_RUN_WRITE         3'd2
+`define ABD_RUN_RSP           3'd3
 `define ABD_RUN_ST0           3'd4
 `define ABD_RUN_ST1           3'd5
 `define ABD_RUN_ST2           3'd6
@@ -108,7 +110,9 @@
 `define ABD_BD_ENTRY_W        8
 `define ABD_BD_MAX            15
 `define ABD_RD_ENTRY_W        9
-`define ABD_RD_MAX            13
+`define ABD_RD_MAX            12
+`define ABD_RD_FOLLOW         121:116
+`define ABD_RD_FOLLOW_W       6
 
 // AXI
 `define ABD_AXI_ID_W          8
@@ -154,7 +158,7 @@
 
 // Time: 48.16 time counter, deadlines in 1/16 ns over 32 bits
 `define ABD_TIME_W            64
-`define ABD_LAUNCH_W          16
+`define ABD_RELEASE_W         16
 `define ABD_DEADLINE_W        32
 `define ABD_TIME_INC_DEF      32'h0300_0000
 `define ABD_TIME_PAYLOAD_W    256

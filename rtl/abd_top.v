@@ -210,20 +210,20 @@ module abd_top (
   wire                                    as_ar_valid;
   wire [                 `ABD_SLOT_W-1:0] as_ar_slot;
   wire                                    pk_ar_ready;
-  wire [                             2:0] as_w_count;
-  wire [                `ABD_WORD4_W-1:0] as_w_slots;
-  wire [                             3:0] as_w_strobe;
-  wire [                             2:0] pk_w_take;
-  wire [                             2:0] am_rsp_count;
-  wire [                `ABD_WORD4_W-1:0] am_rsp_slots;
-  wire [                             3:0] am_rsp_rdata;
-  wire [                             2:0] pk_rsp_take;
+  wire [                             3:0] as_w_count;
+  wire [                `ABD_WORD8_W-1:0] as_w_slots;
+  wire [             `ABD_WIDE_SLOTS-1:0] as_w_strobe;
+  wire [                             3:0] pk_w_take;
+  wire [                             3:0] am_rsp_count;
+  wire [                `ABD_WORD8_W-1:0] am_rsp_slots;
+  wire [             `ABD_WIDE_SLOTS-1:0] am_rsp_rdata;
+  wire [                             3:0] pk_rsp_take;
   wire [              `ABD_STREAMS*3-1:0] st_tx_count;
   wire [`ABD_STREAMS*`ABD_WORD4_W-1:0]    st_tx_slots;
   wire [              `ABD_STREAMS*3-1:0] pk_st_take;
   wire                                    dt_valid;
   wire [                  `ABD_DET_W-1:0] dt_msg;
-  wire [               `ABD_LAUNCH_W-1:0] dt_launch;
+  wire [               `ABD_RELEASE_W-1:0] dt_release;
   wire [             `ABD_DEADLINE_W-1:0] dt_deadline;
   wire                                    pk_dt_ready;
   wire                                    tm_tx_req;
@@ -276,7 +276,7 @@ module abd_top (
   wire [                `ABD_SLOTS*4-1:0] rx_flit_types;
   wire                                    rx_det_valid;
   wire [                  `ABD_DET_W-1:0] rx_det_msg;
-  wire [               `ABD_LAUNCH_W-1:0] rx_det_launch;
+  wire [               `ABD_RELEASE_W-1:0] rx_det_release;
   wire                                    rx_det_late;
   wire                                    rx_time_valid;
   wire [         `ABD_TIME_PAYLOAD_W-1:0] rx_time_payload;
@@ -451,7 +451,7 @@ module abd_top (
       .pk_st_take      (pk_st_take),
       .dt_valid        (dt_valid),
       .dt_msg          (dt_msg),
-      .dt_launch       (dt_launch),
+      .dt_release       (dt_release),
       .dt_deadline     (dt_deadline),
       .pk_dt_ready     (pk_dt_ready),
       .tm_tx_req       (tm_tx_req),
@@ -534,7 +534,7 @@ module abd_top (
       .rx_flit_types  (rx_flit_types),
       .rx_det_valid   (rx_det_valid),
       .rx_det_msg     (rx_det_msg),
-      .rx_det_launch  (rx_det_launch),
+      .rx_det_release  (rx_det_release),
       .rx_det_late    (rx_det_late),
       .rx_time_valid  (rx_time_valid),
       .rx_time_payload(rx_time_payload),
@@ -720,7 +720,7 @@ module abd_top (
       .cfg_det_l_commit(cfg_det_l_commit),
       .dt_valid        (dt_valid),
       .dt_msg          (dt_msg),
-      .dt_launch       (dt_launch),
+      .dt_release       (dt_release),
       .dt_deadline     (dt_deadline),
       .pk_dt_ready     (pk_dt_ready)
   );
@@ -732,7 +732,7 @@ module abd_top (
       .ls_flush        (ls_flush),
       .rx_det_valid    (rx_det_valid),
       .rx_det_msg      (rx_det_msg),
-      .rx_det_launch   (rx_det_launch),
+      .rx_det_release   (rx_det_release),
       .rx_det_late     (rx_det_late),
       .tm_mono         (tm_mono),
       .cfg_det_l       (cfg_det_l),

@@ -7,7 +7,11 @@ gives the rules that a port list cannot show. Every bus is synchronous to
 and ``valid`` never waits for ``ready``. A ``count``/``take`` pair offers up to
 four slots (slot 0 of the offer in bits 127:0) and the consumer takes the
 first ``take`` of them in that cycle, ``take <= count``. ``count`` and the
-offered slots never depend on ``take`` in the same cycle.
+offered slots never depend on ``take`` in the same cycle. The W port
+(``as_w_*``) and the response port (``am_rsp_*``) are wide: they offer up to
+eight slots a cycle (``count`` and ``take`` of 4 bits, 1024 bits of slots and
+one flag a slot), so that one 64-byte beat a cycle can pass with its
+descriptors and catch up after a stall. The stream ports offer four.
 
 Beats and flits
 ---------------
@@ -25,14 +29,19 @@ The packer hands the replay unit one whole flit (``pk_flit_data``, 1984
 bits) with the header complete except for the sequence number, ack, nak, nak
 id and late bit, which the replay unit fills in (it ORs its own late decision
 into the late bit). ``pk_flit_kind`` is ``SEQ`` or ``TIME``; the packer never
-offers a sequenced flit while ``rp_full`` is high. Null flits are made by the
+offers a sequenced flit while ``rp_full`` is high. ``rp_flit_ready`` is a
+register output: it is decided a cycle ahead from the replay unit's own state,
+with no path from the ack inputs or the lane ready in the same cycle. Null flits are made by the
 replay unit whenever the lane is ready and it has nothing else to send, so in
 ``DATA`` mode ``rp_beat_valid`` is always high. ``rp_beat_first`` marks the
 first beat of each flit and ``rp_beat_time`` every beat of a time flit.
 
 ``pk_flit_deadline`` is the full release deadline of the deterministic message
 in the flit (when the header's present bit is set), in units of 1/16 ns
-(``tm_mono[43:12]``), compared as a signed 32-bit difference.
+(``tm_mono[43:12]``), compared as a signed 32-bit difference. Its low 16 bits
+are the release field of the header (``dt_release``), which the sending die
+computes with its own committed L, so the receiver never needs its own L to
+release a message.
 
 Lanes
 -----
@@ -83,7 +92,10 @@ Receive flit bus
 ``rx_flit_valid`` is high for one cycle per accepted sequenced flit, with the
 15 slots on ``rx_flit_slots`` and a 4-bit slot class per slot on
 ``rx_flit_types`` (``ABD_SC_*``). Control slots are classed by their own type
-field. Slots outside the run map, and slot 14 when it holds a deterministic
+field. Response run slots are classed as ``BDESC``, ``RDESC`` or ``RDATA`` by
+the response stream parse of the flit format page, which rxcheck carries from
+flit to flit. Write run slots are all ``WDATA``, and the master side tells
+strobe slots from data by the AW. Slots outside the run map, and slot 14 when it holds a deterministic
 message or is reserved, are ``IDLE`` (``DET`` for the message). Consumers
 take their own classes in slot order and have no way to stall the bus.
 

@@ -31,7 +31,7 @@ Port                   Dir  Bits  Meaning
 ``cfg_det_l_commit``   in   1     commit the shadow, one-cycle pulse
 ``dt_valid``           out  1     a message is offered to the packer
 ``dt_msg``             out  128   the message
-``dt_launch``          out  16    launch field for the header
+``dt_release``          out  16    launch field for the header
 ``dt_deadline``        out  32    full deadline, for the late bit of the replay unit
 ``pk_dt_ready``        in   1     the packer takes the message
 =====================  ===  ====  =============================================
@@ -43,7 +43,7 @@ Port                   Dir  Bits  Meaning
 =====================  ===  ====  =============================================
 ``rx_det_valid``       in   1     a slot 14 message arrives
 ``rx_det_msg``         in   128   the message
-``rx_det_launch``      in   16    its launch field
+``rx_det_release``      in   16    its launch field
 ``rx_det_late``        in   1     its late bit
 ``ls_flush``           in   1     link lost, one-cycle pulse
 ``tm_mono``            in   64    monotonic time, 48.16 ns
@@ -88,7 +88,7 @@ and every 16 cycles on 8 lanes, which is one message per four flit times.
 The launch time of a message is ``tm_mono`` in the cycle it is accepted,
 rounded up to the next 1/16 ns, so that truncation never makes a release
 early. As a count, ``launch = ceil(tm_mono / 2^12)`` modulo ``2^32``.
-``dt_launch`` is bits 15:0 of it and ``dt_deadline`` is ``launch + 48 * L``,
+``dt_release`` is bits 15:0 of it and ``dt_deadline`` is ``launch + 48 * L``,
 with L the committed L in the acceptance cycle.
 
 Messages are offered in order, from the second cycle after acceptance, and an
@@ -101,7 +101,7 @@ Release buffer
 --------------
 
 **Launch recovery.** In the arrival cycle, with ``now = tm_mono[43:12]``, the
-receiver takes ``delta = now[15:0] - rx_det_launch`` as a signed 16-bit number
+receiver takes ``delta = now[15:0] - rx_det_release`` as a signed 16-bit number
 and rebuilds ``launch = now - delta``. This gives the right launch while the
 message arrives less than 2,048 ns (about 680 cycles) after it was launched,
 and the normal path takes a few tens of cycles. For example, with ``now =

@@ -55,7 +55,7 @@ class         ``cr_ret_class`` in the hand-over cycle if ``cr_ret_valid``, else 
 count         ``cr_ret_count`` in the hand-over cycle if ``cr_ret_valid``, else 0
 det           1 when slot 14 holds a deterministic message
 late          0, the replay unit sets it
-launch        ``dt_launch`` of the message in slot 14, else 0
+launch        ``dt_release`` of the message in slot 14, else 0
 b0, b1        run boundaries
 type 0..2     run types
 ============  ===================================================================

@@ -59,14 +59,18 @@ module abd_axi_master (
     input  wire [    `ABD_SLOTS_W-1:0] rx_flit_slots,
     input  wire [    `ABD_SLOTS*4-1:0] rx_flit_types,
     // response stream to packer
-    output wire [                 2:0] am_rsp_count,
-    output wire [    `ABD_WORD4_W-1:0] am_rsp_slots,
-    output wire [                 3:0] am_rsp_rdata,
-    input  wire [                 2:0] pk_rsp_take,
+    output wire [                 3:0] am_rsp_count,
+    output wire [    `ABD_WORD8_W-1:0] am_rsp_slots,
+    output wire [ `ABD_WIDE_SLOTS-1:0] am_rsp_rdata,
+    input  wire [                 3:0] pk_rsp_take,
     // AW queue, AR queue and W buffer credits
     output wire [3*`ABD_CR_FREE_W-1:0] am_rcv_free,
     output wire [     3*`ABD_CR_W-1:0] am_rcv_used
 );
+
+  wire [             2:0] rsp_count4;
+  wire [`ABD_WORD4_W-1:0] rsp_slots4;
+  wire [             3:0] rsp_rdata4;
 
   localparam integer SLOT_W = `ABD_SLOT_W;
   localparam integer SLOTS = `ABD_SLOTS;
@@ -667,11 +671,17 @@ module abd_axi_master (
       .b_tag       (whit_tag),
       .b_resp      (b_head[1:0]),
       .used        (rsp_used),
-      .am_rsp_count(am_rsp_count),
-      .am_rsp_slots(am_rsp_slots),
-      .am_rsp_rdata(am_rsp_rdata),
-      .pk_rsp_take (pk_rsp_take)
+      .am_rsp_count(rsp_count4),
+      .am_rsp_slots(rsp_slots4),
+      .am_rsp_rdata(rsp_rdata4),
+      .pk_rsp_take (pk_rsp_take[2:0])
   );
+
+  // Four-slot offer on the wide port
+  assign am_rsp_count = {1'b0, rsp_count4};
+  assign am_rsp_slots = {{(`ABD_WORD8_W - `ABD_WORD4_W) {1'b0}}, rsp_slots4};
+  assign am_rsp_rdata = {4'd0, rsp_rdata4};
+  wire unused_rsp_take = pk_rsp_take[3];
 
   // Credits: units freed this cycle and units held
   reg  [      9:0] free_pend_reg;

@@ -63,10 +63,10 @@ module abd_axi_slave (
     output wire                       as_ar_valid,
     output wire [    `ABD_SLOT_W-1:0] as_ar_slot,
     input  wire                       pk_ar_ready,
-    output wire [                2:0] as_w_count,
-    output wire [   `ABD_WORD4_W-1:0] as_w_slots,
-    output wire [                3:0] as_w_strobe,
-    input  wire [                2:0] pk_w_take,
+    output wire [                3:0] as_w_count,
+    output wire [   `ABD_WORD8_W-1:0] as_w_slots,
+    output wire [`ABD_WIDE_SLOTS-1:0] as_w_strobe,
+    input  wire [                3:0] pk_w_take,
     // responses from rxcheck
     input  wire                       rx_flit_valid,
     input  wire [   `ABD_SLOTS_W-1:0] rx_flit_slots,
@@ -75,6 +75,10 @@ module abd_axi_slave (
     output wire [ `ABD_CR_FREE_W-1:0] as_rcv_free,
     output wire [      `ABD_CR_W-1:0] as_rcv_used
 );
+
+  wire [             2:0] w_count4;
+  wire [`ABD_WORD4_W-1:0] w_slots4;
+  wire [             3:0] w_strobe4;
 
   localparam integer TAGS = `ABD_TAGS;
   localparam integer TAG_W = `ABD_TAG_W;
@@ -284,11 +288,17 @@ module abd_axi_slave (
       .as_aw_valid (as_aw_valid),
       .as_aw_slot  (as_aw_slot),
       .pk_aw_ready (pk_aw_ready),
-      .as_w_count  (as_w_count),
-      .as_w_slots  (as_w_slots),
-      .as_w_strobe (as_w_strobe),
-      .pk_w_take   (pk_w_take)
+      .as_w_count  (w_count4),
+      .as_w_slots  (w_slots4),
+      .as_w_strobe (w_strobe4),
+      .pk_w_take   (pk_w_take[2:0])
   );
+
+  // Four-slot offer on the wide port
+  assign as_w_count  = {1'b0, w_count4};
+  assign as_w_slots  = {{(`ABD_WORD8_W - `ABD_WORD4_W) {1'b0}}, w_slots4};
+  assign as_w_strobe = {4'd0, w_strobe4};
+  wire unused_w_take = pk_w_take[3];
 
   // Write tags and B responses
   wire                     b_pick_valid;

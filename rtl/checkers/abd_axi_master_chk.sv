@@ -22,8 +22,8 @@ module abd_axi_master_chk (
     input logic         ls_flush,
     input logic         rx_flit_valid,
     input logic [ 59:0] rx_flit_types,
-    input logic [  2:0] am_rsp_count,
-    input logic [  2:0] pk_rsp_take,
+    input logic [  3:0] am_rsp_count,
+    input logic [  3:0] pk_rsp_take,
     input logic [ 29:0] am_rcv_used,
     input logic [  1:0] flush_state_reg,
     input logic         b_valid,
@@ -43,7 +43,7 @@ module abd_axi_master_chk (
   // Reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid &&
-    !m_axi_bready && !m_axi_rready && am_rsp_count == 3'd0);
+    !m_axi_bready && !m_axi_rready && am_rsp_count == 4'd0);
 
   // AXI valid holds and payload is stable until ready
   a_aw_hold :
@@ -97,7 +97,7 @@ module abd_axi_master_chk (
 
   // Response stream
   a_offer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) am_rsp_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) am_rsp_count <= 4'd8);
   a_take_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pk_rsp_take <= am_rsp_count);
 

@@ -29,8 +29,8 @@ module abd_axi_slave_chk (
     input logic                       as_ar_valid,
     input logic [    `ABD_SLOT_W-1:0] as_ar_slot,
     input logic                       pk_ar_ready,
-    input logic [                2:0] as_w_count,
-    input logic [                2:0] pk_w_take,
+    input logic [                3:0] as_w_count,
+    input logic [                3:0] pk_w_take,
     input logic [ `ABD_CR_FREE_W-1:0] as_rcv_free,
     input logic [      `ABD_CR_W-1:0] as_rcv_used,
     // internal state
@@ -57,7 +57,7 @@ module abd_axi_slave_chk (
   // Quiet in reset
   assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_bvalid &&
                    !s_axi_arready && !s_axi_rvalid && !as_aw_valid && !as_ar_valid &&
-                   (as_w_count == 3'd0) && (as_rcv_free == '0))
+                   (as_w_count == 4'd0) && (as_rcv_free == '0))
   else $error("ready or valid high in reset");
 
   // AXI responses hold until taken

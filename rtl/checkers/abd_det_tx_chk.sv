@@ -11,7 +11,7 @@ module abd_det_tx_chk (
     input logic                       tm_locked,
     input logic                       dt_valid,
     input logic [     `ABD_DET_W-1:0] dt_msg,
-    input logic [  `ABD_LAUNCH_W-1:0] dt_launch,
+    input logic [  `ABD_RELEASE_W-1:0] dt_release,
     input logic [`ABD_DEADLINE_W-1:0] dt_deadline,
     input logic                       pk_dt_ready,
     input logic                       stage_valid,
@@ -22,7 +22,7 @@ module abd_det_tx_chk (
   localparam logic [15:0] SPAN_MAX = 16'd12240;
 
   wire accept = s_det_valid && s_det_ready;
-  wire [15:0] span = dt_deadline[15:0] - dt_launch;
+  wire [15:0] span = dt_deadline[15:0] - dt_release;
 
   // Reset keeps the ports quiet
   a_reset_ready :
@@ -44,7 +44,7 @@ module abd_det_tx_chk (
   a_offer_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    dt_valid && !pk_dt_ready && !ls_flush |=> dt_valid && $stable(
-      {dt_msg, dt_launch, dt_deadline}
+      {dt_msg, dt_release, dt_deadline}
   ));
 
   // Deadline is launch plus L x 48 with L from 32 to 255
@@ -72,7 +72,7 @@ bind abd_det_tx abd_det_tx_chk u_abd_det_tx_chk (
     .tm_locked(tm_locked),
     .dt_valid(dt_valid),
     .dt_msg(dt_msg),
-    .dt_launch(dt_launch),
+    .dt_release(dt_release),
     .dt_deadline(dt_deadline),
     .pk_dt_ready(pk_dt_ready),
     .stage_valid(stage_valid_reg),

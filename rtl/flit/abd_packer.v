@@ -21,15 +21,15 @@ module abd_packer (
     input  wire [              `ABD_SLOT_W-1:0] as_ar_slot,
     output wire                                 pk_ar_ready,
     // W data and strobe slots
-    input  wire [                          2:0] as_w_count,
-    input  wire [             `ABD_WORD4_W-1:0] as_w_slots,
-    input  wire [                          3:0] as_w_strobe,
-    output wire [                          2:0] pk_w_take,
+    input  wire [                          3:0] as_w_count,
+    input  wire [             `ABD_WORD8_W-1:0] as_w_slots,
+    input  wire [      `ABD_WIDE_SLOTS-1:0] as_w_strobe,
+    output wire [                          3:0] pk_w_take,
     // response stream from the master-side bridge
-    input  wire [                          2:0] am_rsp_count,
-    input  wire [             `ABD_WORD4_W-1:0] am_rsp_slots,
-    input  wire [                          3:0] am_rsp_rdata,
-    output wire [                          2:0] pk_rsp_take,
+    input  wire [                          3:0] am_rsp_count,
+    input  wire [             `ABD_WORD8_W-1:0] am_rsp_slots,
+    input  wire [      `ABD_WIDE_SLOTS-1:0] am_rsp_rdata,
+    output wire [                          3:0] pk_rsp_take,
     // stream classes
     input  wire [           `ABD_STREAMS*3-1:0] st_tx_count,
     input  wire [`ABD_STREAMS*`ABD_WORD4_W-1:0] st_tx_slots,
@@ -37,7 +37,7 @@ module abd_packer (
     // deterministic message for slot 14
     input  wire                                 dt_valid,
     input  wire [               `ABD_DET_W-1:0] dt_msg,
-    input  wire [            `ABD_LAUNCH_W-1:0] dt_launch,
+    input  wire [            `ABD_RELEASE_W-1:0] dt_release,
     input  wire [          `ABD_DEADLINE_W-1:0] dt_deadline,
     output wire                                 pk_dt_ready,
     // time flit request
@@ -153,6 +153,16 @@ module abd_packer (
   assign data_count[5*BUF_AW+:5] = {2'b00, aw_data_count};
   assign data_count[5*BUF_AR+:5] = {2'b00, ar_data_count};
 
+  // Wide offers, four slots a cycle taken
+  wire [2:0] w_count4 = (as_w_count > 4'd4) ? 3'd4 : as_w_count[2:0];
+  wire [2:0] rsp_count4 = (am_rsp_count > 4'd4) ? 3'd4 : am_rsp_count[2:0];
+  wire [2:0] w_take4;
+  wire [2:0] rsp_take4;
+  wire unused_wide = &{1'b0, as_w_slots[`ABD_WORD8_W-1:`ABD_WORD4_W], as_w_strobe[`ABD_WIDE_SLOTS-1:4],
+                       am_rsp_slots[`ABD_WORD8_W-1:`ABD_WORD4_W], am_rsp_rdata[`ABD_WIDE_SLOTS-1:4]};
+  assign pk_w_take   = {1'b0, w_take4};
+  assign pk_rsp_take = {1'b0, rsp_take4};
+
   abd_packer_buf #(
       .DEPTH(DEPTH),
       .AW   (4)
@@ -161,10 +171,10 @@ module abd_packer (
       .rst_n        (rst_n),
       .flush        (ls_flush),
       .enable       (enable),
-      .s_count      (as_w_count),
-      .s_slots      (as_w_slots),
-      .s_flags      (as_w_strobe),
-      .m_take       (pk_w_take),
+      .s_count      (w_count4),
+      .s_slots      (as_w_slots[`ABD_WORD4_W-1:0]),
+      .s_flags      (as_w_strobe[3:0]),
+      .m_take       (w_take4),
       .consume      (consume[5*BUF_W+:5]),
       .release_count(release_count[5*BUF_W+:5]),
       .rd_ptr       (rd_ptr[0+:4]),
@@ -181,10 +191,10 @@ module abd_packer (
       .rst_n        (rst_n),
       .flush        (ls_flush),
       .enable       (enable),
-      .s_count      (am_rsp_count),
-      .s_slots      (am_rsp_slots),
-      .s_flags      (am_rsp_rdata),
-      .m_take       (pk_rsp_take),
+      .s_count      (rsp_count4),
+      .s_slots      (am_rsp_slots[`ABD_WORD4_W-1:0]),
+      .s_flags      (am_rsp_rdata[3:0]),
+      .m_take       (rsp_take4),
       .consume      (consume[5*BUF_RSP+:5]),
       .release_count(release_count[5*BUF_RSP+:5]),
       .rd_ptr       (rd_ptr[4+:4]),
@@ -224,7 +234,7 @@ module abd_packer (
   // Pipeline registers
   reg                        det_valid_reg;
   reg  [     `ABD_DET_W-1:0] det_msg_reg;
-  reg  [  `ABD_LAUNCH_W-1:0] det_launch_reg;
+  reg  [  `ABD_RELEASE_W-1:0] det_launch_reg;
   reg  [`ABD_DEADLINE_W-1:0] det_deadline_reg;
 
   reg                        plan_valid_reg;
@@ -243,7 +253,7 @@ module abd_packer (
   reg  [     BUFFERS*UW-1:0] plan_use_reg;
   reg                        plan_det_reg;
   reg  [     `ABD_DET_W-1:0] plan_det_msg_reg;
-  reg  [  `ABD_LAUNCH_W-1:0] plan_launch_reg;
+  reg  [  `ABD_RELEASE_W-1:0] plan_launch_reg;
   reg  [`ABD_DEADLINE_W-1:0] plan_deadline_reg;
 
   reg                        out_valid_reg;
@@ -337,12 +347,12 @@ module abd_packer (
     count_value = (data_count[5*BUF_W+:5] > 5'd15) ? 5'd15 : data_count[5*BUF_W+:5];
     credit_value = {1'b0, headroom[4*BUF_W+:4]};
     source_avail[5*SRC_W+:5] = (count_value < credit_value) ? count_value : credit_value;
-    source_type[3*SRC_W+:3] = `ABD_RUN_WDATA;
+    source_type[3*SRC_W+:3] = `ABD_RUN_WRITE;
 
     count_value = (data_count[5*BUF_RSP+:5] > 5'd15) ? 5'd15 : data_count[5*BUF_RSP+:5];
     credit_value = {1'b0, headroom[4*BUF_RSP+:4]};
     source_avail[5*SRC_RSP+:5] = (count_value < credit_value) ? count_value : credit_value;
-    source_type[3*SRC_RSP+:3] = `ABD_RUN_RDATA;
+    source_type[3*SRC_RSP+:3] = `ABD_RUN_RSP;
 
     // A stream message is charged at its first slot, so credit bounds message starts
     for (s = 0; s < `ABD_STREAMS; s = s + 1) begin
@@ -375,8 +385,8 @@ module abd_packer (
   wire [`ABD_STREAMS-1:0] stream_more;
   assign source_more[SRC_CTRL] = as_aw_valid || as_ar_valid ||
       (data_count[5*BUF_AW+:5] > {2'b00, aw_avail}) || (data_count[5*BUF_AR+:5] > {2'b00, ar_avail});
-  assign source_more[SRC_W] = (as_w_count != 3'd0) || (data_count[5*BUF_W+:5] > source_avail[5*SRC_W+:5]);
-  assign source_more[SRC_RSP] = (am_rsp_count != 3'd0) ||
+  assign source_more[SRC_W] = (as_w_count != 4'd0) || (data_count[5*BUF_W+:5] > source_avail[5*SRC_W+:5]);
+  assign source_more[SRC_RSP] = (am_rsp_count != 4'd0) ||
       (data_count[5*BUF_RSP+:5] > source_avail[5*SRC_RSP+:5]);
   generate
     for (g = 0; g < `ABD_STREAMS; g = g + 1) begin : g_stream_more
@@ -419,8 +429,8 @@ module abd_packer (
     rsp_group_len[0+:5]  = group_end[0];
     rsp_group_len[5+:5]  = group_end[1] - group_end[0];
     rsp_group_len[10+:5] = group_end[2] - group_end[1];
-    rsp_group_type[0+:3] = rsp_head_flags[0] ? `ABD_RUN_RDATA : `ABD_RUN_CTRL;
-    rsp_group_type[3+:3] = rsp_head_flags[0] ? `ABD_RUN_CTRL : `ABD_RUN_RDATA;
+    rsp_group_type[0+:3] = rsp_head_flags[0] ? `ABD_RUN_RSP : `ABD_RUN_CTRL;
+    rsp_group_type[3+:3] = rsp_head_flags[0] ? `ABD_RUN_CTRL : `ABD_RUN_RSP;
     rsp_group_type[6+:3] = rsp_group_type[0+:3];
   end
 
@@ -612,7 +622,7 @@ module abd_packer (
   always @(posedge clk) begin
     if (dt_valid && pk_dt_ready) begin
       det_msg_reg      <= dt_msg;
-      det_launch_reg   <= dt_launch;
+      det_launch_reg   <= dt_release;
       det_deadline_reg <= dt_deadline;
     end
   end

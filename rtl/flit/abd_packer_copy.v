@@ -21,7 +21,7 @@ module abd_packer_copy (
     input  wire [             6*4-1:0] rd_ptr,
     input  wire                        det,
     input  wire [      `ABD_DET_W-1:0] det_msg,
-    input  wire [   `ABD_LAUNCH_W-1:0] launch,
+    input  wire [   `ABD_RELEASE_W-1:0] launch,
     // buffer contents
     input  wire [   4*`ABD_SLOT_W-1:0] aw_entries,
     input  wire [   4*`ABD_SLOT_W-1:0] ar_entries,
@@ -195,7 +195,7 @@ module abd_packer_copy (
     header = {`ABD_HDR_W{1'b0}};
     header[`ABD_H_KIND] = `ABD_KIND_SEQ;
     header[`ABD_H_DETP] = det;
-    header[`ABD_H_LAUNCH] = det ? launch : {`ABD_LAUNCH_W{1'b0}};
+    header[`ABD_H_RELEASE] = det ? launch : {`ABD_RELEASE_W{1'b0}};
     header[`ABD_H_RB0] = bound0;
     header[`ABD_H_RB1] = bound1;
     header[`ABD_H_RT0] = type0;

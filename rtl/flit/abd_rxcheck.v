@@ -34,7 +34,7 @@ module abd_rxcheck (
     // deterministic message
     output wire                           rx_det_valid,
     output wire [         `ABD_DET_W-1:0] rx_det_msg,
-    output wire [      `ABD_LAUNCH_W-1:0] rx_det_launch,
+    output wire [      `ABD_RELEASE_W-1:0] rx_det_release,
     output wire                           rx_det_late,
     // time flit
     output wire                           rx_time_valid,
@@ -88,7 +88,7 @@ module abd_rxcheck (
   reg  [                    4:0] cr_count_reg;
   reg                            det_valid_reg;
   reg  [         `ABD_DET_W-1:0] det_msg_reg;
-  reg  [      `ABD_LAUNCH_W-1:0] det_launch_reg;
+  reg  [      `ABD_RELEASE_W-1:0] det_launch_reg;
   reg                            det_late_reg;
   reg                            time_valid_reg;
   reg  [`ABD_TIME_PAYLOAD_W-1:0] time_payload_reg;
@@ -196,8 +196,8 @@ module abd_rxcheck (
             slot_class = `ABD_SC_IDLE;
           end
         end
-        `ABD_RUN_WDATA: slot_class = `ABD_SC_WDATA;
-        `ABD_RUN_RDATA: slot_class = `ABD_SC_RDATA;
+        `ABD_RUN_WRITE: slot_class = `ABD_SC_WDATA;
+        `ABD_RUN_RSP: slot_class = `ABD_SC_RDATA;
         `ABD_RUN_ST0:   slot_class = `ABD_SC_ST0;
         `ABD_RUN_ST1:   slot_class = `ABD_SC_ST1;
         `ABD_RUN_ST2:   slot_class = `ABD_SC_ST2;
@@ -265,7 +265,7 @@ module abd_rxcheck (
       cr_class_reg     <= header[`ABD_H_CRCLS];
       cr_count_reg     <= header[`ABD_H_CRCNT];
       det_msg_reg      <= in_data_reg[DET_LSB+:`ABD_DET_W];
-      det_launch_reg   <= header[`ABD_H_LAUNCH];
+      det_launch_reg   <= header[`ABD_H_RELEASE];
       det_late_reg     <= header[`ABD_H_DETL];
       time_payload_reg <= head_reg[HDR_W+:`ABD_TIME_PAYLOAD_W];
       time_stamp_reg   <= head_stamp_reg;
@@ -292,7 +292,7 @@ module abd_rxcheck (
   assign rx_flit_types   = types_reg;
   assign rx_det_valid    = det_valid_reg;
   assign rx_det_msg      = det_msg_reg;
-  assign rx_det_launch   = det_launch_reg;
+  assign rx_det_release   = det_launch_reg;
   assign rx_det_late     = det_late_reg;
   assign rx_time_valid   = time_valid_reg;
   assign rx_time_payload = time_payload_reg;

@@ -13,7 +13,7 @@ module abd_det_release (
     // from rxcheck
     input  wire                     rx_det_valid,
     input  wire [   `ABD_DET_W-1:0] rx_det_msg,
-    input  wire [`ABD_LAUNCH_W-1:0] rx_det_launch,
+    input  wire [`ABD_RELEASE_W-1:0] rx_det_release,
     input  wire                     rx_det_late,
     // time and L
     input  wire [  `ABD_TIME_W-1:0] tm_mono,
@@ -30,7 +30,7 @@ module abd_det_release (
 );
 
   localparam integer MW = `ABD_DET_W;
-  localparam integer LW = `ABD_LAUNCH_W;
+  localparam integer LW = `ABD_RELEASE_W;
   localparam integer DW = `ABD_DEADLINE_W;
   localparam integer EW = MW + DW + 1;
   localparam integer DEPTH = `ABD_REL_DEPTH;
@@ -169,7 +169,7 @@ module abd_det_release (
   always @(posedge clk) begin
     a_msg_reg      <= rx_det_msg;
     a_late_reg     <= rx_det_late;
-    a_delta_reg    <= now[LW-1:0] - rx_det_launch;
+    a_delta_reg    <= now[LW-1:0] - rx_det_release;
     a_now_reg      <= now;
     a_since_reg    <= now - commit_reg;
     a_span_old_reg <= span_old_reg;

@@ -18,13 +18,13 @@ module abd_det_tx (
     // message to packer
     output wire                       dt_valid,
     output wire [     `ABD_DET_W-1:0] dt_msg,
-    output wire [  `ABD_LAUNCH_W-1:0] dt_launch,
+    output wire [  `ABD_RELEASE_W-1:0] dt_release,
     output wire [`ABD_DEADLINE_W-1:0] dt_deadline,
     input  wire                       pk_dt_ready
 );
 
   localparam integer MW = `ABD_DET_W;
-  localparam integer LW = `ABD_LAUNCH_W;
+  localparam integer LW = `ABD_RELEASE_W;
   localparam integer DW = `ABD_DEADLINE_W;
   localparam integer QW = MW + LW + DW;
   localparam integer QDEPTH = 4;
@@ -119,7 +119,7 @@ module abd_det_tx (
   );
 
   assign dt_msg      = queue_out[QW-1-:MW];
-  assign dt_launch   = queue_out[DW+:LW];
+  assign dt_release   = queue_out[DW+:LW];
   assign dt_deadline = queue_out[DW-1:0];
 
 endmodule

@@ -121,7 +121,7 @@ class Bench:
         dut.cfg_det_l_b.value = 96
         dut.s_det_data.value = 0
         dut.rx_det_msg.value = 0
-        dut.rx_det_launch.value = 0
+        dut.rx_det_release.value = 0
         cocotb.start_soon(Clock(dut.clk_a, PERIOD, unit="fs").start())
         cocotb.start_soon(Clock(dut.clk_b, self.period_b, unit="fs").start())
         cocotb.start_soon(self.side_a())
@@ -188,7 +188,7 @@ class Bench:
                 assert self.send.queue, f"A cycle {k}: offer with empty model"
                 entry = self.send.queue.popleft()
                 assert int(dut.dt_msg.value) == entry["msg"], f"A cycle {k}: dt_msg"
-                assert int(dut.dt_launch.value) == entry["launch"] & 0xFFFF, f"A cycle {k}: dt_launch"
+                assert int(dut.dt_release.value) == entry["launch"] & 0xFFFF, f"A cycle {k}: dt_release"
                 assert int(dut.dt_deadline.value) == entry["deadline"], f"A cycle {k}: dt_deadline"
                 wait = self.rng.randint(1, 8 if self.width8 else 5)
                 self.packer = (entry, k + wait)
@@ -262,7 +262,7 @@ class Bench:
             dut.rx_det_valid.value = int(arrival is not None)
             if arrival is not None:
                 dut.rx_det_msg.value = arrival[0]
-                dut.rx_det_launch.value = arrival[1]
+                dut.rx_det_release.value = arrival[1]
                 dut.rx_det_late.value = int(arrival[2])
             if apply:
                 self.release.apply(tm, l_use)

@@ -167,7 +167,7 @@ class PackerEnv:
         d.st_tx_slots.value = 0
         d.dt_valid.value = 0
         d.dt_msg.value = 0
-        d.dt_launch.value = 0
+        d.dt_release.value = 0
         d.dt_deadline.value = 0
         d.tm_tx_req.value = 0
         d.tm_tx_payload.value = 0
@@ -277,7 +277,7 @@ class PackerEnv:
         if self.q_det:
             msg, launch, deadline = self.q_det[0]
             dut.dt_msg.value = msg
-            dut.dt_launch.value = launch
+            dut.dt_release.value = launch
             dut.dt_deadline.value = deadline
         if self.dt_offer and self.det_valid_since is None:
             self.det_valid_since = self.cycle

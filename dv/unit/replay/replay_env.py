@@ -123,7 +123,7 @@ class Side:
             "cfg_replay_limit", "pk_flit_valid", "pk_flit_kind", "pk_flit_data",
             "pk_flit_deadline", "tm_mono", "lt_beat_ready", "lr_beat_valid", "lr_beat_data",
             "lr_beat_first", "lr_beat_stamp", "rp_beat_data", "rx_flit_slots", "rx_flit_types",
-            "rx_cr_ret_class", "rx_cr_ret_count", "rx_det_msg", "rx_det_launch", "rx_det_late",
+            "rx_cr_ret_class", "rx_cr_ret_count", "rx_det_msg", "rx_det_release", "rx_det_late",
             "rx_time_payload", "rx_time_stamp", "status", "rx_my_ack_seq")}
         self.tm_base = 0
         self.rate = 0.5
@@ -267,7 +267,7 @@ class Side:
         if has_det:
             msg = self.h["rx_det_msg"].value.to_unsigned()
             assert msg == field(flit.content, 64 + SLOT_BITS * 14, SLOT_BITS)
-            assert int(self.h["rx_det_launch"].value) == hdr["launch"]
+            assert int(self.h["rx_det_release"].value) == hdr["launch"]
             late = int(self.h["rx_det_late"].value)
             wire = self.env.link_to(self).late_bits.get(flit.index, set())
             assert late in wire, f"{self.name}: late bit {late} of flit {flit.index} not sent"
