@@ -431,6 +431,7 @@ module abd_top (
       .ls_active       (ls_active),
       .ls_link_init    (ls_link_init),
       .ls_flush        (ls_flush),
+      .ls_tx_width8    (ls_tx_width8),
       .cfg_arb_weight  (cfg_arb_weight),
       .as_aw_valid     (as_aw_valid),
       .as_aw_slot      (as_aw_slot),

@@ -29,21 +29,19 @@ module abd_packer_chk (
     input logic                                 rp_flit_ready,
     input logic                                 rp_full,
     // internal state
-    input logic                                 plan_go,
-    input logic [                          3:0] fill,
-    input logic [                          3:0] room_total,
-    input logic [                          1:0] run_count,
-    input logic [                          2:0] run2_type,
-    input logic [                          2:0] plan_aw_count,
-    input logic [                          2:0] plan_ar_count,
-    input logic                                 det_valid_reg,
-    input logic                                 plan_valid_reg,
-    input logic [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] plan_use_reg,
-    input logic                                 out_valid_reg,
-    input logic                                 out_time_reg,
-    input logic [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] out_use_reg,
-    input logic [               `ABD_HDR_W-1:0] out_header_reg,
-    input logic [             `ABD_SLOTS_W-1:0] out_slots_reg
+    input logic                                 decide,
+    input logic [                          3:0] pos_next,
+    input logic [                          3:0] room_now,
+    input logic                                 open_reg,
+    input logic [                          1:0] runs_next,
+    input logic [                          1:0] pending_reg,
+    input logic [                          2:0] source,
+    input logic [                          3:0] length,
+    input logic [                          1:0] aw_count,
+    input logic [                          2:0] ar_count,
+    input logic                                 close,
+    input logic                                 det_wait_reg,
+    input logic [             `ABD_CONTENT_W-1:0] pk_flit_data
 );
 
   localparam int RW = `ABD_CR_W;
@@ -82,15 +80,6 @@ module abd_packer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pk_flit_valid && rp_full |->
                    pk_flit_kind == `ABD_KIND_TIME);
 
-  // A held flit does not change
-  a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_reg && !handover && !ls_flush |=>
-                   out_valid_reg && $stable(
-      out_header_reg
-  ) && $stable(
-      out_slots_reg
-  ));
-
   // Hand-over side signals
   a_tm_ack :
   assert property (@(posedge clk) disable iff (!rst_n) pk_tm_ack |-> handover && tm_tx_req);
@@ -102,36 +91,39 @@ module abd_packer_chk (
 
   // Plan rules
   a_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_go |-> fill <= room_total);
-  a_det_room :
-  assert property (@(posedge clk) disable iff (!rst_n) det_valid_reg |-> room_total == 4'd14);
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> pos_next <= room_now);
   a_ctrl_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_go |-> plan_aw_count <= 3'd2 &&
-                   plan_ar_count <= 3'd2);
-  a_third_run :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_go && run_count == 2'd3 &&
-                   fill != room_total |-> run2_type == `ABD_RUN_CTRL);
-  a_plan_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_go |=> !plan_go);
-  a_det_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) dt_valid && pk_dt_ready |=> det_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) decide && source == 3'd0 |->
+                   aw_count <= 2'd2 && ar_count <= 3'd2);
+  a_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_reg <= 2'd2);
+  a_det_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) det_wait_reg |-> !pk_dt_ready);
+  // An offered sequenced flit keeps its content; only the credit return and
+  // a deterministic message in slot 14 (with its header fields) may change
+  localparam logic [`ABD_CONTENT_W-1:0] STABLE_MASK = ~({{`ABD_SLOT_W{1'b1}},
+      {(`ABD_CONTENT_W - `ABD_SLOT_W) {1'b0}}} | 64'h003F_FFFF_FFF0_0000);
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ls_flush) pk_flit_valid && !rp_flit_ready &&
+                   pk_flit_kind == `ABD_KIND_SEQ ##1 pk_flit_valid |->
+                   pk_flit_kind == `ABD_KIND_SEQ && ((pk_flit_data & STABLE_MASK) ==
+                   ($past(pk_flit_data) & STABLE_MASK)));
 
-  // Credits: the flits not yet handed over never hold more than cr_avail
+  // Credits: a flit handed over never uses more than cr_avail
   genvar c;
   generate
     for (c = 0; c < `ABD_CC_NUM; c = c + 1) begin : g_class
-      wire [RW:0] held = (plan_valid_reg ? (RW + 1)'(plan_use_reg[UW*c+:UW]) : '0) +
-          ((out_valid_reg && !out_time_reg) ? (RW + 1)'(out_use_reg[UW*c+:UW]) : '0);
-      a_headroom :
-      assert property (@(posedge clk) disable iff (!rst_n || ls_flush) held <= {1'b0, cr_avail[RW*c+:RW]});
       a_use :
       assert property (@(posedge clk) disable iff (!rst_n) pk_cr_use_valid |->
                        RW'(pk_cr_use[UW*c+:UW]) <= cr_avail[RW*c+:RW]);
     end
   endgenerate
 
-  c_full_flit :
-  cover property (@(posedge clk) plan_go && fill == room_total && run_count == 2'd3);
+  c_three_runs :
+  cover property (@(posedge clk) decide && runs_next == 2'd3 && pos_next == room_now);
+  c_slot14_late :
+  cover property (@(posedge clk) pk_flit_valid && !rp_flit_ready ##1 pk_flit_valid &&
+                  pk_flit_data[`ABD_H_DETP] && !$past(pk_flit_data[`ABD_H_DETP]));
 
 endmodule
 
@@ -163,19 +155,17 @@ bind abd_packer abd_packer_chk u_abd_packer_chk (
     .pk_flit_kind   (pk_flit_kind),
     .rp_flit_ready  (rp_flit_ready),
     .rp_full        (rp_full),
-    .plan_go        (plan_go),
-    .fill           (fill),
-    .room_total     (room_total),
-    .run_count      (run_count),
-    .run2_type      (run_type[6+:3]),
-    .plan_aw_count  (plan_aw_count),
-    .plan_ar_count  (plan_ar_count),
-    .det_valid_reg  (det_valid_reg),
-    .plan_valid_reg (plan_valid_reg),
-    .plan_use_reg   (plan_use_reg),
-    .out_valid_reg  (out_valid_reg),
-    .out_time_reg   (out_time_reg),
-    .out_use_reg    (out_use_reg),
-    .out_header_reg (out_header_reg),
-    .out_slots_reg  (out_slots_reg)
+    .decide         (u_plan.decide),
+    .pos_next       (u_plan.pos_next),
+    .room_now       (u_plan.room_now),
+    .open_reg       (u_plan.open_reg),
+    .runs_next      (u_plan.runs_next),
+    .pending_reg    (u_plan.pending_reg),
+    .source         (u_plan.source),
+    .length         (u_plan.length),
+    .aw_count       (u_plan.aw_count),
+    .ar_count       (u_plan.ar_count),
+    .close          (u_plan.close),
+    .det_wait_reg   (det_wait_reg),
+    .pk_flit_data   (pk_flit_data)
 );

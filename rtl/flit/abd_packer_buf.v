@@ -2,17 +2,18 @@
 `include "abd_defines.vh"
 module abd_packer_buf #(
     parameter integer DEPTH = 16,
-    parameter integer AW    = 4
+    parameter integer AW    = 4,
+    parameter integer LANES = 4
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         flush,
     input  wire                         enable,
     // source offer
-    input  wire [                  2:0] s_count,
-    input  wire [     `ABD_WORD4_W-1:0] s_slots,
-    input  wire [                  3:0] s_flags,
-    output wire [                  2:0] m_take,
+    input  wire [                  3:0] s_count,
+    input  wire [LANES*`ABD_SLOT_W-1:0] s_slots,
+    input  wire [            LANES-1:0] s_flags,
+    output wire [                  3:0] m_take,
     // planning and release
     input  wire [                  4:0] consume,
     input  wire [                  4:0] release_count,
@@ -23,49 +24,50 @@ module abd_packer_buf #(
     output wire [            DEPTH-1:0] flags
 );
 
+  localparam integer SW = `ABD_SLOT_W;
   localparam integer CW = 6;
   localparam [CW-1:0] DEPTH_COUNT = DEPTH[CW-1:0];
 
-  reg  [`ABD_SLOT_W-1:0] slot_reg       [0:DEPTH-1];
-  reg  [      DEPTH-1:0] flag_reg;
-  reg  [         AW-1:0] wr_ptr_reg;
-  reg  [         AW-1:0] rd_ptr_reg;
-  reg  [         CW-1:0] data_count_reg;
-  reg  [         CW-1:0] occupancy_reg;
+  reg  [   SW-1:0] slot_reg       [0:DEPTH-1];
+  reg  [DEPTH-1:0] flag_reg;
+  reg  [   AW-1:0] wr_ptr_reg;
+  reg  [   AW-1:0] rd_ptr_reg;
+  reg  [   CW-1:0] data_count_reg;
+  reg  [   CW-1:0] occupancy_reg;
 
-  wire [         CW-1:0] space;
-  wire [         CW-1:0] count_wide;
-  wire [         CW-1:0] take_wide;
-  wire [         CW-1:0] consume_wide;
-  wire [         CW-1:0] release_wide;
-  wire [         AW-1:0] take_ptr;
-  wire [         AW-1:0] consume_ptr;
+  wire [   CW-1:0] space;
+  wire [   CW-1:0] count_wide;
+  wire [   CW-1:0] take_wide;
+  wire [   CW-1:0] consume_wide;
+  wire [   CW-1:0] release_wide;
 
   // Occupancy counts slots planned but not yet copied. Slots copied out in this
-  // cycle already count as free, so a source refills in step with the plan.
+  // cycle already count as free, so a source refills in step with the copy.
   assign space        = DEPTH_COUNT - occupancy_reg + release_wide;
-  assign count_wide   = {3'b000, s_count};
+  assign count_wide   = {2'b00, s_count};
   assign take_wide    = !enable ? {CW{1'b0}} : (count_wide > space) ? space : count_wide;
   assign consume_wide = {1'b0, consume};
   assign release_wide = {1'b0, release_count};
-  assign take_ptr     = take_wide[AW-1:0];
-  assign consume_ptr  = consume_wide[AW-1:0];
 
-  assign m_take       = take_wide[2:0];
+  // The planner sees the slots planned so far and this cycle's take, which
+  // saves a cycle on the way from a source to the flit.
+  assign m_take       = take_wide[3:0];
   assign rd_ptr       = rd_ptr_reg;
-  assign data_count   = data_count_reg[AW:0];
+  assign data_count   = data_count_reg[AW:0] + take_wide[AW:0];
   assign flags        = flag_reg;
 
-  // Slot writes. Entry e only ever takes offer slot (e - wr_ptr) mod 4, so we
-  // rotate the offer once and every entry loads from a fixed lane.
-  reg     [`ABD_WORD4_W-1:0] lane_slots;
-  reg     [             3:0] lane_flags;
-  integer                    b;
-  reg     [             1:0] from;
+  // Entry e only ever takes offer slot (e - wr_ptr) mod LANES, so the offer is
+  // rotated once and every entry loads from a fixed lane.
+  reg     [LANES*SW-1:0] lane_slots;
+  reg     [   LANES-1:0] lane_flags;
+  integer                b;
+  integer                from;
+  integer                base;
   always @* begin
-    for (b = 0; b < 4; b = b + 1) begin
-      from = b[1:0] - wr_ptr_reg[1:0];
-      lane_slots[`ABD_SLOT_W*b+:`ABD_SLOT_W] = s_slots[`ABD_SLOT_W*from+:`ABD_SLOT_W];
+    base = {{(32 - AW) {1'b0}}, wr_ptr_reg};
+    for (b = 0; b < LANES; b = b + 1) begin
+      from = (b - base) & (LANES - 1);
+      lane_slots[SW*b+:SW] = s_slots[SW*from+:SW];
       lane_flags[b] = s_flags[from];
     end
   end
@@ -81,12 +83,12 @@ module abd_packer_buf #(
 
       always @(posedge clk) begin
         if (lane_wide < take_wide) begin
-          slot_reg[g] <= lane_slots[`ABD_SLOT_W*(g%4)+:`ABD_SLOT_W];
-          flag_reg[g] <= lane_flags[g%4];
+          slot_reg[g] <= lane_slots[SW*(g%LANES)+:SW];
+          flag_reg[g] <= lane_flags[g%LANES];
         end
       end
 
-      assign entries[g*`ABD_SLOT_W+:`ABD_SLOT_W] = slot_reg[g];
+      assign entries[g*SW+:SW] = slot_reg[g];
     end
   endgenerate
 
@@ -98,8 +100,8 @@ module abd_packer_buf #(
       data_count_reg <= {CW{1'b0}};
       occupancy_reg  <= {CW{1'b0}};
     end else begin
-      wr_ptr_reg     <= wr_ptr_reg + take_ptr;
-      rd_ptr_reg     <= rd_ptr_reg + consume_ptr;
+      wr_ptr_reg     <= wr_ptr_reg + take_wide[AW-1:0];
+      rd_ptr_reg     <= rd_ptr_reg + consume_wide[AW-1:0];
       data_count_reg <= data_count_reg + take_wide - consume_wide;
       occupancy_reg  <= occupancy_reg + take_wide - release_wide;
     end

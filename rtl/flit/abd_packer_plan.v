@@ -1,553 +1,535 @@
-// Packer run planner: picks up to three runs for the next sequenced flit
+// Packer planner: decides one run of the flit being built per cycle
 //
-// The planner walks the grant holder first and then the eligible sources in
-// round-robin order, giving each new grant a quantum of four slots per weight
-// step. A run overdraws its quantum when the runs after it could not fill the
-// flit, and the debt comes off its later grants. A response run ends where the
-// slot type changes, and the response source may then open the next run itself.
-// The walk is split over two cycles. The first run is worked out a cycle ahead
-// from this cycle's figures and registered, and the other two runs follow in the
-// cycle of the plan.
+// A flit is opened when there is something to send and the flit registers have
+// room for it, and each cycle after that one source is granted a run of
+// consecutive slots by deficit round robin until the flit is full, three runs
+// are used or nothing more can be placed. Availability is registered a cycle
+// ahead and corrected by the slots of the run decided in the previous cycle,
+// so the loop through the grant state covers a single run per cycle.
 `include "abd_defines.vh"
 module abd_packer_plan (
-    input  wire           clk,
-    input  wire           rst_n,
-    input  wire           flush,
-    input  wire           link_init,
-    // figures for the first run of the next plan
-    input  wire [7*5-1:0] head_avail,
-    input  wire [    6:0] head_eligible,
-    input  wire [3*5-1:0] head_group_len,
-    input  wire [3*3-1:0] head_group_type,
-    input  wire [7*8-1:0] head_start_deficit,
-    input  wire [7*8-1:0] head_start_debt,
-    input  wire [    6:0] head_in_debt,
-    input  wire [    6:0] head_weighted,
-    input  wire [    3:0] head_room,
-    // the same figures as registered, for the later runs
-    input  wire [7*5-1:0] source_avail,
-    input  wire [7*3-1:0] source_type,
-    // source holds or offers more slots than it can place now
-    input  wire [    6:0] source_more,
-    // response slot groups of one type each, from the buffer head
-    input  wire [3*5-1:0] rsp_group_len,
-    input  wire [3*3-1:0] rsp_group_type,
-    // arbitration state
-    input  wire [7*8-1:0] quantum_table,
-    input  wire [7*8-1:0] start_deficit_table,
-    input  wire [7*8-1:0] start_debt_table,
-    input  wire           grant_valid,
-    input  wire [    2:0] grant_source,
-    input  wire [    7:0] grant_deficit,
-    input  wire [    2:0] last_source,
-    input  wire [7*8-1:0] carry,
-    // plan
-    output reg  [    1:0] run_count,
-    output reg  [3*3-1:0] run_source,
-    output reg  [3*3-1:0] run_type,
-    output reg  [2*4-1:0] run_start,
-    output reg  [    3:0] fill,
-    output reg  [7*5-1:0] source_used,
-    output reg  [7*4-1:0] source_start,
-    output reg            grant_valid_next,
-    output reg  [    2:0] grant_source_next,
-    output reg  [    7:0] grant_deficit_next,
-    output reg  [    2:0] last_source_next,
-    output reg  [7*8-1:0] carry_next
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 flush,
+    input  wire                                 link_init,
+    input  wire                                 active,
+    input  wire                                 width8,
+    // arbitration weights, registered
+    input  wire [                       7*8-1:0] quantum,
+    input  wire [                         7-1:0] weighted,
+    // send credits, registered copy of cr_avail, and the units handed over last cycle
+    input  wire [    `ABD_CC_NUM*`ABD_CR_W-1:0] credit,
+    input  wire [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] handed_use,
+    // buffers, in credit class order
+    input  wire [            `ABD_CC_NUM*5-1:0] count,
+    input  wire [            `ABD_CC_NUM*4-1:0] rd_ptr,
+    output reg  [            `ABD_CC_NUM*5-1:0] consume,
+    // flit pipeline
+    input  wire                                 det_wait,
+    input  wire                                 det_home,
+    input  wire                                 credit_wait,
+    input  wire                                 seq_handover,
+    // run record for the copy stage
+    output reg                                  rec_valid_reg,
+    output reg                                  rec_first_reg,
+    output reg                                  rec_last_reg,
+    output reg  [                          2:0] rec_source_reg,
+    output reg  [                          3:0] rec_start_reg,
+    output reg  [                          3:0] rec_length_reg,
+    output reg  [                          3:0] rec_rd_ptr_reg,
+    output reg  [                          2:0] rec_aw_count_reg,
+    output reg  [                          1:0] rec_aw_rd_ptr_reg,
+    output reg  [                          1:0] rec_ar_rd_ptr_reg,
+    output reg                                  rec_room14_reg,
+    output reg  [                          3:0] rec_fill_reg,
+    output reg  [                          1:0] rec_runs_reg,
+    output reg  [                        2*4-1:0] rec_run_start_reg,
+    output reg  [                        3*3-1:0] rec_run_type_reg,
+    output reg  [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] rec_use_reg
 );
 
   localparam integer SOURCES = 7;
+  localparam integer CLASSES = `ABD_CC_NUM;
+  localparam integer UW = `ABD_CR_USE_W;
+  localparam integer RW = `ABD_CR_W;
+  localparam integer HW = 7;
+  localparam [2:0] SRC_CTRL = 3'd0;
+  localparam [2:0] SRC_W = 3'd1;
   localparam [2:0] SRC_RSP = 3'd2;
-  // Debt beyond 64 slots is forgiven
-  localparam [7:0] DEBT_FLOOR = 8'hC0;
+  localparam integer SRC_ST0 = 3;
+  localparam integer BUF_AW = 0;
+  localparam integer BUF_AR = 1;
+  localparam integer BUF_W = 2;
+  localparam integer BUF_RSP = 3;
+  localparam integer BUF_ST0 = 4;
+  localparam signed [8:0] DEBT_FLOOR = -9'sd64;
 
-  reg     [ 7:0] quantum                   [0:SOURCES-1];
-  reg     [ 7:0] start_deficit             [0:SOURCES-1];
-  reg     [ 7:0] start_debt                [0:SOURCES-1];
+  // Flit being built
+  reg                 open_reg;
+  reg  [         3:0] pos_reg;
+  reg                 room14_reg;
+  reg  [         1:0] runs_reg;
+  reg  [         1:0] decisions_reg;
+  reg  [         2:0] last_run_source_reg;
+  reg                 ctrl_done_reg;
+  reg  [       2*4-1:0] run_start_reg;
+  reg  [       3*3-1:0] run_type_reg;
+  reg  [CLASSES*UW-1:0] flit_use_reg;
+  reg  [         1:0] seq_reg;
+  reg  [         1:0] pending_reg;
 
-  reg     [ 7:0] debt;
-  reg     [ 7:0] final_debt;
-  reg     [ 4:0] avail                     [0:SOURCES-1];
-  reg     [ 2:0] stype                     [0:SOURCES-1];
-  reg     [ 4:0] glen                      [        0:2];
-  reg     [ 2:0] gtype                     [        0:2];
-  reg     [ 6:0] eligible;
-  reg     [ 6:0] candidates;
-  reg     [ 2:0] order                     [        0:2];
-  reg     [ 1:0] order_count;
-  reg     [ 2:0] sequence_source           [        0:2];
-  reg     [ 1:0] sequence_count;
-  reg            grant_continues;
+  // Arbitration state
+  reg                 grant_valid_reg;
+  reg  [         2:0] grant_source_reg;
+  reg  signed [   8:0] deficit_reg;
+  reg  [         2:0] pointer_reg;
+  reg  [SOURCES*9-1:0] carry_reg;
+  reg  [         7:0] st_index_reg;
 
-  // Chain variables
-  reg     [ 4:0] room;
-  reg     [ 4:0] position;
-  reg     [ 1:0] next_index;
-  reg            stop;
-  reg            rsp_continue;
-  reg     [ 1:0] group;
-  reg     [ 2:0] source;
-  reg     [ 7:0] deficit;
-  reg     [ 7:0] deficit_after;
-  reg     [ 4:0] length_max;
-  reg     [ 4:0] length_deficit;
-  reg     [ 4:0] length;
-  reg     [ 2:0] this_type;
-  reg            has_follower;
-  reg     [ 2:0] follower;
-  reg     [ 4:0] follower_avail;
-  reg     [ 2:0] follower_type;
-  reg     [ 5:0] capacity;
-  reg            fill_same;
-  reg            fill_other;
-  reg     [ 4:0] need;
-  reg     [ 2:0] final_source;
-  reg            fresh;
-  wire    [ 6:0] in_debt = head_in_debt;
-  wire    [ 6:0] weighted = head_weighted;
-  reg     [ 6:0] skipped;
-  reg     [ 2:0] distance;
-  reg     [ 2:0] turn_distance;
-  reg     [ 7:0] repaid;
-  reg     [ 2:0] turn_source;
-  reg     [ 7:0] final_deficit;
-  reg     [ 7:0] clamp;
-  reg     [ 2:0] wrapped;
+  // Credits held by flits planned and not yet handed over
+  reg  [CLASSES*HW-1:0] held_reg;
 
-  integer        i;
-  integer        k;
+  // Availability a cycle ahead, and the run that it does not yet count
+  reg  [SOURCES*4-1:0] avail_reg;
+  reg  [         1:0] aw_avail_reg;
+  reg  [SOURCES*4-1:0] correction_reg;
+  reg  [         1:0] aw_correction_reg;
 
-  // First run of the next plan
-  reg     [ 4:0] first_room_reg;
-  reg     [ 4:0] first_position_reg;
-  reg     [ 1:0] first_index_reg;
-  reg            first_stop_reg;
-  reg            first_rsp_continue_reg;
-  reg     [ 1:0] first_group_reg;
-  reg     [ 2:0] first_source_reg;
-  reg     [ 7:0] first_deficit_reg;
-  reg     [ 7:0] first_deficit_after_reg;
-  reg     [ 7:0] first_debt_reg;
-  reg     [ 2:0] first_turn_source_reg;
-  reg     [ 2:0] first_final_source_reg;
-  reg     [ 7:0] first_final_deficit_reg;
-  reg     [ 1:0] first_run_count_reg;
-  reg     [ 2:0] first_run_source_reg;
-  reg     [ 2:0] first_run_type_reg;
-  reg     [34:0] first_source_used_reg;
-  reg     [27:0] first_source_start_reg;
-  reg     [ 8:0] first_sequence_reg;
-  reg     [ 1:0] first_sequence_count_reg;
-  reg     [ 6:0] first_skipped_reg;
-  reg     [ 4:0] first_room_next;
-  reg     [ 4:0] first_position_next;
-  reg     [ 1:0] first_index_next;
-  reg            first_stop_next;
-  reg            first_rsp_continue_next;
-  reg     [ 1:0] first_group_next;
-  reg     [ 2:0] first_source_next;
-  reg     [ 7:0] first_deficit_next;
-  reg     [ 7:0] first_deficit_after_next;
-  reg     [ 7:0] first_debt_next;
-  reg     [ 2:0] first_turn_source_next;
-  reg     [ 2:0] first_final_source_next;
-  reg     [ 7:0] first_final_deficit_next;
-  reg     [ 1:0] first_run_count_next;
-  reg     [ 2:0] first_run_source_next;
-  reg     [ 2:0] first_run_type_next;
-  reg     [34:0] first_source_used_next;
-  reg     [27:0] first_source_start_next;
-  reg     [ 8:0] first_sequence_next;
-  reg     [ 1:0] first_sequence_count_next;
-  reg     [ 6:0] first_skipped_next;
-
-
+  // Credit headroom, saturated at one flit
+  reg     [CLASSES*4-1:0] headroom;
+  reg     [       RW-1:0] room_wide;
+  integer                 c;
   always @* begin
-    // Per-source tables for the first run
-    for (i = 0; i < SOURCES; i = i + 1) begin
-      quantum[i] = quantum_table[8*i+:8];
-      start_deficit[i] = head_start_deficit[8*i+:8];
-      start_debt[i] = head_start_debt[8*i+:8];
-      avail[i] = head_avail[5*i+:5];
-      stype[i] = source_type[3*i+:3];
-    end
-    for (i = 0; i < 3; i = i + 1) begin
-      glen[i]  = head_group_len[5*i+:5];
-      gtype[i] = head_group_type[3*i+:3];
-    end
-
-    // Candidates after the grant holder, weighted sources first
-    eligible = head_eligible;
-    grant_continues = grant_valid && eligible[grant_source];
-    candidates = eligible & weighted;
-    if (grant_continues) begin
-      candidates[grant_source] = 1'b0;
-    end
-    if (candidates == 7'd0) begin
-      candidates = eligible & ~weighted;
-      if (grant_continues) begin
-        candidates[grant_source] = 1'b0;
-      end
-    end
-
-    // A source still in debt after one more quantum sits out its turn, as long
-    // as someone else can go, and is credited the quantum for the turn missed
-    skipped = candidates & in_debt;
-    if ((candidates & ~in_debt) != 7'd0) begin
-      candidates = candidates & ~in_debt;
-    end else begin
-      skipped = 7'd0;
-    end
-    order[0] = 3'd0;
-    order[1] = 3'd0;
-    order[2] = 3'd0;
-    order_count = 2'd0;
-    for (i = 1; i <= SOURCES; i = i + 1) begin
-      wrapped = last_source + i[2:0];
-      if ({1'b0, last_source} + i[3:0] >= 4'd7) begin
-        wrapped = wrapped + 3'd1;
-      end
-      if (candidates[wrapped] && order_count != 2'd3) begin
-        order[order_count] = wrapped;
-        order_count = order_count + 2'd1;
-      end
-    end
-    if (grant_continues) begin
-      sequence_source[0] = grant_source;
-      sequence_source[1] = order[0];
-      sequence_source[2] = order[1];
-      sequence_count = (order_count >= 2'd2) ? 2'd3 : order_count + 2'd1;
-    end else begin
-      sequence_source[0] = order[0];
-      sequence_source[1] = order[1];
-      sequence_source[2] = order[2];
-      sequence_count = order_count;
-    end
-
-    // Run chain
-    room = {1'b0, head_room};
-    position = 5'd0;
-    next_index = 2'd0;
-    stop = 1'b0;
-    rsp_continue = 1'b0;
-    group = 2'd0;
-    source = 3'd0;
-    deficit = 8'd0;
-    deficit_after = 8'd0;
-    debt = 8'd0;
-    final_debt = 8'd0;
-    fresh = 1'b0;
-    turn_source = last_source;
-    final_source = last_source;
-    final_deficit = 8'd0;
-    run_count = 2'd0;
-    run_source = 9'd0;
-    run_type = 9'd0;
-    run_start = 8'd0;
-    source_used = 35'd0;
-    source_start = 28'd0;
-    carry_next = carry;
-    for (k = 0; k < 3; k = k + 1) begin
-      // Register the first run and continue from last cycle's
-      if (k == 1) begin
-        first_room_next = room;
-        first_position_next = position;
-        first_index_next = next_index;
-        first_stop_next = stop;
-        first_rsp_continue_next = rsp_continue;
-        first_group_next = group;
-        first_source_next = source;
-        first_deficit_next = deficit;
-        first_deficit_after_next = deficit_after;
-        first_debt_next = debt;
-        first_turn_source_next = turn_source;
-        first_final_source_next = final_source;
-        first_final_deficit_next = final_deficit;
-        first_run_count_next = run_count;
-        first_run_source_next = run_source[2:0];
-        first_run_type_next = run_type[2:0];
-        first_source_used_next = source_used;
-        first_source_start_next = source_start;
-        first_sequence_next = {sequence_source[2], sequence_source[1], sequence_source[0]};
-        first_sequence_count_next = sequence_count;
-        first_skipped_next = skipped;
-
-        for (i = 0; i < SOURCES; i = i + 1) begin
-          start_deficit[i] = start_deficit_table[8*i+:8];
-          start_debt[i] = start_debt_table[8*i+:8];
-          avail[i] = source_avail[5*i+:5];
-        end
-        for (i = 0; i < 3; i = i + 1) begin
-          glen[i] = rsp_group_len[5*i+:5];
-          gtype[i] = rsp_group_type[3*i+:3];
-          sequence_source[i] = first_sequence_reg[3*i+:3];
-        end
-        sequence_count = first_sequence_count_reg;
-        skipped = first_skipped_reg;
-        room = first_room_reg;
-        position = first_position_reg;
-        next_index = first_index_reg;
-        stop = first_stop_reg;
-        rsp_continue = first_rsp_continue_reg;
-        group = first_group_reg;
-        source = first_source_reg;
-        deficit = first_deficit_reg;
-        deficit_after = first_deficit_after_reg;
-        debt = first_debt_reg;
-        final_debt = first_debt_reg;
-        turn_source = first_turn_source_reg;
-        final_source = first_final_source_reg;
-        final_deficit = first_final_deficit_reg;
-        run_count = first_run_count_reg;
-        run_source = {6'd0, first_run_source_reg};
-        run_type = {6'd0, first_run_type_reg};
-        source_used = first_source_used_reg;
-        source_start = first_source_start_reg;
-        carry_next = carry;
-        if (first_run_count_reg != 2'd0) begin
-          clamp = (first_deficit_after_reg[7] ? first_deficit_after_reg : 8'd0) + first_debt_reg;
-          if ($signed(clamp) < $signed(DEBT_FLOOR)) begin
-            clamp = DEBT_FLOOR;
-          end
-          carry_next[8*first_source_reg+:8] = clamp;
-        end
-      end
-
-      length = 5'd0;
-      length_max = 5'd0;
-      length_deficit = 5'd0;
-      this_type = `ABD_RUN_IDLE;
-      has_follower = 1'b0;
-      follower = 3'd0;
-      follower_avail = 5'd0;
-      follower_type = `ABD_RUN_IDLE;
-      capacity = 6'd0;
-      need = 5'd0;
-      fill_same = 1'b0;
-      fill_other = 1'b0;
-      clamp = 8'd0;
-      if (!stop) begin
-        fresh = 1'b0;
-        if (rsp_continue) begin
-          source  = SRC_RSP;
-          deficit = deficit_after;
-          group   = group + 2'd1;
-        end else if ({1'b0, next_index} < {1'b0, sequence_count}) begin
-          source = sequence_source[next_index];
-          fresh = !(k == 0 && grant_continues);
-          deficit = (k == 0 && grant_continues) ? grant_deficit : start_deficit[source];
-          debt = (k == 0 && grant_continues) ? carry[8*source+:8] : start_debt[source];
-          group = 2'd0;
-          next_index = next_index + 2'd1;
-        end else begin
-          stop = 1'b1;
-        end
-      end
-      if (room == 5'd0) begin
-        stop = 1'b1;
-      end
-      if (!stop) begin
-        // Bound and type of this run
-        if (source == SRC_RSP) begin
-          length_max = glen[group];
-          this_type  = gtype[group];
-        end else begin
-          length_max = avail[source];
-          this_type  = stype[source];
-        end
-        if (length_max > room) begin
-          length_max = room;
-        end
-        length_deficit = deficit[7] ? 5'd0 : (deficit > {3'b000, length_max}) ? length_max : deficit[4:0];
-
-        // The source that would follow this run
-        has_follower = 1'b0;
-        follower = 3'd0;
-        if (k < 2) begin
-          if (length_deficit == length_max && source == SRC_RSP && group != 2'd2 &&
-              length_max == glen[group] && glen[group+1] != 5'd0 &&
-              $signed(
-                  deficit
-              ) > $signed(
-                  {3'b000, length_max}
-              )) begin
-            has_follower = 1'b1;
-            follower = SRC_RSP;
-          end else if ({1'b0, next_index} < {1'b0, sequence_count}) begin
-            has_follower = 1'b1;
-            follower = sequence_source[next_index];
-          end
-        end
-        follower_avail = (follower == SRC_RSP) ? glen[(source == SRC_RSP) ? group + 2'd1 : 2'd0] :
-            avail[follower];
-        follower_type = (follower == SRC_RSP) ? gtype[(source == SRC_RSP) ? group + 2'd1 : 2'd0] :
-            stype[follower];
-
-        // Overdraw just enough that the runs after this one can fill the flit
-        capacity = 6'd0;
-        if (has_follower) begin
-          if (k == 1) begin
-            capacity = (follower_type == `ABD_RUN_CTRL) ? 6'd31 : {1'b0, follower_avail};
-          end else begin
-            // A response follower brings one slot group per run
-            if (follower == SRC_RSP) begin
-              capacity = {1'b0, follower_avail};
-              if (source != SRC_RSP) begin
-                capacity = capacity + {1'b0, glen[1]};
-              end
-            end else begin
-              capacity = {1'b0, avail[follower]};
-              if ({1'b0, next_index} + 3'd1 < {1'b0, sequence_count}) begin
-                capacity = capacity + {1'b0, (sequence_source[next_index+2'd1] == SRC_RSP) ?
-                                           glen[0] : avail[sequence_source[next_index+2'd1]]};
-              end
-            end
-          end
-        end
-        need = ({1'b0, room} > capacity) ? room - capacity[4:0] : 5'd0;
-        if (!has_follower) begin
-          length = length_max;
-        end else if (need > length_deficit) begin
-          length = (need > length_max) ? length_max : need;
-        end else begin
-          length = length_deficit;
-        end
-
-        // A third data run must fill the flit
-        if (k == 2 && this_type != `ABD_RUN_CTRL && length < room) begin
-          stop = 1'b1;
-        end
-        if (length == 5'd0) begin
-          stop = 1'b1;
-        end
-      end
-      if (!stop) begin
-        run_count = run_count + 2'd1;
-        run_source[3*k+:3] = source;
-        run_type[3*k+:3] = this_type;
-        if (k != 0) begin
-          run_start[4*(k-1)+:4] = position[3:0];
-        end
-        if (source != SRC_RSP || group == 2'd0) begin
-          source_start[4*source+:4] = position[3:0];
-        end
-        source_used[5*source+:5] = source_used[5*source+:5] + length;
-        position = position + length;
-        room = room - length;
-        deficit_after = deficit - {3'b000, length};
-        rsp_continue = (source == SRC_RSP) && (length == glen[group]) && (group != 2'd2) &&
-            (glen[group+1] != 5'd0) && ((!deficit_after[7] && deficit_after != 8'd0) ||
-                                        {1'b0, next_index} >= {1'b0, sequence_count});
-
-        // After the first run, the response source keeps the second run only if the
-        // flit can still fill, or if handing over would not fill it either
-        if (k == 0 && rsp_continue) begin
-          fill_same = ({1'b0, glen[1]} >= {1'b0, room}) ||
-              (glen[2] != 5'd0 && gtype[2] == `ABD_RUN_CTRL) ||
-              ({1'b0, next_index} < {1'b0, sequence_count} &&
-               {1'b0, avail[sequence_source[next_index]]} + {1'b0, glen[1]} >= {1'b0, room});
-          fill_other = {1'b0, next_index} < {1'b0, sequence_count} &&
-              ({1'b0, avail[sequence_source[next_index]]} +
-               (({1'b0, next_index} + 3'd1 < {1'b0, sequence_count}) ?
-                {1'b0, avail[sequence_source[next_index+2'd1]]} : 6'd0) >= {1'b0, room});
-          rsp_continue = fill_same || !fill_other;
-        end
-
-        // A third response run must fill the flit or be descriptors
-        if (k == 1 && rsp_continue) begin
-          rsp_continue = (gtype[group+1] == `ABD_RUN_CTRL) || (glen[group+1] >= room);
-        end
-
-        // Only debt carries into the next grant
-        clamp = (deficit_after[7] ? deficit_after : 8'd0) + debt;
-        if ($signed(clamp) < $signed(DEBT_FLOOR)) begin
-          clamp = DEBT_FLOOR;
-        end
-        carry_next[8*source+:8] = clamp;
-        final_debt = debt;
-        final_source = source;
-        if (fresh) begin
-          turn_source = source;
-        end
-        final_deficit = deficit_after;
-
-      end
-    end
-    fill = position[3:0];
-
-    // Grant for the next flit
-    grant_valid_next = 1'b0;
-    grant_source_next = final_source;
-    grant_deficit_next = final_deficit;
-    last_source_next = turn_source;
-
-    // Pay a quantum into the debt of every source passed over on the way
-    repaid = 8'd0;
-    for (i = 0; i < SOURCES; i = i + 1) begin
-      distance = (i[2:0] > last_source) ? i[2:0] - last_source : i[2:0] + 3'd7 - last_source;
-      turn_distance = (turn_source > last_source) ? turn_source - last_source :
-          turn_source + 3'd7 - last_source;
-      if (skipped[i] && distance < turn_distance) begin
-        repaid = carry_next[8*i+:8] + quantum[i];
-        carry_next[8*i+:8] = repaid[7] ? repaid : 8'd0;
-      end
-    end
-    if (run_count != 2'd0 && !final_deficit[7] && final_deficit != 8'd0 &&
-        (source_used[5*final_source+:5] < avail[final_source] || source_more[final_source])) begin
-      grant_valid_next = 1'b1;
-      carry_next[8*final_source+:8] = final_debt;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      room_wide = credit[RW*c+:RW] - {{(RW - HW) {1'b0}}, held_reg[HW*c+:HW]};
+      headroom[4*c+:4] = (room_wide > 10'd15) ? 4'd15 : room_wide[3:0];
     end
   end
 
-  // A reset, flush or link initialisation leaves an empty walk, as the
-  // availability register does. Only a link initialisation keeps the
-  // round-robin pointer, because the grant state survives it.
+  // Slots each source could place, from buffered slots and credit. A stream
+  // message is charged at its first slot, so credit bounds message starts.
+  reg     [SOURCES*4-1:0] avail_next;
+  reg     [          1:0] aw_avail_next;
+  reg     [          1:0] ar_avail_next;
+  reg     [          4:0] count_value;
+  reg     [          2:0] credit_value;
+  reg     [          5:0] stream_limit;
+  reg     [          1:0] stream_head;
+  integer                 s;
+  always @* begin
+    count_value   = count[5*BUF_AW+:5];
+    aw_avail_next = (count_value > 5'd2) ? 2'd2 : count_value[1:0];
+    if (headroom[4*BUF_AW+:4] < {2'b00, aw_avail_next}) begin
+      aw_avail_next = headroom[4*BUF_AW+:2];
+    end
+    count_value   = count[5*BUF_AR+:5];
+    ar_avail_next = (count_value > 5'd2) ? 2'd2 : count_value[1:0];
+    if (headroom[4*BUF_AR+:4] < {2'b00, ar_avail_next}) begin
+      ar_avail_next = headroom[4*BUF_AR+:2];
+    end
+    avail_next = {(SOURCES * 4) {1'b0}};
+    avail_next[4*SRC_CTRL+:4] = {2'b00, aw_avail_next} + {2'b00, ar_avail_next};
+
+    count_value = count[5*BUF_W+:5];
+    count_value = (count_value > 5'd15) ? 5'd15 : count_value;
+    avail_next[4*SRC_W+:4] = (count_value[3:0] < headroom[4*BUF_W+:4]) ? count_value[3:0] :
+        headroom[4*BUF_W+:4];
+
+    count_value = count[5*BUF_RSP+:5];
+    count_value = (count_value > 5'd15) ? 5'd15 : count_value;
+    avail_next[4*SRC_RSP+:4] = (count_value[3:0] < headroom[4*BUF_RSP+:4]) ? count_value[3:0] :
+        headroom[4*BUF_RSP+:4];
+
+    for (s = 0; s < `ABD_STREAMS; s = s + 1) begin
+      stream_head = 2'd0 - st_index_reg[2*s+:2];
+      credit_value = (headroom[4*(BUF_ST0+s)+:4] > 4'd3) ? 3'd4 : headroom[4*(BUF_ST0+s)+:3];
+      stream_limit = {4'd0, stream_head} + {1'b0, credit_value, 2'b00};
+      count_value = count[5*(BUF_ST0+s)+:5];
+      count_value = (count_value > 5'd15) ? 5'd15 : count_value;
+      avail_next[4*(SRC_ST0+s)+:4] = ({1'b0, count_value} < stream_limit) ? count_value[3:0] :
+          (stream_limit > 6'd15) ? 4'd15 : stream_limit[3:0];
+    end
+  end
+
+  // Availability now: last cycle's figures less the run decided last cycle.
+  // Takes and credit returns since then only add, so this never overstates.
+  reg [SOURCES*4-1:0] avail;
+  reg [          1:0] aw_avail;
+  always @* begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      avail[4*s+:4] = avail_reg[4*s+:4] - correction_reg[4*s+:4];
+    end
+    aw_avail = aw_avail_reg - aw_correction_reg;
+  end
+
+  // Flit context of this cycle; a new flit opens with the cycle's first run
+  wire       reserved = (seq_reg == 2'd0);
+  wire       first = !open_reg;
+  // A waiting message takes slot 14 of the flit being built or opens one with
+  // it left out, unless a flit that will take it is already on its way
+  wire       det_claim = det_wait && !det_home && !(rec_valid_reg && rec_room14_reg);
+  wire       room14_now = open_reg ? (room14_reg || det_claim) : (reserved || det_claim);
+  wire [3:0] room_now = room14_now ? 4'd14 : 4'd15;
+  wire [3:0] pos_now = open_reg ? pos_reg : 4'd0;
+  wire [1:0] runs_now = open_reg ? runs_reg : 2'd0;
+  wire [3:0] room_left = room_now - pos_now;
+  wire       ctrl_done_now = open_reg && ctrl_done_reg;
+  wire [1:0] pending_limit = width8 ? 2'd0 : 2'd1;
+
+  // Grant start values
+  reg signed [8:0] start_value [0:SOURCES-1];
+  reg signed [9:0] second_value;
+  reg [SOURCES-1:0] in_debt;
+  reg [SOURCES-1:0] clear_next;
+  always @* begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      start_value[s] = $signed({1'b0, quantum[8*s+:8]}) + $signed(carry_reg[9*s+:9]);
+      second_value = $signed({1'b0, quantum[8*s+:8], 1'b0}) + $signed({carry_reg[9*s+8], carry_reg[9*s+:9]});
+      in_debt[s] = (start_value[s] < 9'sd1);
+      clear_next[s] = (second_value > 10'sd0);
+    end
+  end
+
+  // Eligible sources. A third run must fill the flit unless it is a control
+  // run, and a later run prefers sources that can fill what is left.
+  reg [SOURCES-1:0] eligible;
+  reg [SOURCES-1:0] can_fill;
+  always @* begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      eligible[s] = (avail[4*s+:4] != 4'd0) && (room_left != 4'd0);
+      can_fill[s] = (avail[4*s+:4] >= room_left);
+      if (runs_now == 2'd2 && s[2:0] != last_run_source_reg && s[2:0] != SRC_CTRL &&
+          !can_fill[s]) begin
+        eligible[s] = 1'b0;
+      end
+    end
+    if (ctrl_done_now) begin
+      eligible[SRC_CTRL] = 1'b0;
+    end
+  end
+
+  // Round robin over three candidate sets: weighted sources not in debt, then
+  // weighted sources in debt (a round that they all sit out), then weight 0.
+  wire [SOURCES-1:0] set_clear = eligible & weighted & ~in_debt;
+  wire [SOURCES-1:0] set_debt = eligible & weighted;
+  wire [SOURCES-1:0] set_zero = eligible & ~weighted;
+  // When several weighted sources have slots and every one is in debt, they
+  // all sit out a round and get a quantum each. A source alone misses no
+  // turn and gets nothing. Later runs of a flit skip this, because there the
+  // others are often empty for a cycle only and the run fills the flit anyway.
+  wire               several = ((set_debt & (set_debt - 7'd1)) != 7'd0);
+  wire               skip_round = !open_reg && (set_clear == 7'd0) && several;
+  // In a round that every source sits out, the first one clear after it goes
+  wire [SOURCES-1:0] set_round = (skip_round && (set_debt & clear_next) != 7'd0) ?
+      (set_debt & clear_next) : set_debt;
+  wire [SOURCES-1:0] turn = (set_clear != 7'd0) ? set_clear : (set_debt != 7'd0) ? set_round :
+      set_zero;
+  wire [SOURCES-1:0] allowed = (set_debt != 7'd0) ? set_debt : set_zero;
+  wire               any_candidate = (turn != 7'd0);
+
+  // After the first run of a flit, sources that can fill the rest go first
+  wire [SOURCES-1:0] turn_fill = turn & can_fill;
+  wire [SOURCES-1:0] candidates = (open_reg && turn_fill != 7'd0) ? turn_fill : turn;
+
+  reg     [        2:0] pick;
+  reg     [        2:0] distance      [0:SOURCES-1];
+  reg     [        2:0] pick_distance;
+  reg     [SOURCES-1:0] passed;
+  reg                   found;
+  integer               k;
+  always @* begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      distance[s] = (s[2:0] > pointer_reg) ? s[2:0] - pointer_reg - 3'd1 :
+          s[2:0] + 3'd6 - pointer_reg;
+    end
+    pick = 3'd0;
+    pick_distance = 3'd7;
+    found = 1'b0;
+    for (k = 0; k < SOURCES; k = k + 1) begin
+      for (s = 0; s < SOURCES; s = s + 1) begin
+        if (!found && distance[s] == k[2:0] && candidates[s]) begin
+          pick = s[2:0];
+          pick_distance = k[2:0];
+          found = 1'b1;
+        end
+      end
+    end
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      passed[s] = ((set_clear != 7'd0) || skip_round) && set_debt[s] && in_debt[s] &&
+          (distance[s] < pick_distance);
+    end
+  end
+
+  // The grant holder goes on into a new flit while it has deficit and slots.
+  // Within a flit the last run goes on rather than a third run opening, and
+  // a source that comes round again in the same flit goes on with what is
+  // left of its deficit rather than a new quantum.
+  wire               continuing = first && grant_valid_reg && eligible[grant_source_reg] &&
+      (deficit_reg > 9'sd0);
+  wire               extending = open_reg && eligible[last_run_source_reg] &&
+      (runs_now == 2'd2 || pick == last_run_source_reg);
+  wire [        2:0] source = continuing ? grant_source_reg : extending ? last_run_source_reg : pick;
+  wire signed [8:0] pick_start = start_value[pick] +
+      (skip_round ? $signed({1'b0, quantum[8*pick+:8]}) : 9'sd0);
+  wire signed [8:0] deficit = continuing ? deficit_reg :
+      extending ? $signed(carry_reg[9*last_run_source_reg+:9]) : pick_start;
+  wire [1:0] stream = source[1:0] + 2'd1;
+
+  // Something to send and room in the flit registers
+  wire               can_open = active && !link_init && (pending_reg <= pending_limit) &&
+      (any_candidate || det_claim || (credit_wait && pending_reg == 2'd0));
+  wire open_now = !open_reg && can_open;
+  wire decide = active && !link_init && (open_reg || can_open) && any_candidate;
+
+  // Run length. The deficit bounds the first run of a flit while some other
+  // source could fill what that leaves, and later runs fill.
+  wire       fill_mode = open_reg;
+  wire [3:0] deficit_limit = (deficit < 9'sd1) ? 4'd1 : (deficit > 9'sd15) ? 4'd15 : deficit[3:0];
+  wire [3:0] source_avail = avail[4*source+:4];
+  wire [3:0] rest = (deficit_limit < room_left) ? room_left - deficit_limit : 4'd0;
+  reg        others_fill;
+  reg        others;
+  always @* begin
+    others_fill = 1'b0;
+    others = 1'b0;
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      if (s[2:0] != source && allowed[s]) begin
+        others = 1'b1;
+        if (avail[4*s+:4] >= rest || s[2:0] == SRC_CTRL) begin
+          others_fill = 1'b1;
+        end
+      end
+    end
+  end
+
+  reg [3:0] length;
+  always @* begin
+    length = (source_avail < room_left) ? source_avail : room_left;
+    if (!fill_mode && others_fill && deficit_limit < length) begin
+      length = deficit_limit;
+    end
+  end
+
+  wire [1:0] aw_count = ({2'b00, aw_avail} < length) ? aw_avail : length[1:0];
+  wire [2:0] ar_count = length[2:0] - {1'b0, aw_count};
+  wire [3:0] pos_next = pos_now + length;
+  wire       new_run = first || (source != last_run_source_reg);
+  wire [1:0] runs_next = runs_now + {1'b0, new_run};
+  wire [1:0] decisions_next = (open_reg ? decisions_reg : 2'd0) + 2'd1;
+  wire       flit_end = (pos_next == room_now);
+  wire [1:0] ahead = pending_reg - {1'b0, open_reg};
+  wire       lone = !others && (source_avail == length) && (ahead == 2'd0 || seq_handover);
+  wire       close_after = flit_end || (decisions_next == 2'd3) || (runs_next == 2'd3) || lone;
+
+  // An open flit with nothing to place closes once it is the only one pending
+  // or the one ahead leaves, so it keeps collecting slots while it waits.
+  wire       idle_close = active && open_reg && !decide &&
+      (ahead == 2'd0 || seq_handover || room_left == 4'd0);
+  wire       empty_flit = open_now && !any_candidate;
+  wire       close = (decide && close_after) || idle_close || empty_flit;
+
+  // Credit units of this run
+  reg [CLASSES*UW-1:0] use_now;
+  reg [           4:0] first_start;
+  reg [           4:0] starts;
+  integer              source_class;
+  always @* begin
+    source_class = {29'd0, source} + 1;
+    first_start = {3'b000, 2'd0 - st_index_reg[2*stream+:2]};
+    starts = ({1'b0, length} > first_start) ?
+        ((({1'b0, length} - first_start - 5'd1) >> 2) + 5'd1) : 5'd0;
+    use_now = {(CLASSES * UW) {1'b0}};
+    consume = {(CLASSES * 5) {1'b0}};
+    if (decide) begin
+      if (source == SRC_CTRL) begin
+        use_now[UW*BUF_AW+:UW] = {3'b000, aw_count};
+        use_now[UW*BUF_AR+:UW] = {2'b00, ar_count};
+        consume[5*BUF_AW+:5]   = {3'b000, aw_count};
+        consume[5*BUF_AR+:5]   = {2'b00, ar_count};
+      end else if (source == SRC_W) begin
+        use_now[UW*BUF_W+:UW] = {1'b0, length};
+        consume[5*BUF_W+:5]   = {1'b0, length};
+      end else if (source == SRC_RSP) begin
+        use_now[UW*BUF_RSP+:UW] = {1'b0, length};
+        consume[5*BUF_RSP+:5]   = {1'b0, length};
+      end else begin
+        use_now[UW*source_class+:UW] = starts;
+        consume[5*source_class+:5]   = {1'b0, length};
+      end
+    end
+  end
+
+  // Flit state
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      open_reg            <= 1'b0;
+      pos_reg             <= 4'd0;
+      room14_reg          <= 1'b0;
+      runs_reg            <= 2'd0;
+      decisions_reg       <= 2'd0;
+      last_run_source_reg <= 3'd0;
+      ctrl_done_reg       <= 1'b0;
+      run_start_reg       <= 8'd0;
+      run_type_reg        <= 9'd0;
+      flit_use_reg        <= {(CLASSES * UW) {1'b0}};
+    end else if (decide || open_now || idle_close) begin
+      open_reg      <= !close;
+      room14_reg    <= room14_now;
+      pos_reg       <= decide ? pos_next : pos_now;
+      runs_reg      <= decide ? runs_next : runs_now;
+      decisions_reg <= decide ? decisions_next : (open_reg ? decisions_reg : 2'd0);
+      if (first) begin
+        ctrl_done_reg <= 1'b0;
+        run_start_reg <= 8'd0;
+        run_type_reg  <= 9'd0;
+        flit_use_reg  <= use_now;
+      end else begin
+        flit_use_reg <= flit_use_reg + use_now;
+      end
+      if (decide) begin
+        last_run_source_reg <= source;
+        if (source == SRC_CTRL) begin
+          ctrl_done_reg <= 1'b1;
+        end
+        if (new_run) begin
+          if (runs_now == 2'd1) begin
+            run_start_reg[0+:4] <= pos_now;
+          end
+          if (runs_now == 2'd2) begin
+            run_start_reg[4+:4] <= pos_now;
+          end
+          run_type_reg[3*runs_now+:3] <= (source == SRC_CTRL) ? `ABD_RUN_CTRL :
+              (source == SRC_W) ? `ABD_RUN_WRITE : (source == SRC_RSP) ? `ABD_RUN_RSP :
+              (`ABD_RUN_ST0 + source - 3'd3);
+        end
+      end
+    end
+  end
+
+  // Flit count for the reserved slot, and flits opened and not handed over
   always @(posedge clk) begin
     if (!rst_n || flush || link_init) begin
-      first_room_reg <= 5'd0;
-      first_position_reg <= 5'd0;
-      first_index_reg <= 2'd0;
-      first_stop_reg <= 1'b1;
-      first_rsp_continue_reg <= 1'd0;
-      first_group_reg <= 2'd0;
-      first_source_reg <= 3'd0;
-      first_deficit_reg <= 8'd0;
-      first_deficit_after_reg <= 8'd0;
-      first_debt_reg <= 8'd0;
-      first_turn_source_reg <= (rst_n && !flush) ? last_source : 3'd0;
-      first_final_source_reg <= (rst_n && !flush) ? last_source : 3'd0;
-      first_final_deficit_reg <= 8'd0;
-      first_run_count_reg <= 2'd0;
-      first_run_source_reg <= 3'd0;
-      first_run_type_reg <= 3'd0;
-      first_source_used_reg <= 35'd0;
-      first_source_start_reg <= 28'd0;
-      first_sequence_reg <= 9'd0;
-      first_sequence_count_reg <= 2'd0;
-      first_skipped_reg <= 7'd0;
-    end else begin
-      first_room_reg <= first_room_next;
-      first_position_reg <= first_position_next;
-      first_index_reg <= first_index_next;
-      first_stop_reg <= first_stop_next;
-      first_rsp_continue_reg <= first_rsp_continue_next;
-      first_group_reg <= first_group_next;
-      first_source_reg <= first_source_next;
-      first_deficit_reg <= first_deficit_next;
-      first_deficit_after_reg <= first_deficit_after_next;
-      first_debt_reg <= first_debt_next;
-      first_turn_source_reg <= first_turn_source_next;
-      first_final_source_reg <= first_final_source_next;
-      first_final_deficit_reg <= first_final_deficit_next;
-      first_run_count_reg <= first_run_count_next;
-      first_run_source_reg <= first_run_source_next;
-      first_run_type_reg <= first_run_type_next;
-      first_source_used_reg <= first_source_used_next;
-      first_source_start_reg <= first_source_start_next;
-      first_sequence_reg <= first_sequence_next;
-      first_sequence_count_reg <= first_sequence_count_next;
-      first_skipped_reg <= first_skipped_next;
+      seq_reg <= 2'd0;
+    end else if (open_now) begin
+      seq_reg <= seq_reg + 2'd1;
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pending_reg <= 2'd0;
+    end else begin
+      pending_reg <= pending_reg + {1'b0, open_now} - {1'b0, seq_handover};
+    end
+  end
+
+  // Arbitration state
+  wire signed [8:0] deficit_left = deficit - $signed({5'd0, length});
+  wire signed [8:0] debt_kept = (deficit_left < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left;
+  integer t;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      grant_valid_reg  <= 1'b0;
+      grant_source_reg <= 3'd0;
+      deficit_reg      <= 9'sd0;
+      pointer_reg      <= 3'd6;
+      carry_reg        <= {(SOURCES * 9) {1'b0}};
+      st_index_reg     <= 8'd0;
+    end else if (decide) begin
+      if (!continuing && !extending) begin
+        pointer_reg <= pick;
+        for (t = 0; t < SOURCES; t = t + 1) begin
+          if (passed[t]) begin
+            carry_reg[9*t+:9] <= carry_reg[9*t+:9] + {1'b0, quantum[8*t+:8]};
+          end
+        end
+      end
+      if (flit_end && deficit_left > 9'sd0) begin
+        grant_valid_reg  <= 1'b1;
+        grant_source_reg <= source;
+        deficit_reg      <= deficit_left;
+        carry_reg[9*source+:9] <= 9'd0;
+      end else begin
+        grant_valid_reg <= 1'b0;
+        carry_reg[9*source+:9] <= (deficit_left < 9'sd0) ? debt_kept : 9'sd0;
+      end
+      if (source >= 3'd3) begin
+        st_index_reg[2*stream+:2] <= st_index_reg[2*stream+:2] + length[1:0];
+      end
+    end
+  end
+
+  // Credits held, with the hand-over of last cycle, which is when cr_avail drops
+  integer h;
+  always @(posedge clk) begin
+    if (!rst_n || flush || link_init) begin
+      held_reg <= {(CLASSES * HW) {1'b0}};
+    end else begin
+      for (h = 0; h < CLASSES; h = h + 1) begin
+        held_reg[HW*h+:HW] <= held_reg[HW*h+:HW] + {2'b00, use_now[UW*h+:UW]} -
+            {2'b00, handed_use[UW*h+:UW]};
+      end
+    end
+  end
+
+  // Availability register and its correction
+  always @(posedge clk) begin
+    if (!rst_n || flush || link_init) begin
+      avail_reg         <= {(SOURCES * 4) {1'b0}};
+      aw_avail_reg      <= 2'd0;
+      correction_reg    <= {(SOURCES * 4) {1'b0}};
+      aw_correction_reg <= 2'd0;
+    end else begin
+      avail_reg    <= avail_next;
+      aw_avail_reg <= aw_avail_next;
+      for (t = 0; t < SOURCES; t = t + 1) begin
+        correction_reg[4*t+:4] <= (decide && source == t[2:0]) ? length : 4'd0;
+      end
+      aw_correction_reg <= consume[5*BUF_AW+:2];
+    end
+  end
+
+  // Run record
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rec_valid_reg <= 1'b0;
+    end else begin
+      rec_valid_reg <= decide || close;
+    end
+  end
+
+  always @(posedge clk) begin
+    rec_first_reg     <= first;
+    rec_last_reg      <= close;
+    rec_source_reg    <= source;
+    rec_start_reg     <= pos_now;
+    rec_length_reg    <= decide ? length : 4'd0;
+    rec_rd_ptr_reg    <= rd_ptr[4*source_class+:4];
+    rec_aw_count_reg  <= decide ? {1'b0, aw_count} : 3'd0;
+    rec_aw_rd_ptr_reg <= rd_ptr[4*BUF_AW+:2];
+    rec_ar_rd_ptr_reg <= rd_ptr[4*BUF_AR+:2];
+    rec_room14_reg    <= room14_now;
+    rec_fill_reg      <= decide ? pos_next : pos_now;
+    rec_runs_reg      <= decide ? runs_next : runs_now;
+    rec_use_reg       <= first ? use_now : flit_use_reg + use_now;
+    rec_run_start_reg <= run_start_reg;
+    rec_run_type_reg  <= run_type_reg;
+    if (first) begin
+      rec_run_start_reg <= 8'd0;
+      rec_run_type_reg  <= 9'd0;
+    end
+    if (decide && new_run) begin
+      if (runs_now == 2'd1) begin
+        rec_run_start_reg[0+:4] <= pos_now;
+      end
+      if (runs_now == 2'd2) begin
+        rec_run_start_reg[4+:4] <= pos_now;
+      end
+      rec_run_type_reg[3*runs_now+:3] <= (source == SRC_CTRL) ? `ABD_RUN_CTRL :
+          (source == SRC_W) ? `ABD_RUN_WRITE : (source == SRC_RSP) ? `ABD_RUN_RSP :
+          (`ABD_RUN_ST0 + source - 3'd3);
+    end
+  end
+
 
 endmodule

@@ -7,7 +7,7 @@ SLOTS = 15
 DET_SLOT = 14
 
 KIND_NULL, KIND_SEQ, KIND_TIME = 0, 1, 2
-RUN_IDLE, RUN_CTRL, RUN_WDATA, RUN_RDATA = 0, 1, 2, 3
+RUN_IDLE, RUN_CTRL, RUN_WRITE, RUN_RSP = 0, 1, 2, 3
 RUN_ST0 = 4
 CT_IDLE, CT_AW, CT_AR, CT_BDESC, CT_RDESC = 0, 1, 2, 3, 4
 
@@ -51,6 +51,7 @@ class Expected:
         self.st = [deque() for _ in range(4)]
         self.det = deque()      # (msg, launch, deadline)
         self.st_delivered = [0] * 4
+        self.rem = 0            # R data slots still owed by the last R descriptor
 
     def flush(self):
         self.aw.clear()
@@ -61,6 +62,14 @@ class Expected:
             q.clear()
         self.det.clear()
         self.st_delivered = [0] * 4
+        self.rem = 0
+
+
+def rsp_follow(slot):
+    """R data slots owed by a response slot read as a descriptor."""
+    if slot & 0xF == CT_RDESC:
+        return (slot >> 116) & 0x3F
+    return 0
 
 
 class FlitResult:
@@ -89,7 +98,11 @@ def decode_seq_flit(data, seq_index, exp, deadline):
     bounds = [(0, hdr.b0), (hdr.b0, hdr.b1), (hdr.b1, room)]
     res.runs = sum(1 for (lo, hi), t in zip(bounds, hdr.types) if hi > lo and t != RUN_IDLE)
     aw_count = ar_count = 0
+    used = [(lo, hi, t) for (lo, hi), t in zip(bounds, hdr.types) if hi > lo]
+    for (_, _, t0), (_, _, t1) in zip(used, used[1:]):
+        assert t0 != t1 or t0 == RUN_IDLE, f"adjacent runs of one type {t0}"
     for (lo, hi), rtype in zip(bounds, hdr.types):
+        padding = False
         for s in range(lo, hi):
             slot = slots[s]
             if rtype == RUN_IDLE:
@@ -97,46 +110,52 @@ def decode_seq_flit(data, seq_index, exp, deadline):
                 continue
             if rtype == RUN_CTRL:
                 ctype = slot & 0xF
-                if ctype == CT_IDLE:
+                if padding or ctype == CT_IDLE:
                     assert slot == 0, f"control padding slot {s} not zero"
+                    assert hi == room and (lo, hi) == bounds[2], "control padding outside a third run"
+                    padding = True
                     continue
                 if ctype == CT_AW:
+                    import os
+                    if os.environ.get("PKDBG"):
+                        print("DBG flit", seq_index, "slot", s, "tag", (slot >> 4) & 0xFFFFF, "exp", [(x >> 4) & 0xFFFFF for x in exp.aw], "b", hdr.b0, hdr.b1, hdr.types)
+                    assert ar_count == 0, f"AW after AR in slot {s}"
                     assert exp.aw, f"unexpected AW in slot {s}"
                     assert slot == exp.aw.popleft(), f"AW order or content, slot {s}"
                     aw_count += 1
                     res.use[CC_AW] += 1
-                    res.per_source[SRC_CTRL] += 1
-                    res.payload += 1
                 elif ctype == CT_AR:
                     assert exp.ar, f"unexpected AR in slot {s}"
                     assert slot == exp.ar.popleft(), f"AR order or content, slot {s}"
                     ar_count += 1
                     res.use[CC_AR] += 1
-                    res.per_source[SRC_CTRL] += 1
-                    res.payload += 1
                 else:
-                    assert ctype in (CT_BDESC, CT_RDESC), f"control type {ctype} in slot {s}"
-                    assert exp.rsp, f"unexpected descriptor in slot {s}"
-                    want, rdata = exp.rsp.popleft()
-                    assert not rdata and slot == want, f"response order or content, slot {s}"
-                    res.use[CC_RSP] += 1
-                    res.per_source[SRC_RSP] += 1
+                    raise AssertionError(f"control type {ctype} in slot {s}")
+                res.per_source[SRC_CTRL] += 1
+                res.payload += 1
                 res.filled += 1
-            elif rtype == RUN_WDATA:
-                assert exp.w, f"unexpected W data in slot {s}"
+            elif rtype == RUN_WRITE:
+                assert exp.w, f"unexpected W slot {s}"
                 want, strobe = exp.w.popleft()
                 assert slot == want, f"W order or content, slot {s}"
                 res.use[CC_DATA] += 1
                 res.per_source[SRC_W] += 1
                 res.payload += 0 if strobe else 1
                 res.filled += 1
-            elif rtype == RUN_RDATA:
-                assert exp.rsp, f"unexpected R data in slot {s}"
+            elif rtype == RUN_RSP:
+                assert exp.rsp, f"unexpected response slot {s}"
                 want, rdata = exp.rsp.popleft()
-                assert rdata and slot == want, f"R data order or content, slot {s}"
+                assert slot == want, f"response order or content, slot {s}"
+                if exp.rem == 0:
+                    assert not rdata and slot & 0xF in (CT_BDESC, CT_RDESC), \
+                        f"slot {s} parsed as a descriptor is not one"
+                    exp.rem = rsp_follow(slot)
+                else:
+                    assert rdata, f"slot {s} parsed as R data is a descriptor"
+                    exp.rem -= 1
+                    res.payload += 1
                 res.use[CC_RSP] += 1
                 res.per_source[SRC_RSP] += 1
-                res.payload += 1
                 res.filled += 1
             else:
                 k = rtype - RUN_ST0
