@@ -298,6 +298,13 @@ module abd_packer (
   wire [                    1:0] rec_aw_rd_ptr;
   wire [                    1:0] rec_ar_rd_ptr;
   wire                           rec_room14;
+  wire                           rec_spare14;
+  wire                           rec_tent;
+  wire                           tent_take;
+  wire                           tent_done;
+  wire [                    2:0] tent_class;
+  wire                           tent_unit;
+  wire                           copy_last_payload;
   wire [                    3:0] rec_fill;
   wire [                    1:0] rec_runs;
   wire [                  2*4-1:0] rec_run_start;
@@ -322,6 +329,10 @@ module abd_packer (
       .det_home         (det_home),
       .credit_wait      (credit_wait_reg),
       .seq_handover     (seq_handover),
+      .tent_take        (tent_take),
+      .tent_done        (tent_done),
+      .tent_class       (tent_class),
+      .tent_unit        (tent_unit),
       .rec_valid_reg    (rec_valid),
       .rec_first_reg    (rec_first),
       .rec_last_reg     (rec_last),
@@ -333,6 +344,8 @@ module abd_packer (
       .rec_aw_rd_ptr_reg(rec_aw_rd_ptr),
       .rec_ar_rd_ptr_reg(rec_ar_rd_ptr),
       .rec_room14_reg   (rec_room14),
+      .rec_spare14_reg  (rec_spare14),
+      .rec_tent_reg     (rec_tent),
       .rec_fill_reg     (rec_fill),
       .rec_runs_reg     (rec_runs),
       .rec_run_start_reg(rec_run_start),
@@ -362,7 +375,8 @@ module abd_packer (
       .st_entries   (st_entries),
       .slots        (copy_slots),
       .mask         (copy_mask),
-      .payload_count(copy_payload)
+      .payload_count(copy_payload),
+      .last_payload (copy_last_payload)
   );
 
   reg [BUFFERS*5-1:0] release_next;
@@ -376,13 +390,15 @@ module abd_packer (
       end else begin
         for (r = BUF_W; r < BUFFERS; r = r + 1) begin
           if (r[2:0] == rec_source + 3'd1) begin
-            release_next[5*r+:5] = {1'b0, rec_length};
+            release_next[5*r+:5] = {1'b0, rec_length} - {4'd0, rec_tent};
           end
         end
       end
     end
   end
-  assign release_count = release_next;
+  // The tentative slot leaves its buffer with its flit
+  assign release_count = release_next | (tent_take ? ({{(BUFFERS * 5 - 1) {1'b0}}, 1'b1} << (5 * tent_class)) :
+                                         {(BUFFERS * 5) {1'b0}});
 
   wire unused_takes = &{1'b0, aw_take[3:1], ar_take[3:1], st_take_wide[15], st_take_wide[11],
                         st_take_wide[7], st_take_wide[3], aw_flags_unused, ar_flags_unused,
@@ -398,6 +414,8 @@ module abd_packer (
       .rec_first       (rec_first),
       .rec_last        (rec_last),
       .rec_room14      (rec_room14),
+      .rec_spare14     (rec_spare14),
+      .rec_tent        (rec_tent),
       .rec_fill        (rec_fill),
       .rec_runs        (rec_runs),
       .rec_run_start   (rec_run_start),
@@ -406,6 +424,11 @@ module abd_packer (
       .copy_slots      (copy_slots),
       .copy_mask       (copy_mask),
       .copy_payload    (copy_payload),
+      .copy_last_payload(copy_last_payload),
+      .tent_class      (tent_class),
+      .tent_unit       (tent_unit),
+      .tent_take       (tent_take),
+      .tent_done       (tent_done),
       .det_valid       (det_wait_reg || det_accept),
       .det_msg         (det_wait_reg ? det_msg_reg : dt_msg),
       .det_release     (det_wait_reg ? det_release_reg : dt_release),

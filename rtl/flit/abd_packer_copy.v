@@ -24,7 +24,8 @@ module abd_packer_copy (
     // slots at their flit positions
     output wire [    `ABD_SLOTS_W-1:0] slots,
     output reg  [    `ABD_SLOTS-1:0] mask,
-    output reg  [                 3:0] payload_count
+    output reg  [                 3:0] payload_count,
+    output wire                        last_payload
 );
 
   localparam integer SW = `ABD_SLOT_W;
@@ -91,6 +92,8 @@ module abd_packer_copy (
       end
     end
   end
+
+  assign last_payload = aligned[EW*(`ABD_SLOTS-1)+SW];
 
   genvar k;
   generate

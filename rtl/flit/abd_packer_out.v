@@ -17,6 +17,8 @@ module abd_packer_out (
     input  wire                                 rec_first,
     input  wire                                 rec_last,
     input  wire                                 rec_room14,
+    input  wire                                 rec_spare14,
+    input  wire                                 rec_tent,
     input  wire [                          3:0] rec_fill,
     input  wire [                          1:0] rec_runs,
     input  wire [                        2*4-1:0] rec_run_start,
@@ -25,6 +27,12 @@ module abd_packer_out (
     input  wire [             `ABD_SLOTS_W-1:0] copy_slots,
     input  wire [               `ABD_SLOTS-1:0] copy_mask,
     input  wire [                          3:0] copy_payload,
+    input  wire                                 copy_last_payload,
+    // credit of a tentative slot 14, and what became of it
+    input  wire [                          2:0] tent_class,
+    input  wire                                 tent_unit,
+    output wire                                 tent_take,
+    output wire                                 tent_done,
     // deterministic message
     input  wire                                 det_valid,
     input  wire [               `ABD_DET_W-1:0] det_msg,
@@ -67,6 +75,9 @@ module abd_packer_out (
   reg  [              3:0] bound1_reg      [0:1];
   reg  [            3*3-1:0] types_reg       [0:1];
   reg                      room14_reg      [0:1];
+  reg                      spare14_reg     [0:1];
+  reg                      tent_reg        [0:1];
+  reg                      tent_flag_reg   [0:1];
   reg                      det_reg         [0:1];
   reg  [`ABD_RELEASE_W-1:0] release_reg     [0:1];
   reg  [`ABD_DEADLINE_W-1:0] deadline_reg    [0:1];
@@ -94,7 +105,8 @@ module abd_packer_out (
   integer   i;
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      slot_free[i] = !det_reg[i] && room14_reg[i] && (state_reg[i] != ST_FREE);
+      slot_free[i] = !det_reg[i] && ((room14_reg[i] && state_reg[i] != ST_FREE) ||
+          (spare14_reg[i] && state_reg[i] == ST_READY));
     end
     if (rec_valid && rec_first) begin
       slot_free[build_index_reg] = rec_room14;
@@ -102,8 +114,8 @@ module abd_packer_out (
   end
 
   // A flit that will take the waiting message, so the planner opens no other
-  assign det_home = (state_reg[0] != ST_FREE && room14_reg[0] && !det_reg[0]) ||
-      (state_reg[1] != ST_FREE && room14_reg[1] && !det_reg[1]);
+  assign det_home = (state_reg[0] != ST_FREE && (room14_reg[0] || spare14_reg[0]) && !det_reg[0]) ||
+      (state_reg[1] != ST_FREE && (room14_reg[1] || spare14_reg[1]) && !det_reg[1]);
 
   wire older_free = slot_free[offer_index_reg];
   wire newer_free = slot_free[!offer_index_reg];
@@ -119,13 +131,20 @@ module abd_packer_out (
         payload_next[i] = (rec_first ? 4'd0 : payload_reg[i]) + copy_payload;
       end
       if (det_placed && det_target == i[0]) begin
-        payload_next[i] = payload_next[i] + 4'd1;
+        payload_next[i] = payload_next[i] + 4'd1 - {3'd0, tent_reg[i] && tent_flag_reg[i]};
       end
     end
   end
 
+  // A flit with a spare slot 14 ends its run map at 15 and ends it at 14 once
+  // a message goes in
+  wire [3:0] bound14_0 = (bound0_reg[det_target] == 4'd15) ? 4'd14 : bound0_reg[det_target];
+  wire [3:0] bound14_1 = (bound1_reg[det_target] == 4'd15) ? 4'd14 : bound1_reg[det_target];
+
   // Run map from the planner's run starts, with idle runs closing a short flit
-  wire [3:0] room = rec_room14 ? 4'd14 : 4'd15;
+  wire       map_room14 = rec_room14 || (!rec_first && det_reg[build_index_reg]) ||
+      (det_placed && det_target == build_index_reg);
+  wire [3:0] room = map_room14 ? 4'd14 : 4'd15;
   reg  [3:0] map_bound0;
   reg  [3:0] map_bound1;
   reg  [8:0] map_types;
@@ -164,6 +183,8 @@ module abd_packer_out (
     if (!rst_n || flush) begin
       state_reg[0]    <= ST_FREE;
       state_reg[1]    <= ST_FREE;
+      tent_reg[0]     <= 1'b0;
+      tent_reg[1]     <= 1'b0;
       det_reg[0]      <= 1'b0;
       det_reg[1]      <= 1'b0;
       build_index_reg <= 1'b0;
@@ -182,8 +203,12 @@ module abd_packer_out (
           build_index_reg <= !build_index_reg;
         end
       end
+      if (rec_valid) begin
+        tent_reg[build_index_reg] <= rec_last && rec_tent;
+      end
       if (det_placed) begin
-        det_reg[det_target] <= 1'b1;
+        det_reg[det_target]  <= 1'b1;
+        tent_reg[det_target] <= 1'b0;
       end
     end
   end
@@ -197,18 +222,24 @@ module abd_packer_out (
           slots_reg[build_index_reg][SW*p+:SW] <= {SW{1'b0}};
         end
       end
-      room14_reg[build_index_reg] <= rec_room14;
+      room14_reg[build_index_reg]  <= rec_room14;
+      spare14_reg[build_index_reg] <= rec_spare14;
       if (rec_last) begin
         bound0_reg[build_index_reg] <= map_bound0;
         bound1_reg[build_index_reg] <= map_bound1;
         types_reg[build_index_reg]  <= map_types;
         use_reg[build_index_reg]    <= rec_use;
+        tent_flag_reg[build_index_reg] <= copy_last_payload;
       end
     end
     if (det_placed) begin
       slots_reg[det_target][SW*`ABD_DET_SLOT+:SW] <= det_msg;
       release_reg[det_target] <= det_release;
       deadline_reg[det_target] <= det_deadline;
+    end
+    if (det_placed && state_reg[det_target] == ST_READY) begin
+      bound0_reg[det_target] <= bound14_0;
+      bound1_reg[det_target] <= bound14_1;
     end
   end
 
@@ -249,8 +280,8 @@ module abd_packer_out (
       header[`ABD_H_DETP]    = det_out;
       header[`ABD_H_RELEASE] = insert_now ? det_release : det_reg[index] ? release_reg[index] :
           {`ABD_RELEASE_W{1'b0}};
-      header[`ABD_H_RB0]     = bound0_reg[index];
-      header[`ABD_H_RB1]     = bound1_reg[index];
+      header[`ABD_H_RB0]     = insert_now ? bound14_0 : bound0_reg[index];
+      header[`ABD_H_RB1]     = insert_now ? bound14_1 : bound1_reg[index];
       header[`ABD_H_RT0]     = types_reg[index][0+:3];
       header[`ABD_H_RT1]     = types_reg[index][3+:3];
       header[`ABD_H_RT2]     = types_reg[index][6+:3];
@@ -271,9 +302,23 @@ module abd_packer_out (
   assign pk_flit_deadline = insert_now ? det_deadline : (!offer_time && det_reg[index]) ?
       deadline_reg[index] : {`ABD_DEADLINE_W{1'b0}};
   assign pk_tm_ack        = handover && offer_time;
+  // A tentative slot that no message took is charged as it leaves
+  assign tent_take = seq_handover && tent_reg[index] && !insert_now;
+  assign tent_done = tent_take || (det_placed && tent_reg[det_target]);
+
+  reg [CW-1:0] use_out;
+  always @* begin
+    use_out = use_reg[index];
+    if (tent_take) begin
+      use_out[`ABD_CR_USE_W*tent_class+:`ABD_CR_USE_W] =
+          use_reg[index][`ABD_CR_USE_W*tent_class+:`ABD_CR_USE_W] + {4'd0, tent_unit};
+    end
+  end
+
   assign pk_cr_use_valid  = seq_handover;
-  assign pk_cr_use        = seq_handover ? use_reg[index] : {CW{1'b0}};
+  assign pk_cr_use        = seq_handover ? use_out : {CW{1'b0}};
   assign pk_cr_ret_take   = seq_handover && cr_ret_valid;
-  assign ev_payload_slots = seq_handover ? payload_reg[index] + {3'd0, insert_now} : 4'd0;
+  assign ev_payload_slots = seq_handover ? payload_reg[index] + {3'd0, insert_now} -
+      {3'd0, insert_now && tent_reg[index] && tent_flag_reg[index]} : 4'd0;
 
 endmodule

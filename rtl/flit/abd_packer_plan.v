@@ -29,6 +29,11 @@ module abd_packer_plan (
     input  wire                                 det_home,
     input  wire                                 credit_wait,
     input  wire                                 seq_handover,
+    // tentative slot 14 at 8 lanes: kept at the hand-over, or given up to a message
+    input  wire                                 tent_take,
+    input  wire                                 tent_done,
+    output reg  [                          2:0] tent_class,
+    output reg                                  tent_unit,
     // run record for the copy stage
     output reg                                  rec_valid_reg,
     output reg                                  rec_first_reg,
@@ -41,6 +46,8 @@ module abd_packer_plan (
     output reg  [                          1:0] rec_aw_rd_ptr_reg,
     output reg  [                          1:0] rec_ar_rd_ptr_reg,
     output reg                                  rec_room14_reg,
+    output reg                                  rec_spare14_reg,
+    output reg                                  rec_tent_reg,
     output reg  [                          3:0] rec_fill_reg,
     output reg  [                          1:0] rec_runs_reg,
     output reg  [                        2*4-1:0] rec_run_start_reg,
@@ -167,8 +174,14 @@ module abd_packer_plan (
   wire       first = !open_reg;
   // A waiting message takes slot 14 of the flit being built or opens one with
   // it left out, unless a flit that will take it is already on its way
-  wire       det_claim = det_wait && !det_home && !(rec_valid_reg && rec_room14_reg);
+  wire       det_claim = det_wait && !det_home &&
+      !(rec_valid_reg && (rec_room14_reg || rec_spare14_reg));
   wire       room14_now = open_reg ? (room14_reg || det_claim) : (reserved || det_claim);
+
+  // At 8 lanes the slot at position 14 of a full flit is tentative. Its source
+  // keeps it until the flit is handed over, so that a message that comes
+  // before then can take its place, and flits leave full when none does.
+  wire       spare14_now = width8 && !room14_now;
   wire [3:0] room_now = room14_now ? 4'd14 : 4'd15;
   wire [3:0] pos_now = open_reg ? pos_reg : 4'd0;
   wire [1:0] runs_now = open_reg ? runs_reg : 2'd0;
@@ -191,7 +204,7 @@ module abd_packer_plan (
   end
 
   // Eligible sources. A third run must fill the flit unless it is a control
-  // run, and a later run prefers sources that can fill what is left.
+  // run.
   reg [SOURCES-1:0] eligible;
   reg [SOURCES-1:0] can_fill;
   always @* begin
@@ -276,7 +289,9 @@ module abd_packer_plan (
   wire [1:0] stream = source[1:0] + 2'd1;
 
   // Something to send and room in the flit registers
-  wire               can_open = active && !link_init && (pending_reg <= pending_limit) &&
+  reg                tent_wait_reg;
+  reg  [        2:0] tent_source_reg;
+  wire               can_open = active && !link_init && (pending_reg <= pending_limit) && !tent_wait_reg &&
       (any_candidate || det_claim || (credit_wait && pending_reg == 2'd0));
   wire open_now = !open_reg && can_open;
   wire decide = active && !link_init && (open_reg || can_open) && any_candidate;
@@ -302,13 +317,19 @@ module abd_packer_plan (
     end
   end
 
+  // A control run never ends at position 14 of a flit whose slot 14 may go to
+  // a message, because its two buffers cannot take a slot back
+  wire [3:0] source_room = (spare14_now && source == SRC_CTRL) ? room_left - 4'd1 : room_left;
   reg [3:0] length;
   always @* begin
-    length = (source_avail < room_left) ? source_avail : room_left;
+    length = (source_avail < source_room) ? source_avail : source_room;
     if (!fill_mode && others_fill && deficit_limit < length) begin
       length = deficit_limit;
     end
   end
+
+  wire       tent_now = decide && spare14_now && (source != SRC_CTRL) && (pos_now + length == 4'd15);
+  wire [3:0] used = length - {3'd0, tent_now};
 
   wire [1:0] aw_count = ({2'b00, aw_avail} < length) ? aw_avail : length[1:0];
   wire [2:0] ar_count = length[2:0] - {1'b0, aw_count};
@@ -333,11 +354,13 @@ module abd_packer_plan (
   reg [           4:0] first_start;
   reg [           4:0] starts;
   integer              source_class;
+  integer              tent_buffer;
   always @* begin
     source_class = {29'd0, source} + 1;
+    tent_buffer = {29'd0, tent_source_reg} + 1;
     first_start = {3'b000, 2'd0 - st_index_reg[2*stream+:2]};
-    starts = ({1'b0, length} > first_start) ?
-        ((({1'b0, length} - first_start - 5'd1) >> 2) + 5'd1) : 5'd0;
+    starts = ({1'b0, used} > first_start) ?
+        ((({1'b0, used} - first_start - 5'd1) >> 2) + 5'd1) : 5'd0;
     use_now = {(CLASSES * UW) {1'b0}};
     consume = {(CLASSES * 5) {1'b0}};
     if (decide) begin
@@ -347,15 +370,39 @@ module abd_packer_plan (
         consume[5*BUF_AW+:5]   = {3'b000, aw_count};
         consume[5*BUF_AR+:5]   = {2'b00, ar_count};
       end else if (source == SRC_W) begin
-        use_now[UW*BUF_W+:UW] = {1'b0, length};
-        consume[5*BUF_W+:5]   = {1'b0, length};
+        use_now[UW*BUF_W+:UW] = {1'b0, used};
+        consume[5*BUF_W+:5]   = {1'b0, used};
       end else if (source == SRC_RSP) begin
-        use_now[UW*BUF_RSP+:UW] = {1'b0, length};
-        consume[5*BUF_RSP+:5]   = {1'b0, length};
+        use_now[UW*BUF_RSP+:UW] = {1'b0, used};
+        consume[5*BUF_RSP+:5]   = {1'b0, used};
       end else begin
         use_now[UW*source_class+:UW] = starts;
-        consume[5*source_class+:5]   = {1'b0, length};
+        consume[5*source_class+:5]   = {1'b0, used};
       end
+    end
+    if (tent_take) begin
+      consume[5*tent_buffer+:5] = 5'd1;
+      use_now[UW*tent_buffer+:UW] = {4'd0, tent_unit};
+    end
+  end
+
+  // Credit of the tentative slot, charged when it is kept at the hand-over. No
+  // run is planned while it waits, so the stream index is still its own.
+  wire [1:0] tent_stream = tent_source_reg[1:0] + 2'd1;
+  always @* begin
+    tent_class = tent_source_reg + 3'd1;
+    tent_unit  = (tent_source_reg < 3'd3) || (st_index_reg[2*tent_stream+:2] == 2'd0);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tent_wait_reg   <= 1'b0;
+      tent_source_reg <= 3'd0;
+    end else if (tent_now) begin
+      tent_wait_reg   <= 1'b1;
+      tent_source_reg <= source;
+    end else if (tent_done) begin
+      tent_wait_reg <= 1'b0;
     end
   end
 
@@ -435,6 +482,8 @@ module abd_packer_plan (
       pointer_reg      <= 3'd6;
       carry_reg        <= {(SOURCES * 9) {1'b0}};
       st_index_reg     <= 8'd0;
+    end else if (tent_take && tent_source_reg >= 3'd3) begin
+      st_index_reg[2*tent_stream+:2] <= st_index_reg[2*tent_stream+:2] + 2'd1;
     end else if (decide) begin
       if (!continuing && !extending) begin
         pointer_reg <= pick;
@@ -454,7 +503,7 @@ module abd_packer_plan (
         carry_reg[9*source+:9] <= (deficit_left < 9'sd0) ? debt_kept : 9'sd0;
       end
       if (source >= 3'd3) begin
-        st_index_reg[2*stream+:2] <= st_index_reg[2*stream+:2] + length[1:0];
+        st_index_reg[2*stream+:2] <= st_index_reg[2*stream+:2] + used[1:0];
       end
     end
   end
@@ -483,7 +532,8 @@ module abd_packer_plan (
       avail_reg    <= avail_next;
       aw_avail_reg <= aw_avail_next;
       for (t = 0; t < SOURCES; t = t + 1) begin
-        correction_reg[4*t+:4] <= (decide && source == t[2:0]) ? length : 4'd0;
+        correction_reg[4*t+:4] <= (decide && source == t[2:0]) ? used :
+            (tent_take && tent_source_reg == t[2:0]) ? 4'd1 : 4'd0;
       end
       aw_correction_reg <= consume[5*BUF_AW+:2];
     end
@@ -509,6 +559,8 @@ module abd_packer_plan (
     rec_aw_rd_ptr_reg <= rd_ptr[4*BUF_AW+:2];
     rec_ar_rd_ptr_reg <= rd_ptr[4*BUF_AR+:2];
     rec_room14_reg    <= room14_now;
+    rec_spare14_reg   <= spare14_now;
+    rec_tent_reg      <= tent_now;
     rec_fill_reg      <= decide ? pos_next : pos_now;
     rec_runs_reg      <= decide ? runs_next : runs_now;
     rec_use_reg       <= first ? use_now : flit_use_reg + use_now;

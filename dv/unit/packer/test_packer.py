@@ -315,6 +315,18 @@ class PackerEnv:
                   "close", int(u.close.value), "pend", int(u.pending_reg.value), "src", int(u.source.value),
                   "len", int(u.length.value), "room", int(u.room_now.value), "pos", int(u.pos_now.value),
                   "av", hex(int(u.avail.value)), "carry4", (int(u.carry_reg.value) >> 36) & 0x1FF, "debt", bin(int(u.in_debt.value)), "cont", int(u.continuing.value), "ext", int(u.extending.value), "grant", int(u.grant_source_reg.value), int(u.deficit_reg.value), "valid", int(dut.pk_flit_valid.value), "rdy", int(ready))
+        if os.environ.get("PKDBG4") and int(dut.u_out.det_placed.value):
+            o = dut.u_out
+            i = int(o.det_target.value)
+            print("DBG5", self.cycle, "tgt", i, "pl", int(o.payload_reg[i].value), "next", int(o.payload_next[i].value),
+                  "tent", int(o.tent_reg[i].value), "flag", int(o.tent_flag_reg[i].value), "st", int(o.state_reg[i].value),
+                  "recv", int(o.rec_valid.value), "build", int(o.build_index_reg.value), "cp", int(o.copy_payload.value))
+        if os.environ.get("PKDBG4") and int(dut.u_out.seq_handover.value):
+            o = dut.u_out
+            i = int(o.offer_index_reg.value)
+            print("DBG4", self.cycle, "pl", int(o.payload_reg[i].value), "tent", int(o.tent_reg[i].value),
+                  "flag", int(o.tent_flag_reg[i].value), "ins", int(o.insert_now.value), "det", int(o.det_reg[i].value),
+                  "ev", int(dut.ev_payload_slots.value))
         if os.environ.get("PKDBG3"):
             u = dut.u_plan
             o = dut.u_out
@@ -393,7 +405,7 @@ class PackerEnv:
                 assert use_valid, "credit use not reported"
                 assert use_list == res.use, f"credit use {use_list} expected {res.use}"
                 self.credits.spend(use_list)
-                assert payload == res.payload, f"payload slots {payload} expected {res.payload}"
+                assert payload == res.payload, f"payload slots {payload} expected {res.payload} {res.per_source} det {res.det} room {res.room}"
                 if self.cr_ret[0]:
                     assert ret_take and hdr.cr_class == self.cr_ret[1] and hdr.cr_count == self.cr_ret[2], \
                         "credit return field"
@@ -663,7 +675,7 @@ async def eight_lanes(dut):
     short = [(i, r.filled, r.room, r.runs, r.per_source) for i, r in enumerate(steady) if r.filled != r.room]
     assert not short, f"partly filled flits at 8 lanes: {short[:8]}"
     dut._log.info("8 lanes: det latency max %d", max(env.det_latency))
-    assert max(env.det_latency) <= 8
+    assert max(env.det_latency) <= 4
 
 
 @cocotb.test()
