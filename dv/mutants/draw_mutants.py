@@ -7,6 +7,7 @@ import io
 import os
 import re
 import subprocess
+import sys
 import tempfile
 from pathlib import Path
 
@@ -134,9 +135,14 @@ def main():
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--only", default="rtl/*/*.v", help="glob under root")
+    parser.add_argument("--follow", action="store_true",
+                        help="move each row to its old text where the text moved, "
+                             "drop rows whose text is gone, and draw nothing")
     args = parser.parse_args()
 
     text, rows = read_table(args.table)
+    if args.follow:
+        return follow(args.table, text, rows, args.root)
     taken = {(r[1], r[2]) for r in rows}
     control, other = [], []
     for path in sorted(args.root.glob(args.only)):
@@ -178,6 +184,34 @@ def main():
     print(f"{len(new_rows)} rows added to {args.table}")
 
 
+def follow(table, text, rows, root):
+    """A row whose line moved follows its text, to the nearest place where
+    the text stands. A row whose text is gone leaves the table."""
+    kept, moved, gone = [], [], []
+    for row in rows:
+        path = root / row[1]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(row[2])
+        if number <= len(lines) and lines[number - 1].strip() == row[3]:
+            kept.append(row)
+            continue
+        places = [n for n, line in enumerate(lines, 1) if line.strip() == row[3]]
+        if places:
+            nearest = min(places, key=lambda n: abs(n - number))
+            moved.append(row[0])
+            kept.append(row[:2] + [str(nearest)] + row[3:])
+        else:
+            gone.append(row[0])
+    out = io.StringIO()
+    csv.writer(out, lineterminator="\n").writerows([COLUMNS] + kept)
+    block = "".join("   " + line + "\n" for line in out.getvalue().splitlines())
+    head = text.split(".. csv-table::", 1)[0].rstrip("\n")
+    table.write_text(head + "\n\n.. csv-table::\n   :header-rows: 1\n\n" + block)
+    print(f"moved: {' '.join(moved) or 'none'}")
+    print(f"line gone, row removed: {' '.join(gone) or 'none'}")
+    return 0
+
+
 HEADER = """RTL mutants
 ===========
 
@@ -198,4 +232,4 @@ TABLE_START = """
 """
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
