@@ -34,7 +34,6 @@ rtl/axi/abd_axi_slave_reorder.v
 rtl/axi/abd_axi_slave_stage.v
 rtl/axi/abd_axi_slave_tags.v
 rtl/axi/abd_axi_slave_wbuf.v
-rtl/stream/abd_det_commit.v
 rtl/stream/abd_det_release.v
 rtl/stream/abd_det_tx.v
 rtl/stream/abd_stream.v

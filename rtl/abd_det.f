@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/common/abd_fifo.v
 rtl/common/abd_ram_sp.v
-rtl/stream/abd_det_commit.v
 rtl/stream/abd_det_tx.v
 rtl/stream/abd_det_release.v

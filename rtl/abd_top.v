@@ -718,6 +718,7 @@ module abd_top (
       .tm_mono         (tm_mono),
       .cfg_det_l       (cfg_det_l),
       .cfg_det_l_commit(cfg_det_l_commit),
+      .st_det_l_active (st_det_l_active),
       .dt_valid        (dt_valid),
       .dt_msg          (dt_msg),
       .dt_release       (dt_release),
@@ -735,12 +736,9 @@ module abd_top (
       .rx_det_release   (rx_det_release),
       .rx_det_late     (rx_det_late),
       .tm_mono         (tm_mono),
-      .cfg_det_l       (cfg_det_l),
-      .cfg_det_l_commit(cfg_det_l_commit),
       .m_det_valid     (m_det_valid),
       .m_det_data      (m_det_data),
       .m_det_late      (m_det_late),
-      .st_det_l_active (st_det_l_active),
       .st_det_slack_min(st_det_slack_min),
       .ev_det_late     (ev_det_late)
   );

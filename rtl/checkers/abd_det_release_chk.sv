@@ -8,7 +8,6 @@ module abd_det_release_chk (
     input logic                       m_det_valid,
     input logic                       m_det_late,
     input logic                       ev_det_late,
-    input logic [                7:0] st_det_l_active,
     input logic [               15:0] st_det_slack_min,
     input logic [`ABD_DEADLINE_W-1:0] now,
     input logic [`ABD_DEADLINE_W-1:0] head_deadline,
@@ -70,9 +69,7 @@ module abd_det_release_chk (
   a_arrival_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rx_det_valid |=> !rx_det_valid);
 
-  // Committed L and slack statistic
-  a_l_range :
-  assert property (@(posedge clk) disable iff (!rst_n) st_det_l_active >= `ABD_DET_L_MIN);
+  // Slack statistic
   a_slack_falls :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -90,7 +87,6 @@ bind abd_det_release abd_det_release_chk u_abd_det_release_chk (
     .m_det_valid(m_det_valid),
     .m_det_late(m_det_late),
     .ev_det_late(ev_det_late),
-    .st_det_l_active(st_det_l_active),
     .st_det_slack_min(st_det_slack_min),
     .now(now),
     .head_deadline(head_deadline),

@@ -11,18 +11,34 @@ module abd_det_tx_chk (
     input logic                       tm_locked,
     input logic                       dt_valid,
     input logic [     `ABD_DET_W-1:0] dt_msg,
-    input logic [  `ABD_RELEASE_W-1:0] dt_release,
+    input logic [ `ABD_RELEASE_W-1:0] dt_release,
     input logic [`ABD_DEADLINE_W-1:0] dt_deadline,
     input logic                       pk_dt_ready,
     input logic                       stage_valid,
-    input logic                       queue_ready
+    input logic                       queue_ready,
+    input logic [`ABD_DEADLINE_W-1:0] stage_launch,
+    input logic [`ABD_DEADLINE_W-1:0] release_time,
+    input logic [                7:0] l_active
 );
 
-  localparam logic [15:0] SPAN_MIN = 16'd1536;
-  localparam logic [15:0] SPAN_MAX = 16'd12240;
+  localparam logic [`ABD_DEADLINE_W-1:0] SPAN_MIN = 32'd1536;
+  localparam logic [`ABD_DEADLINE_W-1:0] SPAN_MAX = 32'd12240;
+  localparam logic [`ABD_DEADLINE_W-1:0] FLOOR = 32'd384;
 
   wire accept = s_det_valid && s_det_ready;
-  wire [15:0] span = dt_deadline[15:0] - dt_release;
+  wire [`ABD_DEADLINE_W-1:0] span = release_time - stage_launch;
+  wire taken = dt_valid && pk_dt_ready;
+  logic last_valid;
+  logic [`ABD_DEADLINE_W-1:0] last_release;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ls_flush) begin
+      last_valid <= 1'b0;
+    end else if (taken) begin
+      last_valid   <= 1'b1;
+      last_release <= dt_deadline;
+    end
+  end
 
   // Reset keeps the ports quiet
   a_reset_ready :
@@ -47,9 +63,22 @@ module abd_det_tx_chk (
       {dt_msg, dt_release, dt_deadline}
   ));
 
-  // Deadline is launch plus L x 48 with L from 32 to 255
+  // Release is launch plus L x 48 with L from 32 to 255, and the header field is its low half
   a_span :
-  assert property (@(posedge clk) disable iff (!rst_n) dt_valid |-> span >= SPAN_MIN && span <= SPAN_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> span >= SPAN_MIN &&
+                   span <= SPAN_MAX);
+  a_field :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_valid |-> dt_release == dt_deadline[15:0]);
+  a_l_range :
+  assert property (@(posedge clk) disable iff (!rst_n) l_active >= `ABD_DET_L_MIN);
+
+  // Releases rise by at least eight cycles from one message to the next
+  a_floor :
+  assert property (@(posedge clk) disable iff (!rst_n || ls_flush) taken && last_valid |-> $signed(
+      dt_deadline - last_release
+  ) >= $signed(
+      FLOOR
+  ));
 
   // Queue never overflows
   a_queue_room :
@@ -76,5 +105,8 @@ bind abd_det_tx abd_det_tx_chk u_abd_det_tx_chk (
     .dt_deadline(dt_deadline),
     .pk_dt_ready(pk_dt_ready),
     .stage_valid(stage_valid_reg),
-    .queue_ready(unused_queue_ready)
+    .queue_ready(unused_queue_ready),
+    .stage_launch(stage_launch_reg),
+    .release_time(release_time),
+    .l_active(l_reg)
 );

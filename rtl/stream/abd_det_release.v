@@ -1,32 +1,30 @@
 // Deterministic release buffer
 //
-// We turn the 16-bit launch field of each arriving message into a full deadline on tm_mono, keep
-// the messages in arrival order in a single-port RAM, and release the head in the first cycle
-// whose time is at or after its deadline. The two oldest entries sit in flops, so a release never
-// waits on the RAM. A message released after its deadline, or flagged late by the sender, goes
-// out with m_det_late set.
+// We turn the 16-bit release field of each arriving message into a full release time on
+// tm_mono, keep the messages in arrival order in a single-port RAM, and release the head in the
+// first cycle whose time is at or after its release time. The sender has already added its own
+// L, so this side needs none. The two oldest entries sit in flops, so a release never waits on
+// the RAM. A message released after its time, or flagged late by the sender, goes out with
+// m_det_late set.
 `include "abd_defines.vh"
 module abd_det_release (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     ls_flush,
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      ls_flush,
     // from rxcheck
-    input  wire                     rx_det_valid,
-    input  wire [   `ABD_DET_W-1:0] rx_det_msg,
+    input  wire                      rx_det_valid,
+    input  wire [    `ABD_DET_W-1:0] rx_det_msg,
     input  wire [`ABD_RELEASE_W-1:0] rx_det_release,
-    input  wire                     rx_det_late,
-    // time and L
-    input  wire [  `ABD_TIME_W-1:0] tm_mono,
-    input  wire [              7:0] cfg_det_l,
-    input  wire                     cfg_det_l_commit,
+    input  wire                      rx_det_late,
+    // time
+    input  wire [   `ABD_TIME_W-1:0] tm_mono,
     // deterministic master port, no ready
-    output wire                     m_det_valid,
-    output wire [   `ABD_DET_W-1:0] m_det_data,
-    output wire                     m_det_late,
+    output wire                      m_det_valid,
+    output wire [    `ABD_DET_W-1:0] m_det_data,
+    output wire                      m_det_late,
     // status and events
-    output wire [              7:0] st_det_l_active,
-    output wire [             15:0] st_det_slack_min,
-    output wire                     ev_det_late
+    output wire [              15:0] st_det_slack_min,
+    output wire                      ev_det_late
 );
 
   localparam integer MW = `ABD_DET_W;
@@ -35,44 +33,29 @@ module abd_det_release (
   localparam integer EW = MW + DW + 1;
   localparam integer DEPTH = `ABD_REL_DEPTH;
   localparam integer AW = 5;
-  localparam integer SPAN_W = 14;
   localparam integer SLACK_W = 17;
   localparam integer CYC_W = 12;
   // floor(x / 3) is (x * 2731) >> 13 for every x below 4,096
   localparam [13:0] THIRD = 14'd2731;
-  // Default L of 96 cycles in 1/16 ns
-  localparam [SPAN_W-1:0] SPAN_DEF = 14'd4608;
 
   // Time in 1/16 ns
   wire [DW-1:0] now = tm_mono[DW+11:12];
-  wire [DW-1:0] now_up = now + {{(DW - 1) {1'b0}}, |tm_mono[11:0]};
   wire [19:0] unused_time_high = tm_mono[`ABD_TIME_W-1:DW+12];
+  wire [11:0] unused_time_low = tm_mono[11:0];
   reg [DW-1:0] now_prev_reg;
 
-  // Committed L
-  wire [7:0] l_active;
-  wire l_apply;
-  wire [SPAN_W-1:0] span_active = {l_active, 5'd0} + {1'b0, l_active, 4'd0};
-  reg [DW-1:0] commit_reg;
-  reg [SPAN_W-1:0] span_old_reg;
-  reg [SPAN_W-1:0] span_new_reg;
-
-  // Deadline pipeline
+  // Release time pipeline
   reg a_valid_reg;
   reg [MW-1:0] a_msg_reg;
   reg a_late_reg;
   reg [LW-1:0] a_delta_reg;
   reg [DW-1:0] a_now_reg;
-  reg [DW-1:0] a_since_reg;
-  reg [SPAN_W-1:0] a_span_old_reg;
-  reg [SPAN_W-1:0] a_span_new_reg;
 
   reg b_valid_reg;
   reg [MW-1:0] b_msg_reg;
   reg b_late_reg;
   reg [LW-1:0] b_delta_reg;
-  reg [DW-1:0] b_base_reg;
-  reg [SPAN_W-1:0] b_span_reg;
+  reg [DW-1:0] b_release_reg;
 
   reg c_valid_reg;
   reg [MW-1:0] c_msg_reg;
@@ -81,10 +64,8 @@ module abd_det_release (
   reg [CYC_W-1:0] c_slack_ns_reg;
 
   wire [DW-1:0] a_delta_wide = {{(DW - LW) {a_delta_reg[LW-1]}}, a_delta_reg};
-  wire [DW-1:0] a_before = a_since_reg - a_delta_wide;
-  wire [SPAN_W-1:0] a_span = a_before[DW-1] ? a_span_old_reg : a_span_new_reg;
-  wire [   SLACK_W-1:0] b_slack = {{(SLACK_W - SPAN_W) {1'b0}}, b_span_reg} -
-      {{(SLACK_W - LW) {b_delta_reg[LW-1]}}, b_delta_reg};
+  // Slack at arrival is the release time less now, which is minus the delta
+  wire [SLACK_W-1:0] b_slack = {SLACK_W{1'b0}} - {{(SLACK_W - LW) {b_delta_reg[LW-1]}}, b_delta_reg};
 
   // Slack statistic
   reg d_valid_reg;
@@ -124,28 +105,6 @@ module abd_det_release (
   wire pop = head_valid_reg && !head_wait[DW-1];
   wire overdue = !head_past[DW-1];
 
-  abd_det_commit u_commit (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_det_l       (cfg_det_l),
-      .cfg_det_l_commit(cfg_det_l_commit),
-      .l_active        (l_active),
-      .l_apply         (l_apply)
-  );
-
-  // L before and after the last commit
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_reg   <= {DW{1'b0}};
-      span_old_reg <= SPAN_DEF;
-      span_new_reg <= SPAN_DEF;
-    end else if (l_apply) begin
-      commit_reg   <= now_up;
-      span_old_reg <= span_new_reg;
-      span_new_reg <= span_active;
-    end
-  end
-
   always @(posedge clk) begin
     now_prev_reg <= now;
   end
@@ -163,39 +122,34 @@ module abd_det_release (
     end
   end
 
-  // Launch recovery
-  // The launch is at most a few hundred cycles old, well inside half the 4,096 ns wrap of the
-  // field, so the signed 16-bit distance from now gives the full value.
+  // Release time recovery
+  // The message arrives within 2,048 ns of its release time, so the signed 16-bit distance from
+  // now gives the full value.
   always @(posedge clk) begin
-    a_msg_reg      <= rx_det_msg;
-    a_late_reg     <= rx_det_late;
-    a_delta_reg    <= now[LW-1:0] - rx_det_release;
-    a_now_reg      <= now;
-    a_since_reg    <= now - commit_reg;
-    a_span_old_reg <= span_old_reg;
-    a_span_new_reg <= span_new_reg;
+    a_msg_reg   <= rx_det_msg;
+    a_late_reg  <= rx_det_late;
+    a_delta_reg <= now[LW-1:0] - rx_det_release;
+    a_now_reg   <= now;
   end
 
-  // A message that arrives flagged late gets the arrival time as its deadline, because its launch
+  // A message that arrives flagged late gets the arrival time as its release time, because its
   // field may have wrapped.
   always @(posedge clk) begin
     b_msg_reg   <= a_msg_reg;
     b_late_reg  <= a_late_reg;
     b_delta_reg <= a_delta_reg;
     if (a_late_reg) begin
-      b_base_reg <= a_now_reg;
-      b_span_reg <= {SPAN_W{1'b0}};
+      b_release_reg <= a_now_reg;
     end else begin
-      b_base_reg <= a_now_reg - a_delta_wide;
-      b_span_reg <= a_span;
+      b_release_reg <= a_now_reg - a_delta_wide;
     end
   end
 
-  // Deadline and slack
+  // Slack in ns
   always @(posedge clk) begin
     c_msg_reg      <= b_msg_reg;
     c_late_reg     <= b_late_reg;
-    c_deadline_reg <= b_base_reg + {{(DW - SPAN_W) {1'b0}}, b_span_reg};
+    c_deadline_reg <= b_release_reg;
     if (b_late_reg || b_slack[SLACK_W-1]) begin
       c_slack_ns_reg <= {CYC_W{1'b0}};
     end else begin
@@ -298,7 +252,6 @@ module abd_det_release (
   assign m_det_data       = head_reg[MW-1:0];
   assign m_det_late       = pop && (head_reg[EW-1] || overdue);
   assign ev_det_late      = m_det_late;
-  assign st_det_l_active  = l_active;
   assign st_det_slack_min = slack_min_reg;
 
 endmodule

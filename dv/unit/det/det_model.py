@@ -6,8 +6,10 @@ FRACTION = 1 << 12        # tm_mono units in 1/16 ns
 PER_CYCLE = 48            # 1/16 ns in one nominal cycle
 L_DEFAULT = 96
 L_MIN = 32
-COMMIT_HOLD = 1024
 BUFFER = 32
+QUEUE = 4
+FLOOR_16 = 8 * PER_CYCLE
+FLOOR_8 = 16 * PER_CYCLE
 
 
 def signed32(value):
@@ -33,76 +35,76 @@ def reached(tm, deadline):
 
 
 class CommitModel:
-    """Committed L of one die, one call of cycle() per clock cycle."""
+    """Committed L of the sending die, one call of cycle() per clock cycle."""
 
     def __init__(self):
         self.l_active = L_DEFAULT
-        self.last_take = -COMMIT_HOLD
-        self.pending = None
-        self.apply = False
 
-    def cycle(self, k, pulse, shadow):
-        """Return (L in use, apply) for cycle k, then take the pulse of cycle k."""
-        in_use, apply = self.l_active, self.apply
-        free = k - self.last_take >= COMMIT_HOLD
-        take = None
-        if pulse and free:
-            take = max(shadow, L_MIN)
-        elif pulse:
-            self.pending = max(shadow, L_MIN)
-        elif self.pending is not None and free:
-            take = self.pending
-        self.apply = take is not None
-        if take is not None:
-            self.pending = None
-            self.l_active = take
-            self.last_take = k
-        return in_use, apply
+    def cycle(self, pulse, shadow):
+        """Return the L in use in this cycle, then take the pulse of this cycle."""
+        in_use = self.l_active
+        if pulse:
+            self.l_active = max(shadow, L_MIN)
+        return in_use
 
 
 class SendModel:
-    """Launch stamp and full deadline of each accepted message."""
+    """Release time of each accepted message and the acceptance rules of the send queue."""
 
     def __init__(self):
         self.queue = deque()
+        self.last_accept = None
+        self.gap = 8
+        self.last_release = None
+        self.floor = FLOOR_16
 
-    def accept(self, k, tm, msg, l_use):
+    def clear(self):
+        """Flush or reset: the queue and the release floor go."""
+        self.queue.clear()
+        self.last_release = None
+
+    def ready(self, k, tm, l_use, open_port):
+        if not open_port or len(self.queue) >= QUEUE:
+            return False
+        if self.last_accept is not None and k - self.last_accept < self.gap:
+            return False
+        if self.last_release is None:
+            return True
+        release = (rounded_up(tm) + l_use * PER_CYCLE) & M32
+        return signed32(release - self.last_release) >= self.floor
+
+    def accept(self, k, tm, msg, l_use, width8):
         launch = rounded_up(tm)
-        entry = {"msg": msg, "accept": k, "launch": launch,
-                 "deadline": (launch + l_use * PER_CYCLE) & M32, "l": l_use}
+        release = (launch + l_use * PER_CYCLE) & M32
+        entry = {"msg": msg, "accept": k, "launch": launch, "release": release,
+                 "deadline": release, "l": l_use}
         self.queue.append(entry)
+        self.last_accept = k
+        self.gap = 16 if width8 else 8
+        self.last_release = release
+        self.floor = FLOOR_8 if width8 else FLOOR_16
         return entry
 
 
 class ReleaseModel:
-    """Deadline recovery, commit rule and slack of the release buffer."""
+    """Release time recovery and slack of the release buffer. It uses no L of its own."""
 
     def __init__(self):
-        self.commit_time = 0
-        self.span_old = L_DEFAULT * PER_CYCLE
-        self.span_new = L_DEFAULT * PER_CYCLE
         self.pending = deque()
         self.slack_min = 0xFFFF
 
-    def arrive(self, k, tm, msg, launch16, late, tag=None):
+    def arrive(self, k, tm, msg, field, late, tag=None):
         now = sixteenths(tm)
-        delta = signed16(now - launch16)
+        delta = signed16(now - field)
         if late:
             deadline, slack = now, 0
         else:
-            launch = (now - delta) & M32
-            span = self.span_old if signed32(launch - self.commit_time) < 0 else self.span_new
-            deadline = (launch + span) & M32
-            slack = max(0, span - delta) // PER_CYCLE
+            deadline = (now - delta) & M32
+            slack = max(0, -delta) // PER_CYCLE
         self.slack_min = min(self.slack_min, slack)
         entry = {"msg": msg, "arrive": k, "deadline": deadline, "late_in": late, "tag": tag}
         self.pending.append(entry)
         return entry
-
-    def apply(self, tm, l_active):
-        self.commit_time = rounded_up(tm)
-        self.span_old = self.span_new
-        self.span_new = l_active * PER_CYCLE
 
     def flush(self, k):
         while self.pending and self.pending[0]["arrive"] <= k:

@@ -25,8 +25,9 @@ WATCHDOG = 200_000              # cycles
 
 
 class Bench:
-    def __init__(self, dut, seed, period_b=PERIOD, rate=1.0, replay_p=0.0):
+    def __init__(self, dut, seed, period_b=PERIOD, rate=1.0, replay_p=0.0, link=LINK):
         self.dut = dut
+        self.link_cycles = link
         self.rng = random.Random(seed)
         self.period_a = PERIOD
         self.period_b = period_b
@@ -59,11 +60,10 @@ class Bench:
         self.packer = None
         self.last_send = -10
         self.last_replay = -1000
-        self.last_accept = None
-        self.gap = 8
         self.packer_stall = False
         self.retrain_at = set()
         self.accepts = []
+        self.accepted = []
         self.sent = 0
 
         # Link, in order
@@ -77,14 +77,12 @@ class Bench:
         self.arrivals = []
         self.most_pending = 0
         self.flush_b = set()
-        self.commit_b = {}
-        self.commit_model_b = CommitModel()
         self.release = ReleaseModel()
         self.history_b = []
         self.last_rx = -10
         self.released = [-100, -100]
         self.inject = deque()
-        self.l_active_b = 96
+        self.late_reasons = []
 
         # Results
         self.delivered = 0
@@ -111,14 +109,13 @@ class Bench:
     async def start(self):
         dut = self.dut
         for name in ("s_det_valid", "ls_width8", "flush_a", "commit_a", "pk_dt_ready",
-                     "flush_b", "rx_det_valid", "rx_det_late", "commit_b"):
+                     "flush_b", "rx_det_valid", "rx_det_late"):
             getattr(dut, name).value = 0
         dut.rst_a_n.value = 0
         dut.rst_b_n.value = 0
         dut.ls_active.value = 1
         dut.tm_locked.value = 1
         dut.cfg_det_l_a.value = 96
-        dut.cfg_det_l_b.value = 96
         dut.s_det_data.value = 0
         dut.rx_det_msg.value = 0
         dut.rx_det_release.value = 0
@@ -157,10 +154,11 @@ class Bench:
             if pulse:
                 dut.cfg_det_l_a.value = self.commit_a[k]
             dut.commit_a.value = int(pulse)
-            l_use, _ = self.commit_model_a.cycle(k, pulse and not self.reset_a,
-                                                 self.commit_a.get(k, 0))
+            l_use = self.commit_model_a.cycle(pulse and not self.reset_a, self.commit_a.get(k, 0))
             if self.reset_a:
                 self.commit_model_a = CommitModel()
+            open_port = not self.reset_a and self.active and self.locked and not flush
+            expect_ready = self.send.ready(k, tm, l_use, open_port)
 
             if self.source_msg is None and self.source_on and self.rng.random() < self.rate:
                 self.source_msg = self.rng.getrandbits(128)
@@ -171,16 +169,12 @@ class Bench:
 
             await ReadOnly()
             ready = int(dut.s_det_ready.value)
-            if self.reset_a:
-                assert not ready, f"A cycle {k}: ready in reset"
-            if ready:
-                assert self.active and self.locked and not flush, f"A cycle {k}: ready while closed"
+            assert ready == int(expect_ready), f"A cycle {k}: s_det_ready {ready}"
+            if not self.reset_a:
+                assert int(dut.st_det_l_active.value) == l_use, f"A cycle {k}: L in use"
             if ready and self.source_msg is not None:
-                if self.last_accept is not None:
-                    assert k - self.last_accept >= self.gap, f"A cycle {k}: rate limit"
-                self.last_accept = k
-                self.gap = 16 if self.width8 else 8
-                self.send.accept(k, tm, self.source_msg, l_use)
+                self.accepted.append(self.send.accept(k, tm, self.source_msg, l_use,
+                                                      self.width8))
                 self.accepts.append(k)
                 self.source_msg = None
 
@@ -188,7 +182,8 @@ class Bench:
                 assert self.send.queue, f"A cycle {k}: offer with empty model"
                 entry = self.send.queue.popleft()
                 assert int(dut.dt_msg.value) == entry["msg"], f"A cycle {k}: dt_msg"
-                assert int(dut.dt_release.value) == entry["launch"] & 0xFFFF, f"A cycle {k}: dt_release"
+                assert int(dut.dt_release.value) == entry["release"] & 0xFFFF, (
+                    f"A cycle {k}: dt_release")
                 assert int(dut.dt_deadline.value) == entry["deadline"], f"A cycle {k}: dt_deadline"
                 wait = self.rng.randint(1, 8 if self.width8 else 5)
                 self.packer = (entry, k + wait)
@@ -198,9 +193,9 @@ class Bench:
                 self.packer = None
 
             if self.reset_a:
-                self.last_accept = None
+                self.send.last_accept = None
             if flush or self.reset_a:
-                self.send.queue.clear()
+                self.send.clear()
                 self.packer = None
                 self.source_msg = None
             self.k_a += 1
@@ -216,7 +211,7 @@ class Bench:
         self.sent += 1
         self.last_send = sent
         late = signed32(sixteenths(self.tm_a(sent)) - entry["deadline"]) >= 0
-        arrive = self.cycle_b_at(self.edge_a(sent) + LINK * self.period_a)
+        arrive = self.cycle_b_at(self.edge_a(sent) + self.link_cycles * self.period_a)
         self.link.append((arrive, entry, late))
 
     # Die B: rx_det_* and the release check
@@ -236,15 +231,8 @@ class Bench:
             self.was_reset_b = self.reset_b
             if self.reset_b:
                 self.release = ReleaseModel()
-                self.commit_model_b = CommitModel()
             flush = k in self.flush_b
             dut.flush_b.value = int(flush)
-            pulse = k in self.commit_b
-            if pulse:
-                dut.cfg_det_l_b.value = self.commit_b[k]
-            dut.commit_b.value = int(pulse)
-            l_use, apply = self.commit_model_b.cycle(k, pulse, self.commit_b.get(k, 0))
-            self.l_active_b = l_use
 
             arrival = None
             if not self.reset_b and not flush and k >= self.last_rx + 2:
@@ -253,7 +241,7 @@ class Bench:
                     arrival = (msg, launch16, late, None)
                 elif self.link and self.link[0][0] <= k:
                     _, entry, late = self.link.popleft()
-                    arrival = (entry["msg"], entry["launch"] & 0xFFFF, late, entry)
+                    arrival = (entry["msg"], entry["release"] & 0xFFFF, late, entry)
             if arrival is not None:
                 self.last_rx = k
                 self.arrivals.append(k)
@@ -264,12 +252,9 @@ class Bench:
                 dut.rx_det_msg.value = arrival[0]
                 dut.rx_det_release.value = arrival[1]
                 dut.rx_det_late.value = int(arrival[2])
-            if apply:
-                self.release.apply(tm, l_use)
 
             await ReadOnly()
             if not self.reset_b:
-                assert int(dut.st_det_l_active.value) == l_use, f"B cycle {k}: L in use"
                 valid = int(dut.m_det_valid.value)
                 late = int(dut.m_det_late.value)
                 assert int(dut.ev_det_late.value) == (valid and late), f"B cycle {k}: ev_det_late"
@@ -295,6 +280,14 @@ class Bench:
             assert r <= max(due, arrive + 6, before + 3), f"B cycle {r}: held too long"
         expect_late = entry["late_in"] or r > due
         assert bool(late) == bool(expect_late), f"B cycle {r}: late flag {late}"
+        if expect_late:
+            if entry["late_in"]:
+                reason = "sent late"
+            elif due < arrive + 6:
+                reason = "arrived late"
+            else:
+                reason = "queued"
+            self.late_reasons.append((reason, entry["tag"] and entry["tag"]["l"]))
         self.released.append(r)
         self.delivered += 1
         self.late += int(expect_late)
@@ -397,26 +390,56 @@ async def det_rate_limit(dut):
     bench.check_slack()
 
 
+def release_steps(bench):
+    """Differences between the release times of consecutive accepted messages."""
+    times = [e["release"] for e in bench.accepted]
+    return [signed32(b - a) for a, b in zip(times, times[1:])]
+
+
 @cocotb.test()
 async def det_l_commit(dut):
-    """L up and down with messages pending, held commits and the clamp."""
-    bench = Bench(dut, seed=14, rate=0.7)
+    """L raised and lowered in mid-traffic, down to 32 and up to 255, commits on the sender only."""
+    bench = Bench(dut, seed=14, rate=0.7, link=16)
     await bench.start()
     await bench.run_messages(20)
-    # 200 is held and replaced by 60. A shadow of 10 commits as 32, which is about the
-    # latency of this link, so some messages are late while it is in force.
-    plan = [(150, 0), (40, 1100), (200, 1150), (60, 1180), (10, 2400), (120, 3600)]
+    # A shadow of 10 commits as 32
+    plan = [(150, 0), (40, 700), (255, 1400), (10, 2400), (120, 3600), (96, 3601)]
     start = bench.k_a + 5
     for value, at in plan:
         bench.commit_a[start + at] = value
-        bench.commit_b[start + at] = value
     await bench.cycles_a(plan[-1][1] + 1300)
-    assert int(dut.st_det_l_active.value) == 120
-    assert set(bench.latency) >= {96, 150, 40, 60, 32, 120}, f"L values seen {set(bench.latency)}"
+    assert int(dut.st_det_l_active.value) == 96
+    assert set(bench.latency) >= {96, 150, 40, 255, 32}, f"L values seen {set(bench.latency)}"
     await bench.drain()
+    assert bench.late == 0, f"late: {bench.late_reasons}"
+    assert min(release_steps(bench)) >= 8 * PER_CYCLE
     bench.check_latency()
     bench.check_slack()
-    dut._log.info("%d messages, %d late after L falls", bench.delivered, bench.late)
+    dut._log.info("%d messages, none late", bench.delivered)
+
+
+@cocotb.test()
+async def det_commit_burst(dut):
+    """Commits 255, 100, 32 one cycle apart with the source offering every cycle, then back up."""
+    bench = Bench(dut, seed=18, rate=1.0, link=16)
+    await bench.start()
+    await bench.run_messages(50)
+    for values in ((255, 100, 32), (32, 100, 255), (255, 100, 32)):
+        start = bench.k_a + 3
+        for i, value in enumerate(values):
+            bench.commit_a[start + i] = value
+        before = len(bench.accepts)
+        await bench.cycles_a(20)
+        await bench.run_messages(60)
+        closed = [b - a for a, b in zip(bench.accepts[before - 1:], bench.accepts[before:])]
+        dut._log.info("commits %s: longest gap %d cycles", values, max(closed))
+    await bench.drain()
+    steps = release_steps(bench)
+    assert min(steps) >= 8 * PER_CYCLE, f"release step {min(steps)}"
+    assert bench.late == 0, f"late: {bench.late_reasons}"
+    assert set(bench.latency) >= {32, 255}
+    bench.check_latency()
+    bench.check_slack()
 
 
 @cocotb.test()
@@ -426,7 +449,6 @@ async def det_l255_full_rate(dut):
     await bench.start()
     start = bench.k_a + 2
     bench.commit_a[start] = 255
-    bench.commit_b[start] = 255
     await bench.cycles_a(10)
     await bench.run_messages(600)
     await bench.drain()
@@ -493,16 +515,16 @@ async def det_late_paths(dut):
     k = bench.k_b + 10
     now = sixteenths(bench.tm_b(k))
     wrapped = (now - 3612 * 16) & 0xFFFF
-    old = (now - 200 * PER_CYCLE) & 0xFFFF
-    same = (now - 10 * PER_CYCLE) & 0xFFFF
+    old = (now - 104 * PER_CYCLE) & 0xFFFF
+    same = (now + 86 * PER_CYCLE) & 0xFFFF
     bench.inject.extend([
         (k, 0xA1, wrapped, True),          # wrapped field with the late bit
         (k + 2, 0xA2, old, False),         # deadline past on arrival
         (k + 20, 0xA3, same, False),       # three due in one cycle
         (k + 22, 0xA4, same, False),
         (k + 24, 0xA5, same, False),
-        (k + 40, 0xA6, (now + 40 * PER_CYCLE) & 0xFFFF, False),
-        (k + 42, 0xA7, (now + 10 * PER_CYCLE) & 0xFFFF, False),   # due earlier, waits behind
+        (k + 40, 0xA6, (now + 136 * PER_CYCLE) & 0xFFFF, False),
+        (k + 42, 0xA7, (now + 106 * PER_CYCLE) & 0xFFFF, False),  # due earlier, waits behind
     ])
     await bench.cycles_a(300)
     assert not bench.release.pending
