@@ -23,7 +23,8 @@ module abd_replay_chk (
     input wire [ `ABD_SEQ_W-1:0] rd_seq_reg,
     input wire                   read_now,
     input wire                   write_now,
-    input wire                   replaying
+    input wire [            1:0] slot_valid_reg,
+    input wire                   withdraw
 );
 
   wire                  link_on = ls_active && !ls_retrain && !ls_link_init && !ls_flush;
@@ -57,13 +58,19 @@ module abd_replay_chk (
   // Lane side
   a_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n || !link_on)
-                   rp_beat_valid && !lt_beat_ready |=> rp_beat_valid && $stable(
+                   rp_beat_valid && !lt_beat_ready && !withdraw |=> rp_beat_valid && $stable(
       rp_beat_data
   ) && $stable(
       rp_beat_first
   ));
+  a_withdraw_first :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> rp_beat_first && !lt_beat_ready);
   a_beats_flow :
-  assert property (@(posedge clk) disable iff (!rst_n) link_on [* 5] |-> rp_beat_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) link_on [* 8] |-> rp_beat_valid || $past(
+      rp_beat_valid
+  ) || $past(
+      rp_beat_valid, 2
+  ));
   a_beat_pairs :
   assert property (@(posedge clk) disable iff (!rst_n) beat_taken |-> rp_beat_first == !need_second);
   a_time_flag :
@@ -77,8 +84,11 @@ module abd_replay_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rp_full == (count == `ABD_REPLAY_DEPTH));
   a_ram_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_now && write_now));
+  a_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_flit_ready |-> slot_valid_reg != 2'b11);
   a_held_in_replay :
-  assert property (@(posedge clk) disable iff (!rst_n) replaying |-> !rp_flit_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rp_flit_ready |-> `ABD_SEQ_W'(wr_seq_reg - rd_seq_reg) <= 1);
   a_retrain_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rp_retrain_req |=> !rp_retrain_req);
 

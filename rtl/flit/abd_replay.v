@@ -1,8 +1,10 @@
 // Replay: numbers sequenced flits, keeps them in the replay RAM until the far receiver
 // acknowledges them, and resends from the named flit on a new nak id, from the oldest flit on a
-// timeout or when the link returns from a retrain (go-back-N). Every flit that leaves gets the
-// current ack, nak, nak id and late bit, then a CRC-32 per half. When there is nothing else to
-// send a null flit goes out, so the beat stream has no gaps while the link is active.
+// timeout or when the link returns from a retrain (go-back-N). Flits from the packer wait in one
+// of two slots until they are written to the RAM and sent, so the packer sees a registered ready.
+// Each half is stored with its CRC taken over a header with empty ack, nak and nak id, and the
+// CRC is corrected for the fields filled in as the first beat is loaded, so a replayed flit
+// leaves the RAM straight into the output register.
 `include "abd_defines.vh"
 module abd_replay (
     input  wire                       clk,
@@ -49,13 +51,71 @@ module abd_replay (
   localparam integer DEPTH = `ABD_REPLAY_DEPTH;
   localparam integer CONTENT_W = `ABD_CONTENT_W;
   localparam integer HALF_W = 992;
+  localparam integer CRC_W = `ABD_CRC_W;
+  localparam integer ENTRY_W = CONTENT_W + 2 * CRC_W;
   localparam integer DEADLINE_W = `ABD_DEADLINE_W;
+  localparam integer FILL_W = 11;
   localparam [SEQ_W-1:0] FULL_COUNT = DEPTH[SEQ_W-1:0];
+  localparam [SEQ_W-1:0] SEQ_ONE = {{(SEQ_W - 1) {1'b0}}, 1'b1};
 
-  // Flit source of the beat stage
+  // Source of the flit being sent
   localparam [1:0] SRC_NULL = 2'd0;
-  localparam [1:0] SRC_HOLD = 2'd1;
-  localparam [1:0] SRC_RAM = 2'd2;
+  localparam [1:0] SRC_SLOT0 = 2'd1;
+  localparam [1:0] SRC_SLOT1 = 2'd2;
+  localparam [1:0] SRC_RAM = 2'd3;
+
+  // CRC corrections for the fields filled in at send time
+  localparam [31:0] POLY = 32'hEDB8_8320;
+  localparam [31:0] ONES = 32'hFFFF_FFFF;
+
+  // CRC register after a half that is all zero but for one bit, from a zero start
+  function automatic [31:0] bit_column;
+    input integer position;
+    integer i;
+    reg [31:0] s;
+    begin
+      s = 32'd0;
+      for (i = 0; i < HALF_W; i = i + 1) begin
+        s = (s >> 1) ^ ((s[0] ^ (i == position)) ? POLY : 32'd0);
+      end
+      bit_column = s;
+    end
+  endfunction
+
+  function automatic [31:0] zero_half_crc;
+    input integer unused;
+    integer i;
+    reg [31:0] s;
+    begin
+      s = ONES;
+      for (i = 0; i < HALF_W; i = i + 1) begin
+        s = (s >> 1) ^ (s[0] ? POLY : 32'd0);
+      end
+      zero_half_crc = ~s;
+    end
+  endfunction
+
+  // Fill bit k is header bit 10 + k for the ack, nak and nak id, and the late bit last
+  function automatic [32*FILL_W-1:0] fill_columns;
+    input integer unused;
+    integer k;
+    integer b;
+    reg [31:0] column;
+    reg [32*FILL_W-1:0] m;
+    begin
+      m = {(32 * FILL_W) {1'b0}};
+      for (k = 0; k < FILL_W; k = k + 1) begin
+        column = bit_column((k < FILL_W - 1) ? 10 + k : 29);
+        for (b = 0; b < 32; b = b + 1) begin
+          m[FILL_W*b+k] = column[b];
+        end
+      end
+      fill_columns = m;
+    end
+  endfunction
+
+  localparam [32*FILL_W-1:0] FILL_COLS = fill_columns(0);
+  localparam [31:0] NULL_CRC = zero_half_crc(0);
 
   // Window state
   reg [SEQ_W-1:0] wr_seq_reg;
@@ -66,6 +126,7 @@ module abd_replay (
   reg active_reg;
   reg [15:0] timer_reg;
   reg [7:0] no_progress_reg;
+  reg ready_reg;
 
   // Events
   reg retrain_req_reg;
@@ -73,33 +134,39 @@ module abd_replay (
   reg ev_timeout_reg;
   reg ev_flit_sent_reg;
 
-  // Beat stage
-  reg fl_valid_reg;
-  reg [1:0] fl_src_reg;
-  reg fl_beat_reg;
-  reg fl_time_reg;
-  reg fl_seq_reg;
-  reg [DEADLINE_W-1:0] fl_deadline_reg;
-  reg [CONTENT_W-1:0] hold_reg;
+  // Flit slots
+  reg [1:0] slot_valid_reg;
+  reg [1:0] slot_time_reg;
+  reg [1:0] slot_written_reg;
+  reg [1:0] slot_loaded_reg;
+  reg [1:0] slot_fresh_reg;
+  reg [SEQ_W-1:0] slot_seq_reg[0:1];
+  reg [DEADLINE_W-1:0] slot_deadline_reg[0:1];
+  reg [CONTENT_W-1:0] slot_data_reg[0:1];
+  reg [2*CRC_W-1:0] slot_crc_reg[0:1];
   reg [DEADLINE_W-1:0] deadline_mem[0:DEPTH-1];
 
-  // CRC stage
-  reg c1_valid_reg;
-  reg c1_first_reg;
-  reg c1_time_reg;
-  reg c1_seq_reg;
-  reg [HALF_W-1:0] c1_data_reg;
+  // Flit read ahead from the RAM
+  reg ram_buf_valid_reg;
+  reg [SEQ_W-1:0] ram_buf_seq_reg;
+  reg [DEADLINE_W-1:0] ram_buf_deadline_reg;
 
-  // Output stage
+  // Flit being sent
+  reg cur_b1_reg;
+  reg [1:0] cur_src_reg;
+  reg cur_time_reg;
+  reg cur_seq_reg;
+
+  // Output register
   reg out_valid_reg;
-  reg owe_second_reg;
   reg out_first_reg;
   reg out_time_reg;
   reg out_seq_reg;
   reg [`ABD_BEAT_W-1:0] out_data_reg;
 
-  wire [CONTENT_W-1:0] ram_rdata;
-  wire [31:0] crc;
+  wire [ENTRY_W-1:0] ram_rdata;
+  wire [CRC_W-1:0] new_crc0;
+  wire [CRC_W-1:0] new_crc1;
 
   // Acks and naks
   wire [SEQ_W-1:0] count = wr_seq_reg - ack_seq_reg;
@@ -122,39 +189,215 @@ module abd_replay (
   wire replay_start = unacked && (nak_replay || timer_expire || back_from_retrain);
   wire give_up = replay_start && !ack_move && (no_progress_reg >= cfg_replay_limit);
 
-  // Read pointer, never behind the oldest unacknowledged flit
+  // Send pointer, never behind the oldest unacknowledged flit
   wire [SEQ_W-1:0] rd_offset = rd_seq_reg - ack_seq_reg;
   wire rd_passed = ack_move && (ack_delta > rd_offset);
   wire [SEQ_W-1:0] rd_base = (replay_start || rd_passed) ? ack_next : rd_seq_reg;
-  wire replaying = (rd_base != wr_seq_reg);
+  wire waiting = (rd_base != wr_seq_reg);
 
-  // Next flit choice at a flit boundary
+  // Hand-over from the packer
+  wire accept = ready_reg && pk_flit_valid && rst_n && !restart;
+  wire accept_seq = accept && (pk_flit_kind == `ABD_KIND_SEQ);
+  wire accept_slot = slot_valid_reg[0];
+
+  // Stored form: sequence number in place, ack, nak and nak id empty, time flits unnumbered
+  wire [SEQ_W-1:0] store_seq = accept_seq ? wr_seq_reg : {SEQ_W{1'b0}};
+  wire [CONTENT_W-1:0] store_data = {
+    pk_flit_data[CONTENT_W-1:20], 10'd0, store_seq, pk_flit_data[1:0]
+  };
+
+  // Both halves of a new flit enter the CRC in the hand-over cycle
+  abd_crc32 u_crc0 (
+      .clk   (clk),
+      .enable(accept),
+      .data  (store_data[HALF_W-1:0]),
+      .crc   (new_crc0)
+  );
+
+  abd_crc32 u_crc1 (
+      .clk   (clk),
+      .enable(accept),
+      .data  (store_data[CONTENT_W-1:HALF_W]),
+      .crc   (new_crc1)
+  );
+
+  wire [2*CRC_W-1:0] slot_crc0 = slot_fresh_reg[0] ? {new_crc1, new_crc0} : slot_crc_reg[0];
+  wire [2*CRC_W-1:0] slot_crc1 = slot_fresh_reg[1] ? {new_crc1, new_crc0} : slot_crc_reg[1];
+
+  // Where the flit at the send pointer is
+  wire [1:0] slot_hit;
+  assign slot_hit[0] = slot_valid_reg[0] && !slot_time_reg[0] && (slot_seq_reg[0] == rd_base);
+  assign slot_hit[1] = slot_valid_reg[1] && !slot_time_reg[1] && (slot_seq_reg[1] == rd_base);
+  wire ram_hit = ram_buf_valid_reg && (ram_buf_seq_reg == rd_base);
+  wire [1:0] time_wait = slot_valid_reg & slot_time_reg & ~slot_loaded_reg;
+
+  // Beat loading
+  // A first beat that the lane has not taken is given up when a replay starts, so the replay
+  // does not wait behind a flit that it will send again anyway.
   wire advance = !out_valid_reg || lt_beat_ready;
-  wire boundary = !fl_valid_reg || fl_beat_reg;
-  wire slot_free = running && advance && boundary;
-  wire read_now = slot_free && replaying;
-  wire flit_ready = slot_free && !replaying;
-  wire accept = flit_ready && pk_flit_valid;
-  wire write_now = accept && (pk_flit_kind == `ABD_KIND_SEQ);
+  wire withdraw = running && replay_start && out_valid_reg && out_first_reg && !lt_beat_ready;
+  wire load_slot = running && (advance || withdraw);
+  wire load_b1 = load_slot && cur_b1_reg && !withdraw;
+  wire load_b0 = load_slot && !load_b1;
 
-  // Stored form: sequence number in place, time flits unnumbered
-  wire [SEQ_W-1:0] store_seq = write_now ? wr_seq_reg : {SEQ_W{1'b0}};
-  wire [CONTENT_W-1:0] store_data = {pk_flit_data[CONTENT_W-1:10], store_seq, pk_flit_data[1:0]};
+  reg [1:0] b0_src;
+  reg b0_seq;
+  reg b0_time;
+  reg b0_valid;
 
-  wire [ADDR_W-1:0] ram_addr = write_now ? wr_seq_reg[ADDR_W-1:0] : rd_base[ADDR_W-1:0];
+  always @(*) begin
+    b0_src   = SRC_NULL;
+    b0_seq   = 1'b0;
+    b0_time  = 1'b0;
+    b0_valid = 1'b1;
+    if (waiting) begin
+      b0_seq = 1'b1;
+      if (slot_hit[0]) begin
+        b0_src = SRC_SLOT0;
+      end else if (slot_hit[1]) begin
+        b0_src = SRC_SLOT1;
+      end else if (ram_hit) begin
+        b0_src = SRC_RAM;
+      end else begin
+        b0_valid = 1'b0;
+      end
+    end else if (time_wait[0]) begin
+      b0_src  = SRC_SLOT0;
+      b0_time = 1'b1;
+    end else if (time_wait[1]) begin
+      b0_src  = SRC_SLOT1;
+      b0_time = 1'b1;
+    end
+  end
+
+  wire start_flit = load_b0 && b0_valid;
+  wire start_seq = start_flit && b0_seq;
+  wire [SEQ_W-1:0] rd_next = rd_base + {{(SEQ_W - 1) {1'b0}}, start_seq};
+  wire [SEQ_W-1:0] wr_next = wr_seq_reg + {{(SEQ_W - 1) {1'b0}}, accept_seq};
+
+  // Link stopped: only a second beat that the lane is owed still goes out
+  wire b0_taken = out_valid_reg && out_first_reg && lt_beat_ready;
+  wire owed_b1 = !running && !ls_link_init && cur_b1_reg && b0_taken;
+
+  // Source of the beat being loaded
+  wire [1:0] load_src = (load_b1 || owed_b1) ? cur_src_reg : b0_src;
+  wire load_second = load_b1 || owed_b1;
+  wire [ENTRY_W-1:0] src_entry =
+      (load_src == SRC_SLOT0) ? {slot_crc0, slot_data_reg[0]} :
+      (load_src == SRC_SLOT1) ? {slot_crc1, slot_data_reg[1]} :
+      (load_src == SRC_RAM) ? ram_rdata : {NULL_CRC, NULL_CRC, {CONTENT_W{1'b0}}};
+  wire [DEADLINE_W-1:0] src_deadline =
+      (load_src == SRC_SLOT0) ? slot_deadline_reg[0] :
+      (load_src == SRC_SLOT1) ? slot_deadline_reg[1] : ram_buf_deadline_reg;
+
+  // Header fill and CRC correction of a first beat
+  wire [HALF_W-1:0] half0 = src_entry[HALF_W-1:0];
+  wire [HALF_W-1:0] half1 = src_entry[CONTENT_W-1:HALF_W];
+  wire [CRC_W-1:0] crc0 = src_entry[CONTENT_W+:CRC_W];
+  wire [CRC_W-1:0] crc1 = src_entry[CONTENT_W+CRC_W+:CRC_W];
+  wire [DEADLINE_W-1:0] slack = tm_mono[43:12] - src_deadline;
+  wire late_set = half0[`ABD_H_DETP] && !half0[`ABD_H_DETL] && !slack[DEADLINE_W-1];
+  wire [FILL_W-1:0] fill = {late_set, rx_my_nak_id, rx_my_nak, rx_my_ack_seq};
+
+  reg [HALF_W-1:0] half0_filled;
+  reg [CRC_W-1:0] crc0_fixed;
+  integer b;
+
+  always @(*) begin
+    half0_filled = half0;
+    half0_filled[`ABD_H_ACK] = rx_my_ack_seq;
+    half0_filled[`ABD_H_NAK] = rx_my_nak;
+    half0_filled[`ABD_H_NAKID] = rx_my_nak_id;
+    half0_filled[`ABD_H_DETL] = half0[`ABD_H_DETL] || late_set;
+    for (b = 0; b < CRC_W; b = b + 1) begin
+      crc0_fixed[b] = crc0[b] ^ (^(fill & FILL_COLS[FILL_W*b+:FILL_W]));
+    end
+  end
+
+  wire [`ABD_BEAT_W-1:0] beat_next = load_second ? {crc1, half1} : {crc0_fixed, half0_filled};
+
+  // RAM port: a restart read first, then a read ahead for the send pointer, then a slot write
+  wire [1:0] restart_hit;
+  assign restart_hit[0] = slot_valid_reg[0] && !slot_time_reg[0] && (slot_seq_reg[0] == ack_next);
+  assign restart_hit[1] = slot_valid_reg[1] && !slot_time_reg[1] && (slot_seq_reg[1] == ack_next);
+  wire ram_b1_pending = cur_b1_reg && (cur_src_reg == SRC_RAM);
+  wire rdata_free = !ram_b1_pending || load_b1 || withdraw;
+  wire restart_read = running && replay_start && (restart_hit == 2'b00) && rdata_free &&
+      !(ram_buf_valid_reg && (ram_buf_seq_reg == ack_next));
+  wire ahead_read = running && !replay_start && !rd_passed && (rd_seq_reg != wr_seq_reg) &&
+      !slot_hit[0] && !slot_hit[1] && !ram_hit && !ram_b1_pending;
+  wire read_now = restart_read || ahead_read;
+  wire [SEQ_W-1:0] read_seq = replay_start ? ack_next : rd_seq_reg;
+
+  // Older unwritten slot first
+  wire [1:0] need_write = slot_valid_reg & ~slot_time_reg & ~slot_written_reg;
+  wire [SEQ_W-1:0] age0 = slot_seq_reg[0] - ack_seq_reg;
+  wire [SEQ_W-1:0] age1 = slot_seq_reg[1] - ack_seq_reg;
+  wire write_pick = need_write[1] && (!need_write[0] || (age1 < age0));
+  wire write_now = (need_write != 2'b00) && !read_now;
+  wire [ADDR_W-1:0] write_addr = slot_seq_reg[write_pick][ADDR_W-1:0];
+  wire [ENTRY_W-1:0] write_entry = write_pick ? {slot_crc1, slot_data_reg[1]} :
+      {slot_crc0, slot_data_reg[0]};
 
   abd_ram_sp #(
       .DEPTH(DEPTH),
-      .WIDTH(CONTENT_W),
+      .WIDTH(ENTRY_W),
       .AW   (ADDR_W)
   ) u_ram (
       .clk  (clk),
       .ce   (read_now || write_now),
       .we   (write_now),
-      .addr (ram_addr),
-      .wdata(store_data),
+      .addr (read_now ? read_seq[ADDR_W-1:0] : write_addr),
+      .wdata(write_entry),
       .rdata(ram_rdata)
   );
+
+  // Slot release
+  // A sequenced slot goes once it is in the RAM or acknowledged and no longer waits to be sent;
+  // a time slot goes when its second beat is loaded.
+  reg [1:0] slot_free;
+  reg [1:0] slot_b1_now;
+  integer s;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      slot_b1_now[s] = (load_b1 || owed_b1) && (cur_src_reg == SRC_SLOT0 + s[1:0]);
+      if (slot_time_reg[s]) begin
+        slot_free[s] = slot_b1_now[s] || (!running && !(cur_b1_reg &&
+            (cur_src_reg == SRC_SLOT0 + s[1:0])));
+      end else begin
+        slot_free[s] = (slot_written_reg[s] || (write_now && (write_pick == s[0])) ||
+                        ((slot_seq_reg[s] - ack_next) >= (wr_next - ack_next))) &&
+            ((slot_seq_reg[s] - rd_next) >= (wr_next - rd_next)) &&
+            !(cur_b1_reg && !slot_b1_now[s] && (cur_src_reg == SRC_SLOT0 + s[1:0])) &&
+            !(start_flit && (b0_src == SRC_SLOT0 + s[1:0]));
+      end
+    end
+  end
+
+  // Slot state after this cycle
+  wire [1:0] accept_mask = {accept && accept_slot, accept && !accept_slot};
+  reg [1:0] loaded_next;
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < 2; t = t + 1) begin
+      if (start_flit && (b0_src == SRC_SLOT0 + t[1:0])) begin
+        loaded_next[t] = 1'b1;
+      end else if (withdraw && cur_time_reg && (cur_src_reg == SRC_SLOT0 + t[1:0])) begin
+        loaded_next[t] = 1'b0;
+      end else begin
+        loaded_next[t] = slot_loaded_reg[t];
+      end
+    end
+  end
+
+  wire [1:0] slot_valid_next = (slot_valid_reg & ~slot_free) | accept_mask;
+  wire time_next = |(slot_valid_reg & ~slot_free & slot_time_reg & ~loaded_next) ||
+      (accept && !accept_seq);
+  wire [SEQ_W-1:0] unsent_next = wr_next - rd_next;
+  wire ready_next = link_on && !restart && (slot_valid_next != 2'b11) && !time_next &&
+      (unsent_next <= SEQ_ONE);
 
   // Window registers
   always @(posedge clk) begin
@@ -166,11 +409,13 @@ module abd_replay (
       last_nak_id_reg <= 1'b0;
       timer_reg       <= 16'd0;
       no_progress_reg <= 8'd0;
+      ready_reg       <= 1'b0;
     end else begin
-      wr_seq_reg  <= wr_seq_reg + {{(SEQ_W - 1) {1'b0}}, write_now};
+      wr_seq_reg  <= wr_next;
       ack_seq_reg <= ack_next;
-      rd_seq_reg  <= rd_base + {{(SEQ_W - 1) {1'b0}}, read_now || write_now};
-      full_reg    <= (wr_seq_reg + {{(SEQ_W - 1) {1'b0}}, write_now} - ack_next) == FULL_COUNT;
+      rd_seq_reg  <= rd_next;
+      full_reg    <= (wr_next - ack_next) == FULL_COUNT;
+      ready_reg   <= ready_next;
       if (ack_ok) begin
         last_nak_id_reg <= rx_nak_id;
       end
@@ -206,129 +451,114 @@ module abd_replay (
       retrain_req_reg  <= !restart && give_up;
       ev_replay_reg    <= !restart && replay_start;
       ev_timeout_reg   <= !restart && replay_start && timer_expire && !nak_replay;
-      ev_flit_sent_reg <= out_valid_reg && lt_beat_ready && out_first_reg && out_seq_reg;
+      ev_flit_sent_reg <= b0_taken && out_seq_reg;
     end
   end
 
-  // Flit source
+  // Slots
   always @(posedge clk) begin
-    if (!rst_n || !running) begin
-      fl_valid_reg <= 1'b0;
-      fl_src_reg   <= SRC_NULL;
-      fl_beat_reg  <= 1'b0;
-      fl_time_reg  <= 1'b0;
-      fl_seq_reg   <= 1'b0;
-    end else if (advance) begin
-      if (slot_free) begin
-        fl_valid_reg <= 1'b1;
-        fl_beat_reg  <= 1'b0;
-        fl_time_reg  <= accept && (pk_flit_kind == `ABD_KIND_TIME);
-        fl_seq_reg   <= read_now || write_now;
-        if (read_now) begin
-          fl_src_reg <= SRC_RAM;
-        end else if (accept) begin
-          fl_src_reg <= SRC_HOLD;
-        end else begin
-          fl_src_reg <= SRC_NULL;
-        end
+    if (!rst_n || restart) begin
+      slot_valid_reg <= 2'b00;
+      slot_fresh_reg <= 2'b00;
+    end else begin
+      slot_valid_reg <= slot_valid_next;
+      slot_fresh_reg <= accept_mask;
+    end
+  end
+
+  integer u;
+
+  always @(posedge clk) begin
+    for (u = 0; u < 2; u = u + 1) begin
+      if (accept && (accept_slot == u[0])) begin
+        slot_time_reg[u]     <= !accept_seq;
+        slot_written_reg[u]  <= 1'b0;
+        slot_loaded_reg[u]   <= 1'b0;
+        slot_seq_reg[u]      <= wr_seq_reg;
+        slot_deadline_reg[u] <= pk_flit_deadline;
+        slot_data_reg[u]     <= store_data;
       end else begin
-        fl_beat_reg <= 1'b1;
+        if (write_now && (write_pick == u[0])) begin
+          slot_written_reg[u] <= 1'b1;
+        end
+        slot_loaded_reg[u] <= loaded_next[u];
+      end
+      if (slot_fresh_reg[u]) begin
+        slot_crc_reg[u] <= {new_crc1, new_crc0};
       end
     end
-  end
-
-  always @(posedge clk) begin
-    if (accept) begin
-      hold_reg <= store_data;
-    end
-    if (write_now) begin
+    if (accept_seq) begin
       deadline_mem[wr_seq_reg[ADDR_W-1:0]] <= pk_flit_deadline;
     end
-    if (advance && slot_free) begin
-      fl_deadline_reg <= read_now ? deadline_mem[rd_base[ADDR_W-1:0]] : pk_flit_deadline;
+  end
+
+  // Read-ahead buffer
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      ram_buf_valid_reg <= 1'b0;
+    end else if (read_now) begin
+      ram_buf_valid_reg <= 1'b1;
+    end else if ((start_flit && (b0_src == SRC_RAM)) || replay_start || rd_passed) begin
+      ram_buf_valid_reg <= ram_buf_valid_reg && !(start_flit && (b0_src == SRC_RAM)) &&
+          (ram_buf_seq_reg == rd_next);
     end
   end
-
-  // Beat select and header fill
-  reg [HALF_W-1:0] half;
-  wire [DEADLINE_W-1:0] slack = tm_mono[43:12] - fl_deadline_reg;
-  wire late_now = half[`ABD_H_DETP] && !slack[DEADLINE_W-1];
-  reg [HALF_W-1:0] half_filled;
-
-  always @(*) begin
-    case (fl_src_reg)
-      SRC_RAM:  half = fl_beat_reg ? ram_rdata[CONTENT_W-1:HALF_W] : ram_rdata[HALF_W-1:0];
-      SRC_HOLD: half = fl_beat_reg ? hold_reg[CONTENT_W-1:HALF_W] : hold_reg[HALF_W-1:0];
-      default:  half = {HALF_W{1'b0}};
-    endcase
-  end
-
-  always @(*) begin
-    half_filled = half;
-    if (!fl_beat_reg) begin
-      half_filled[`ABD_H_ACK]   = rx_my_ack_seq;
-      half_filled[`ABD_H_NAK]   = rx_my_nak;
-      half_filled[`ABD_H_NAKID] = rx_my_nak_id;
-      half_filled[`ABD_H_DETL]  = half[`ABD_H_DETL] || late_now;
-    end
-  end
-
-  // CRC stage
-  abd_crc32 u_crc (
-      .clk   (clk),
-      .enable(advance),
-      .data  (half_filled),
-      .crc   (crc)
-  );
-
-  // When the link stops, the lane still asks for the second beat of a flit whose first beat it
-  // took, so we let exactly that beat through and drop everything else.
-  wire taking_first = out_valid_reg && lt_beat_ready && out_first_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || ls_link_init) begin
-      owe_second_reg <= 1'b0;
-    end else if (out_valid_reg && lt_beat_ready) begin
-      owe_second_reg <= out_first_reg;
+    if (read_now) begin
+      ram_buf_seq_reg      <= read_seq;
+      ram_buf_deadline_reg <= deadline_mem[read_seq[ADDR_W-1:0]];
     end
   end
 
-  // A beat still owed at link initialisation belongs to a link that is gone
+  // Flit being sent
   always @(posedge clk) begin
     if (!rst_n || ls_link_init) begin
-      c1_valid_reg  <= 1'b0;
+      cur_b1_reg <= 1'b0;
+    end else if (load_second) begin
+      cur_b1_reg <= 1'b0;
+    end else if (start_flit) begin
+      cur_b1_reg <= 1'b1;
+    end else if (withdraw || !running) begin
+      cur_b1_reg <= cur_b1_reg && b0_taken;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_flit) begin
+      cur_src_reg  <= b0_src;
+      cur_time_reg <= b0_time;
+      cur_seq_reg  <= b0_seq;
+    end
+  end
+
+  // Output register
+  always @(posedge clk) begin
+    if (!rst_n || ls_link_init) begin
       out_valid_reg <= 1'b0;
     end else if (running) begin
-      if (advance) begin
-        c1_valid_reg  <= fl_valid_reg;
-        out_valid_reg <= c1_valid_reg;
+      if (load_slot) begin
+        out_valid_reg <= load_b1 || start_flit;
       end
-    end else begin
-      c1_valid_reg <= 1'b0;
-      if (advance) begin
-        out_valid_reg <= c1_valid_reg && !c1_first_reg && (owe_second_reg || taking_first);
-      end else begin
-        out_valid_reg <= out_valid_reg && !out_first_reg;
-      end
+    end else if (owed_b1) begin
+      out_valid_reg <= 1'b1;
+    end else if (out_valid_reg && (out_first_reg || lt_beat_ready)) begin
+      out_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      c1_first_reg  <= !fl_beat_reg;
-      c1_time_reg   <= fl_time_reg;
-      c1_seq_reg    <= fl_seq_reg;
-      c1_data_reg   <= half_filled;
-      out_first_reg <= c1_first_reg;
-      out_time_reg  <= c1_time_reg;
-      out_seq_reg   <= c1_seq_reg;
-      out_data_reg  <= {crc, c1_data_reg};
+    if ((load_slot && (load_b1 || start_flit)) || owed_b1) begin
+      out_first_reg <= !load_second;
+      out_time_reg  <= load_second ? cur_time_reg : b0_time;
+      out_seq_reg   <= load_second ? cur_seq_reg : b0_seq;
+      out_data_reg  <= beat_next;
     end
   end
 
-  wire unused_inputs = ^{tm_mono[63:44], tm_mono[11:0], pk_flit_data[9:2]};
+  wire unused_inputs = ^{tm_mono[63:44], tm_mono[11:0], pk_flit_data[19:2]};
 
-  assign rp_flit_ready  = flit_ready;
+  assign rp_flit_ready  = ready_reg && rst_n;
   assign rp_full        = full_reg;
   assign rp_beat_valid  = out_valid_reg;
   assign rp_beat_data   = out_data_reg;
