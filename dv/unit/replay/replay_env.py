@@ -94,6 +94,39 @@ def late_due(tm, deadline):
     return diff < (1 << 31)
 
 
+class LaneGrid:
+    """Beat acceptance of lane transmit: a flit slot of 2 words at 16 lanes or 4 at 8 lanes.
+
+    A first beat is taken only at the start of a slot, and the second only at the next beat word
+    of a slot whose first beat was taken. At 8 lanes a beat takes two words. A marker word after
+    every `period` data words moves the slots by one cycle against the clock.
+    """
+
+    def __init__(self, words, phase=0, period=20):
+        self.words = words
+        self.phase = phase
+        self.period = period
+        self.live = False
+
+    def position(self, cycle):
+        word = (cycle - self.phase) % (self.period + 1)
+        return None if word == self.period else word % self.words
+
+    def __call__(self, cycle):
+        pos = self.position(cycle)
+        if pos is None:
+            return False
+        if pos == 0:
+            return True
+        if self.words == 4 and pos != 2:
+            return False
+        return self.live
+
+    def observe(self, cycle, valid):
+        if self.position(cycle) == 0:
+            self.live = bool(valid)
+
+
 class Flit:
     def __init__(self, kind, content, deadline=0):
         self.kind = kind
@@ -139,6 +172,8 @@ class Side:
         self.status = 0
         self.ready_driven = 1
         self.ready_history = deque(maxlen=8)
+        self.offer_at = set()
+        self.handed = {}
         self.new_session()
 
     def new_session(self):
@@ -195,6 +230,11 @@ class Side:
             self.h["lt_beat_ready"].value = ready
             self.ready_driven = ready
         self.ready_history.append(ready)
+        if self.offer is None and cycle in self.offer_at and env.link_up:
+            self.offer = self.make_seq()
+            self.h["pk_flit_kind"].value = self.offer.kind
+            self.h["pk_flit_data"].value = self.offer.content
+            self.h["pk_flit_deadline"].value = self.offer.deadline
         if self.offer is None and self.generate and env.link_up:
             full = (self.status >> ST_FULL) & 1
             if cycle >= self.next_time:
@@ -221,9 +261,13 @@ class Side:
         env = self.env
         st = int(self.h["status"].value)
         self.status = st
+        observe = getattr(self.ready_fn, "observe", None)
+        if observe is not None:
+            observe(env.cycle, st & 1)
         if self.offer is not None and (st >> ST_FLIT_READY) & 1:
             flit = self.offer
             if flit.kind == KIND_SEQ:
+                self.handed[len(self.sent)] = env.cycle
                 assert not (st >> ST_FULL) & 1, f"{self.name}: sequenced flit offered while full"
                 flit.index = len(self.sent)
                 self.sent.append(flit)
@@ -316,6 +360,7 @@ class Link:
         self.head_index = None
         self.time_count = 0
         self.resent = {}
+        self.seq_log = []
         self.nak_out = []
         self.bad_arrivals = []
         self.nak_arrivals = []
@@ -363,6 +408,7 @@ class Link:
             info["index"] = index
             info["count"] = count
             self.head_index = index
+            self.seq_log.append((env.cycle, index))
             if count == 1:
                 self.first_sent[index] = env.cycle
             elif count == 2:
@@ -384,8 +430,13 @@ class Link:
         """Late bit against the deadline, over the cycles in which the header can be filled."""
         env = self.env
         flit = self.src.sent[index]
-        stalls = list(self.src.ready_history)[-6:].count(0)
-        fills = range(env.cycle - 2 - stalls, env.cycle - 1)
+        # The header is built in the cycle the beat is loaded, which is the cycle before it is
+        # first offered; the lane may then have held it for a few cycles
+        history = list(self.src.ready_history)[:-1]
+        stalls = 0
+        while stalls < len(history) and history[-1 - stalls] == 0:
+            stalls += 1
+        fills = range(env.cycle - 1 - stalls, env.cycle)
         expect = {late_due(self.src.tm(c), flit.deadline) for c in fills}
         packer_late = header_of(flit.content)["late"]
         expect = {bool(packer_late) or e for e in expect}

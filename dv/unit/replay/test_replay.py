@@ -5,7 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 
 import abd_runner
-from replay_env import Env, Rule, KIND_NULL, KIND_SEQ, ST_MY_NAK
+from replay_env import Env, LaneGrid, Rule, KIND_NULL, KIND_SEQ, ST_MY_NAK
 
 HERE = os.path.dirname(__file__)
 CHECKERS = os.path.join(HERE, "..", "..", "..", "rtl", "checkers")
@@ -279,6 +279,172 @@ async def budgets(dut):
     dut._log.info("bad CRC beat to nak leaving, cycles: %s", nak_out)
     dut._log.info("nak arriving to first replayed beat, cycles: %s", replay_start)
     assert max(nak_out) <= 6 and max(replay_start) <= 6
+    no_retrain(env)
+
+
+async def nak_episodes(env, words, offsets, extras):
+    """One replay per offset: a flit is lost, and a new flit is offered at a chosen cycle
+    relative to the cycle the nak reaches the replay unit (two cycles after its first beat
+    enters rxcheck). Returns (offset reached, restart, nak arrival) per episode, where restart
+    counts from the nak's first beat at rxcheck to the replayed first beat taken by the lane."""
+    rng = env.rng
+    # Different marker periods on the two dies move the nak through every phase of A's slots
+    env.a.ready_fn = LaneGrid(words, rng.randrange(words), period=20)
+    env.b.ready_fn = LaneGrid(words, rng.randrange(words), period=28)
+    env.a.rate = 0.7
+    results = []
+    for extra in extras:
+        for off in offsets:
+            env.a.generate = True
+            await env.step(rng.randint(20, 40))
+            target = len(env.a.sent) + 1
+            env.a2b.rules.append(Rule(first_send(target), half=1))
+            for _ in range(400):
+                if len(env.a.sent) > target + extra:
+                    break
+                await env.step()
+            env.a.generate = False
+            naks = len(env.b2a.nak_out)
+            for _ in range(200):
+                if len(env.b2a.nak_out) > naks:
+                    break
+                await env.step()
+            sent_at = env.b2a.nak_out[naks][0]
+            arrival = sent_at + env.b2a.latency
+            seen = arrival + 2
+            new_index = len(env.a.sent) + (1 if env.a.offer is not None else 0)
+            env.a.offer_at = {seen + off}
+            for _ in range(600):
+                await env.step()
+                if env.cycle > seen + off and env.a.offer is None and env.settled():
+                    break
+            await env.drain()
+            env.a.offer_at = set()
+            handed = env.a.handed[new_index]
+            restart = env.a2b.resent[target] - arrival
+            after = [index for cycle, index in env.a2b.seq_log if cycle > seen]
+            assert after[:new_index - target + 1] == list(range(target, new_index + 1)), (
+                f"offset {off}: flits after the nak {after[:12]}, replay from {target}, "
+                f"new flit {new_index}")
+            grid = env.a.ready_fn
+            marker = any(grid.position(c) is None
+                         for c in range(arrival, env.a2b.resent[target]))
+            results.append((handed - seen, restart, extra, marker))
+            bad = min(c for c, first in env.a2b.bad_arrivals
+                      if not first and c >= env.a2b.first_sent[target])
+            env.nak_out_cycles.append(sent_at - bad)
+            if os.environ.get("REPLAY_DEBUG"):
+                grid = env.a.ready_fn
+                env.dut._log.info("episode off %d extra %d arrival %d seen %d resent %d "
+                                  "positions %s log %s", off, extra, arrival, seen,
+                                  env.a2b.resent[target],
+                                  [grid.position(c) for c in range(seen - 4, seen + 8)],
+                                  [(c, i) for c, i in env.a2b.seq_log if seen - 8 < c < seen + 12])
+    return results
+
+
+@cocotb.test()
+async def nak_offsets_16(dut):
+    """A nak at every cycle offset from a hand-over, 16 lanes: the new flit goes out in its
+    turn within the replay, and the restart stays in budget."""
+    env = await setup(dut, 20, 40000)
+    env.nak_out_cycles = []
+    results = await nak_episodes(env, 2, range(-3, 5), (0, 3))
+    nak_out = sorted({c + 1 for c in env.nak_out_cycles})
+    dut._log.info("bad CRC to nak at the PHY, 16 lanes: %s cycles", nak_out)
+    assert max(nak_out) <= 6
+    dut._log.info("offset, restart, extra flits, marker: %s", results)
+    reached = {off for off, _, extra, _ in results if extra == 0}
+    assert reached >= set(range(-3, 5)), f"offsets reached {sorted(reached)}"
+    # One more cycle from the lane transmit input to the PHY. An alignment marker word in the
+    # way adds one.
+    plain = sorted({restart + 1 for _, restart, _, marker in results if not marker})
+    marked = sorted({restart + 1 for _, restart, _, marker in results if marker})
+    dut._log.info("restart at the PHY, 16 lanes: %s cycles, %s with a marker", plain, marked)
+    assert max(plain) <= 6 and max(marked, default=0) <= 7
+    no_retrain(env)
+
+
+@cocotb.test()
+async def nak_offsets_8(dut):
+    """The same at 8 lanes: order within the replay for every offset."""
+    env = await setup(dut, 21, 60000)
+    env.nak_out_cycles = []
+    results = await nak_episodes(env, 4, range(-3, 5), (0, 3))
+    dut._log.info("bad CRC to nak at the PHY, 8 lanes: %s cycles",
+                  sorted({c + 1 for c in env.nak_out_cycles}))
+    dut._log.info("offset, restart, extra flits, marker: %s", results)
+    reached = {off for off, _, extra, _ in results if extra == 0}
+    assert reached >= set(range(-3, 5)), f"offsets reached {sorted(reached)}"
+    no_retrain(env)
+
+
+@cocotb.test(expect_fail=True)
+async def restart_budget_8(dut):
+    """Restart at 8 lanes against the 6-cycle budget. Expected to fail: at 8 lanes the lane
+    transmit unit starts a flit only every fourth cycle, so a replayed flit that is ready in the
+    second cycle after the nak can wait three more cycles for its slot (up to 8 at the PHY)."""
+    env = await setup(dut, 22, 60000)
+    env.nak_out_cycles = []
+    results = await nak_episodes(env, 4, range(-3, 5), (0, 3))
+    restarts = sorted({restart + 1 for _, restart, _, marker in results if not marker})
+    dut._log.info("restart at the PHY, 8 lanes: %s cycles", restarts)
+    assert max(restarts) <= 6, f"restart {max(restarts)} cycles at the PHY"
+
+
+@cocotb.test()
+async def full_ram_and_wrap(dut):
+    """A nak while all 64 flits are outstanding, and a replay across the wrap of the sequence
+    number, each within the restart budget at 16 lanes."""
+    env = await setup(dut, 23, 20000, timeout=2000)
+    env.a.ready_fn = LaneGrid(2, 1)
+    env.b.ready_fn = LaneGrid(2, 0)
+    env.a.rate = 1.0
+    restarts = []
+
+    def full():
+        return (env.a.status >> 4) & 1
+
+    # Acks stop, so the RAM fills, and the first flit sent while it is full is lost; the nak
+    # for it (which gets through) arrives while all 64 are outstanding
+    state = {"hold": False, "lost": None}
+
+    def lose(info):
+        if state["lost"] is None and info["count"] == 1 and full():
+            state["lost"] = info["index"]
+            return True
+        return False
+
+    env.b2a.rules.append(Rule(lambda i: state["hold"] and i["nak"] == 0, 10**6, half=0))
+    env.a2b.rules.append(Rule(lose))
+    await env.step(100)
+    state["hold"] = True
+    for _ in range(800):
+        await env.step()
+        if env.b2a.nak_arrivals:
+            break
+    arrival = env.b2a.nak_arrivals[0][0]
+    assert state["lost"] is not None and env.a.full_seen > 0, "RAM never full"
+    state["hold"] = False
+    await env.drain()
+    restarts.append(env.a2b.resent[state["lost"]] - arrival)
+
+    # Sequence wrap: flits 255, 256 and 257 are lost on their first send, one replay
+    for index in (255, 256, 257):
+        env.a2b.rules.append(Rule(first_send(index)))
+    env.a.generate = True
+    naks = len(env.b2a.nak_arrivals)
+    for _ in range(4000):
+        await env.step()
+        if len(env.a.sent) > 300:
+            break
+    await env.drain()
+    for index in (255, 256, 257):
+        assert env.a2b.transmissions[index] == 2, f"flit {index} sent {env.a2b.transmissions[index]} times"
+    arrival = env.b2a.nak_arrivals[naks][0]
+    restarts.append(env.a2b.resent[255] - arrival)
+    dut._log.info("restart at the PHY, full RAM and wrap: %s cycles", [r + 1 for r in restarts])
+    assert max(restarts) + 1 <= 6
     no_retrain(env)
 
 
