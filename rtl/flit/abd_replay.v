@@ -6,7 +6,10 @@
 // CRC is corrected for the fields filled in as the first beat is loaded, so a replayed flit
 // leaves the RAM straight into the output register.
 `include "abd_defines.vh"
-module abd_replay (
+module abd_replay #(
+    parameter integer DEPTH  = `ABD_REPLAY_DEPTH,
+    parameter integer ADDR_W = `ABD_REPLAY_AW
+) (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       ls_active,
@@ -47,8 +50,6 @@ module abd_replay (
 );
 
   localparam integer SEQ_W = `ABD_SEQ_W;
-  localparam integer ADDR_W = `ABD_REPLAY_AW;
-  localparam integer DEPTH = `ABD_REPLAY_DEPTH;
   localparam integer CONTENT_W = `ABD_CONTENT_W;
   localparam integer HALF_W = 992;
   localparam integer CRC_W = `ABD_CRC_W;
