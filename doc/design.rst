@@ -53,24 +53,44 @@ Latency budget
 --------------
 
 The deterministic class needs L = 96 cycles to cover one replay. The segments
-below are the budget at 16 lanes with the standard test channel of 8 cycles
-each way. At 8 lanes a flit takes 4 cycles instead of 2, so the reserved-slot
-wait and each serialization step grow by the extra flit time.
+below are the budget with the standard test channel of 8 cycles each way. At 8
+lanes a flit takes 4 cycles instead of 2, so the reserved-slot wait and each
+serialization step grow by the extra flit time.
+
+A message that meets one replay goes through these segments: the wait for a
+slot, the packer to the PHY, the channel, the far receive path up to the CRC
+check, the nak out, the channel back, the near receive path, the replay
+restart, the channel again and the far receive path to the release buffer.
+The total is therefore the first two rows, three channels, three receive paths
+and the two replay rows.
 
 ============================================  ==========  =========
 Segment                                       16 lanes    8 lanes
 ============================================  ==========  =========
 wait for the reserved slot                    8 or less   4 or less
-packer commit to PHY                          8 or less   10 or less
+packer commit to PHY                          7 or less   9 or less
 channel, each way                             8           8
 PHY to release buffer, two words of skew      10 or less  12 or less
 nak out, bad CRC to nak leaving the PHY       6 or less   8 or less
 replay restart, nak in to replayed beat out   6 or less   8 or less
-one replay in all                             82          94
+one replay in all                             81          89
 ============================================  ==========  =========
 
 The 8-lane column relies on a waiting deterministic message taking slot 14 of
-the next sequenced flit, so the wait is one flit time rather than four.
+the next sequenced flit, so the wait is one flit time rather than four. The
+packer row is one cycle shorter than before because the replay unit now puts a
+new flit on its output two cycles after the hand-over instead of three.
+
+The two replay rows are measured by ``dv/unit/replay/test_replay.py`` with a
+model of the flit slots of lane transmit (``nak_offsets_16``,
+``nak_offsets_8``). At 16 lanes the nak leaves the PHY 4 to 6 cycles after the
+bad beat and the replayed beat 5 or 6 cycles after the nak's first beat
+reaches rxcheck. At 8 lanes both take 5 to 8 cycles, because lane transmit
+starts a flit only every fourth cycle and a replayed flit that is ready two
+cycles after the nak can wait up to three more for its slot. An alignment
+marker word in the window adds one cycle to either segment, once in every 257
+words at the default marker period. That leaves 15 cycles of margin at 16
+lanes and 7 at 8 lanes.
 
 Credit round trip
 -----------------

@@ -82,7 +82,7 @@
 #define ABD_LS_RETRAIN  6u
 #define ABD_LS_FAILED   7u
 
-/* DET_L */
+/* DET_L: the shadow, and the committed L of the local send queue (read only) */
 #define ABD_DET_L_SHADOW_MASK 0x000000FFu
 #define ABD_DET_L_ACTIVE_SHIFT 8u
 #define ABD_DET_L_ACTIVE_MASK 0x0000FF00u

@@ -9,47 +9,59 @@ acknowledged (``rx_ack_*``) and what to acknowledge in return (``rx_my_*``).
 Both units share one CRC block, ``abd_crc32``. The rules they implement are in
 the replay specification, and this page is about how they are built.
 
-Replay pipeline
----------------
+Replay unit
+-----------
 
-The replay unit produces one beat per cycle whenever the lane takes one. It
-has three register stages that move on a single ``advance`` signal, high when
-the output register is empty or the lane takes its beat, so a lane stall
-freezes every stage at once.
+The replay unit is built around one output register, a RAM that holds each
+flit together with the CRC of both halves, and two hand-over slots in flops.
+The RAM stores every half with its CRC taken over a header whose ack, nak and
+nak id are zero. When a first beat is loaded into the output register we fill
+those fields in, set the late bit if needed, and correct the CRC with an XOR
+of the constant CRC columns of the 11 bits we changed. Because the CRC is
+linear, that gives the same value as computing it over the filled half. A
+replayed flit therefore goes from the RAM output register straight into the
+output register, and a restart costs one RAM read and one load.
 
-=============  ============================================  ==================================
-Stage          Holds                                         Logic in front of it
-=============  ============================================  ==================================
-flit (``fl``)  source, beat index, deadline of the flit      choice at a flit boundary, RAM
-                                                             read or write
-crc (``c1``)   half with its header filled in, four partial  half select, header fill, late
-               CRCs                                          bit, CRC stage one
-out            ``rp_beat_data``, CRC in bits 1023:992        CRC stage two
-=============  ============================================  ==================================
+A flit from the packer goes into a free slot. In the same cycle both halves
+enter the two CRC blocks, whose first stage registers four partial CRCs per
+half. One cycle later the second stage gives the stored CRCs, which are copied
+into the slot. From then on the slot can be sent (two cycles after the
+hand-over at the earliest) and written to the RAM. Writes wait for a cycle in
+which the RAM is not read. A sequenced slot is freed once it is in the RAM, or
+acknowledged, and does not wait to be sent any more.
 
-A flit boundary comes every second advance at most. A flit taken from the
-packer is written to the RAM and to a hold register in the same cycle, and its
-two halves are read from the hold register. A replayed flit is read from the
-RAM in the cycle of the choice. The RAM output register keeps its value while
-the RAM is idle, so both halves come from it in the next two advances and no
-copy is needed. The packer flit and its first beat on ``rp_beat_data`` are
-three cycles apart.
+We keep three 8-bit numbers: ``wr_seq`` (next number to give out),
+``ack_seq`` (oldest outstanding) and ``rd_seq`` (next flit to send). A rewind
+only moves ``rd_seq`` back to ``ack_seq``. When the lane can take a new flit
+the loader takes flit ``rd_seq`` from a slot if one holds it, else from the
+RAM output register if the read-ahead has it there. The read-ahead reads flit
+``rd_seq`` whenever the RAM output register is not needed for the second beat
+of the flit being sent. When a new nak arrives we read the flit it names in
+the same cycle, with the address taken straight from ``rx_ack_seq``, so it is
+in the RAM output register in the next cycle. A first beat that waits for the
+lane is withdrawn at that moment so that the replay does not queue behind it.
 
-We keep three 8-bit numbers: ``wr_seq`` (next number to give out), ``ack_seq``
-(oldest outstanding) and ``rd_seq`` (next flit to send). A replay is running
-exactly when ``rd_seq`` differs from ``wr_seq``, and a rewind only moves
-``rd_seq`` back to ``ack_seq``. The RAM address is the low six bits. Because
-acks arrive from a register in rxcheck, the choice at a flit boundary can act
-on a new nak in the cycle it arrives: the rewound ``rd_seq`` goes straight to
-the RAM address. That is what keeps the restart at 5 or 6 cycles.
+========================  ===================================================
+Path (16 lanes)           Cycles
+========================  ===================================================
+hand-over to first beat   2: slot and CRC partials, then load
+nak at the replay unit    1 or 2: RAM read, then load (or load at once from
+to replayed first beat    a slot), plus the wait for the lane's flit slot
+nak and ack fields        filled in the load cycle, straight from rxcheck
+========================  ===================================================
 
-The late compare is a 32-bit subtraction of the latched deadline from
-``tm_mono[43:12]``, ORed into header bit 29 ahead of the first CRC stage.
+``rp_flit_ready`` is a flop. It is set for the next cycle when a slot will be
+free, no time flit waits and at most one sequenced flit waits, all computed
+from the state after the current cycle. Its input therefore sees the ack
+inputs and the lane ready, but its output does not. With two slots the packer
+can hand over every second cycle even though the decision is a cycle old.
 
-When the link stops, the fill of new flits stops at once. The lane still asks
-for the second beat of a flit whose first beat it took, so the pipeline keeps
-that one beat and drops the rest. ``owe_second_reg`` records that a first beat
-was taken.
+The late compare is a 32-bit subtraction of the slot's or read-ahead's
+release time from ``tm_mono[43:12]`` in the load cycle.
+
+When the link stops, no new flit starts. A first beat that the lane has not
+taken is dropped, and the second beat of a flit whose first beat it took is
+still loaded and offered. Time flits that have not started are dropped.
 
 The replay timer is a 16-bit counter compared with ``cfg_replay_timeout``, and
 an 8-bit counter holds the replays since the last progress.
@@ -91,57 +103,62 @@ Memories and flops
 ====================================  ===============  ===========================
 Storage                               Size             Implementation
 ====================================  ===============  ===========================
-replay RAM                            64 x 1984 bits   ``abd_ram_sp``, eight
+replay RAM                            64 x 2048 bits   ``abd_ram_sp``, eight
                                                        64 x 256 macros
-deadlines of stored flits             64 x 32 bits     flops
-hold register (packer flit)           1984 bits        flops
-replay pipeline                       about 2,300      flops
+release times of stored flits         64 x 32 bits     flops
+hand-over slots                       2 x 2,112 bits   flops
+CRC partials of the last hand-over    256 bits         flops
+output register                       1024 bits        flops
 rxcheck stages and outputs            about 4,400      flops
 ====================================  ===============  ===========================
 
-The RAM is written only when a sequenced flit is taken from the packer and read
-only during a replay, and ``rp_flit_ready`` is low during a replay, so a read
-and a write never meet.
+The RAM has one port. It is read for a restart, for the read-ahead, or written
+from a slot, one of them per cycle in that order. The RAM output register
+keeps its value while the RAM is written or idle, which the second beat of a
+replayed flit relies on.
 
 Timing
 ------
 
-A one-off pre-placement check mapped both units with Yosys and ABC onto the
-ASAP7 RVT slow-corner cells and timed them in OpenSTA at 3.0 ns with an ideal
-clock, no wire load, 300 ps of input and output delay and the replay RAM as a
-black box. The scripts were not kept in the repository, so the figures below
-are a guide until the unit goes through the synthesis flow. The mapping gave
-41,000 cells with 6,268 flops for the replay unit and 26,000 cells with 4,369
-flops for rxcheck.
+Each unit was synthesized alone with the ORFS flow (``ABD_UNIT=abd_replay``
+and ``abd_rxcheck``, ``syn/config.mk``) and timed before placement at the slow
+corner by ``make -C syn sta`` with ``syn/sta.tcl`` (3.0 ns, 600 ps clock
+latency on every sink, the port budgets of ``syn/abd.sdc``, data pins only).
 
-============================================  ===========  ========
-Path                                          Logic delay  Slack
-============================================  ===========  ========
-rxcheck CRC check to sequence decision        0.83 ns      2.14 ns
-replay ``rx_ack_seq`` to ``rp_flit_ready``    1.12 ns      1.28 ns
-replay ``tm_mono`` to the late bit and CRC    0.87 ns      1.80 ns
-replay beat select register to CRC stage one  3.98 ns      -1.00 ns
-============================================  ===========  ========
+=====================  =========  ===========  ==================================
+Unit                   Cells      Worst slack  Worst path
+=====================  =========  ===========  ==================================
+``abd_replay``         60,712     +373.6 ps    ``cfg_replay_timeout`` through the
+                                               timer, the replay start and the
+                                               CRC correction into
+                                               ``rp_beat_data``
+=====================  =========  ===========  ==================================
 
-The last path is a fan-out problem, not logic depth. The beat select register
-drives the 992-bit half multiplexer, about 2,950 loads, and without a buffer
-tree its output alone takes 2.07 ns. The logic behind it is 1.9 ns, and a
-buffer tree from the placer (about 0.3 ns for this fan-out) closes it.
+``abd_rxcheck`` was not rerun here. ``rp_flit_ready`` now starts at a flop,
+so the 1,150 ps path from ``rx_ack_seq`` and ``lt_beat_ready`` to the packer
+is gone.
 
 Latency
 -------
 
-======================================================  =======  ===========
-Path (16 lanes)                                         Cycles   Measured by
-======================================================  =======  ===========
-bad beat at rxcheck to the nak's first beat out         4 or 5   ``budgets``
-nak's first beat at rxcheck to the replayed beat out    5 or 6   ``budgets``
-packer flit taken to its first beat out                 3        design
-``ls_active`` rising to the first beat                  4        design
-======================================================  =======  ===========
+================================================  ========  ========  ===========
+Path, at the lane transmit input                  16 lanes  8 lanes   Measured by
+================================================  ========  ========  ===========
+bad second beat at rxcheck to the nak taken       3 to 5    4 to 7    ``nak_offsets_16``, ``nak_offsets_8``
+nak's first beat at rxcheck to the replay taken   4 or 5    4 to 7    ``nak_offsets_16``, ``nak_offsets_8``
+packer flit taken to its first beat offered       2         2         design
+``ls_active`` rising to the first beat            2         2         design
+================================================  ========  ========  ===========
 
-Both budgets of the replay segment are 6 cycles. The lane transmit unit adds
-one cycle to the PHY port.
+Both budgets of the replay segment are 6 cycles at the PHY, and the lane
+transmit unit adds one cycle to the PHY port. At 16 lanes both are met, 5 or 6
+cycles for the restart and 4 to 6 for the nak. At 8 lanes both reach 8,
+because lane transmit starts a flit only every fourth cycle. A replayed flit
+is ready two cycles after the nak reaches the replay unit, and its first beat
+can wait up to three more cycles for the next flit slot. Meeting 6 there would
+need the lane to cut a flit short, which the lane protocol does not allow.
+``restart_budget_8`` checks the 6-cycle figure at 8 lanes and is kept as an
+expected failure.
 
 Verification
 ------------
@@ -179,18 +196,27 @@ Test                           What it shows                                    
 ``late_bit``                   late set on a replay past the deadline, also across the  pass
                                wrap of ``tm_mono[43:12]``
 ``retrain_request``            replays without progress past the limit, one request     pass
-``budgets``                    the two latencies above                                  pass
+``budgets``                    nak out 3 or 4 and restart 4 cycles with a lane that     pass
+                               is always ready
+``nak_offsets_16``             lane flit slots at 16 lanes, a new flit handed over at   pass
+                               every offset from -3 to +4 cycles around the nak, sent
+                               in its turn after the replayed flits; both budgets
+``nak_offsets_8``              the same at 8 lanes, order only                          pass
+``restart_budget_8``           6-cycle restart at 8 lanes                               expected
+                                                                                        failure
+``full_ram_and_wrap``          nak with all 64 flits outstanding, and three flits lost  pass
+                               across the sequence wrap; restart 6 at the PHY
 ``null_error_then_loss``       bad null flit, then the next flit lost, one timeout      pass
 ``retrain_with_lane_stalls``   ten short retrains starting while the lane holds a beat  pass
 ``random_soak``                12,000 cycles, 2% bad flits each way, gaps, 8-lane       pass
                                pacing and two retrains
 =============================  =======================================================  ======
 
-The simulations take about 16 seconds and the two builds about 80 seconds
-from scratch, 95 seconds in all for ``python -m pytest -q unit/replay`` run
-from ``dv``. No single error in any test asks for a retrain.
-
-A one-off run of the same tests with Verilator line coverage hit every line
-and branch point of ``abd_replay`` (193) and ``abd_rxcheck`` (166). The 40
-points missed in ``abd_crc32`` are its constant functions, which run only at
-elaboration.
+The lane of the tests after ``budgets`` is a model of lane transmit: a flit
+starts only at the first word of a flit slot (2 words at 16 lanes, 4 at 8),
+its second beat goes at the next beat word, and a marker word every 20 or 28
+data words on the two dies moves the nak through every phase of the slots.
+The simulations take about a minute and the two builds about 80 seconds from
+scratch, for ``python -m pytest -q unit/replay`` run from ``dv``. No single
+error in any test asks for a retrain. Line coverage has not been measured on
+the current replay unit.

@@ -50,8 +50,8 @@ Offset  Name                Access  Reset       Fields
                                                 [9] receive reversed, [10] time locked
 0x00C   TX_MAP              RO      --          [17:0] physical lanes used to transmit
 0x010   RX_MAP              RO      --          [17:0] physical lanes used to receive
-0x014   DET_L               RW      00000060    [7:0] L shadow (RW, 32 to 255), [15:8] L in
-                                                use by the release buffer (RO)
+0x014   DET_L               RW      00000060    [7:0] L shadow (RW, 32 to 255), [15:8]
+                                                committed L of the send queue (RO)
 0x018   DET_COMMIT          CMD     00000000    [0] commit the L shadow
 0x01C   ARB_WEIGHT          RW      01111111    [27:0] seven 4-bit packer weights
 0x020   MARKER_PERIOD       RW      00000100    [15:2] marker period in words, [1:0] read
@@ -111,8 +111,11 @@ Configuration outputs
 
 Every RW configuration field drives its ``cfg_*`` port directly from the
 register, so a write is seen on the port in the cycle after the access phase.
-``cfg_det_l`` is the L shadow. The units that use L take it only on
-``cfg_det_l_commit``, and ``DET_L[15:8]`` shows the value they use.
+``cfg_det_l`` is the L shadow. The deterministic send queue takes it only on
+``cfg_det_l_commit``, and ``DET_L[15:8]`` shows its committed L from the cycle
+after the pulse. That is the L of every message the die accepts from then on,
+and it has no effect on the messages the die receives (deterministic class
+specification, section Committed L).
 
 Command fields produce a pulse of one cycle on their port, in the cycle after
 the access phase:
@@ -152,7 +155,41 @@ Each counter adds its event input every cycle (``ev_payload_slots`` adds 0 to
 15, the others 0 or 1) and saturates at ``0xFFFFFFFF``. A write of any value
 to ``STAT_CLEAR`` sets every counter to the count of the events of that same
 cycle, so no event is lost to a clear. ``STAT_DET_SLACK`` is a status input
-and is not cleared.
+and is not cleared. An event pulsed in cycle ``e`` is in the counter from cycle
+``e+1``, so a read returns every event pulsed before its access phase. Each counter counts exactly this:
+
+==================  ==========================================================
+Counter             One count for each
+==================  ==========================================================
+STAT_CRC_ERR        flit received with a bad CRC in either half, one per flit
+                    (a first beat followed by a second); beats dropped for a
+                    missing first or second half count nothing
+STAT_NAK_SENT       nak started by the local receiver, that is each toggle of
+                    the nak id it sends, including a second nak for the same
+                    number
+STAT_REPLAY         replay started by the local sender: a new nak, a replay
+                    timer expiry or a return from a retrain, each with flits
+                    outstanding
+STAT_TIMEOUT        replay started by the replay timer; a timer expiry in the
+                    cycle of a new nak counts as the nak only
+STAT_RETRAIN        entry into RETRAIN
+STAT_REPAIR         return to ACTIVE after a retrain that changed the die's
+                    own receive map
+STAT_SB_ERR         sideband frame dropped
+STAT_DET_LATE       deterministic message delivered with ``m_det_late`` set
+STAT_FLITS          sequenced flit whose first beat lane transmit took, first
+                    sends and replays alike; null and time flits are not
+                    counted
+STAT_PAYLOAD        payload slot of a sequenced flit handed from the packer to
+                    the replay unit: AW or AR message, W data that is not
+                    strobe, R data, stream slot or deterministic message;
+                    counted once at hand-over, never for a replay
+STAT_MARKER_ERR     marker position with a bad marker on the deskew output
+STAT_TRAIN_FAIL     entry into FAILED
+==================  ==========================================================
+
+``STAT_DET_SLACK`` reads the smallest slack of the deterministic class, as
+that specification defines it, and ``0xFFFF`` before the first arrival.
 
 Interrupts
 ----------

@@ -25,21 +25,44 @@ it. At most 64 flits can be outstanding, and ``rp_full`` is high exactly
 while 64 are. The packer must not offer a sequenced flit while ``rp_full`` is
 high. Time flits are taken whether or not ``rp_full`` is high.
 
+The packer hands over a flit in a cycle where ``pk_flit_valid`` and
+``rp_flit_ready`` are both high. ``rp_flit_ready`` is a register: its value
+in cycle ``n`` is decided at the end of cycle ``n-1`` from the replay unit's
+own state, with no path from the ack inputs or the lane ready in cycle ``n``.
+It is high in cycle ``n`` exactly when, after cycle ``n-1``, all of these
+hold:
+
+* ``rst_n`` is high, ``ls_active`` is high, ``ls_retrain`` is low, and neither
+  ``ls_link_init`` nor ``ls_flush`` was high in cycle ``n-1``.
+* One of the two hand-over slots is free. A sequenced flit keeps its slot until
+  it is in the replay RAM and no longer waits to be sent, a time flit until
+  its second beat is loaded.
+* No time flit waits to be sent.
+* At most one sequenced flit waits to be sent.
+
+So the packer is held while a replay of more than one flit runs, and at full
+rate a flit can be handed over every second cycle. A sequenced flit taken from
+the packer gets the next sequence number in bits 9:2 and is stored. A flit
+handed over in or after the cycle a nak arrives is numbered and stored like
+any other and goes out in its turn after the flits that the replay sends
+again, never ahead of them. A time flit goes out once with sequence number 0.
+A null flit is all zero apart from the ack, nak and nak id. A flit handed over
+in a cycle with ``ls_link_init`` or ``ls_flush`` high is dropped.
+
 Whenever the lane can take a new flit, the replay unit chooses, in this order:
 
-#. the next flit of a replay that is running,
-#. the flit offered by the packer (sequenced or time),
+#. the next sequenced flit to send, in sequence order, whether it is sent for
+   the first time or again,
+#. a time flit that was handed over,
 #. a null flit.
 
-``rp_flit_ready`` is high in a cycle where the lane can take a new flit and no
-replay is running, whether or not the packer offers one, so the packer is held
-for the whole of a replay. A sequenced flit taken from the packer gets the
-next sequence number in bits 9:2 and is stored. A time flit goes out once
-with sequence number 0. A null flit is all zero apart from the ack, nak and
-nak id.
+When the next sequenced flit is one sent again whose read from the replay RAM
+is still under way, no beat is offered for that cycle. This happens only in
+the cycle after a replay starts, or after a retrain.
 
 Every flit that leaves gets these header fields filled in, in the cycle its
-header is built:
+first beat is loaded, which is the cycle before the beat is first offered on
+``rp_beat_data``:
 
 ==========  ===================================================================
 Field       Value
@@ -56,21 +79,25 @@ as the flit format specification gives it. A replayed flit is otherwise bit
 for bit the flit that was first sent, including its credit return, run map,
 launch time and deterministic message.
 
-**Late bit.** For every stored flit the replay unit keeps the deadline that
-came with it (``pk_flit_deadline``, in 1/16 ns). A flit whose det bit is set
-is late when ``tm_mono[43:12] - deadline``, taken as a signed 32-bit number,
-is zero or positive in the cycle its header is built. That cycle is two
-cycles before its first beat is offered on ``rp_beat_data``, or earlier by
-the number of cycles the lane held the beats in between. The check is made
-on the first send and again on every replay, so a message that misses its
-deadline during a retrain arrives flagged late whatever the wrap of the launch
-field.
+**Late bit.** For every stored flit the replay unit keeps the release time
+that came with it (``pk_flit_deadline``, in 1/16 ns). A flit whose det bit is
+set is late when ``tm_mono[43:12] - deadline``, taken as a signed 32-bit
+number, is zero or positive in the cycle its header is filled in. The check is
+made on the first send and again on every replay, so a message that misses its
+release time during a retrain arrives flagged late whatever the wrap of the
+release field.
 
 **Beats.** The first beat of every flit has ``rp_beat_first`` set and both
 beats of a time flit have ``rp_beat_time`` set. A beat stays on
-``rp_beat_data`` until ``lt_beat_ready`` takes it. While the link is active
-``rp_beat_valid`` is high from the fifth cycle after ``ls_active`` rises, or
-after ``ls_link_init`` when that comes later, counting that cycle as the first.
+``rp_beat_data`` until ``lt_beat_ready`` takes it, with one exception: when a
+replay starts, a first beat that is offered and not taken in that cycle is
+withdrawn. The rest of that flit is not sent then. A sequenced one goes out
+again in its turn within the replay, and a time flit after the replay. While
+the link is active ``rp_beat_valid`` is high from the third cycle after
+``ls_active`` rises, or after ``ls_link_init`` when that comes later, counting
+that cycle as the first, and one cycle later when the return from a retrain
+starts a replay from the RAM. After that it is low only in the cycles named
+above.
 When the link stops (``ls_active`` low or ``ls_retrain`` high) no new flit
 starts, and a flit whose first beat the lane has already taken still offers its
 second beat until the lane takes it. A flit whose first beat was not taken is
@@ -184,8 +211,10 @@ ack that moves ``A`` and timer expiry  no timeout, the timer starts again
 new nak and timer expiry               one replay from the nak, no timeout
 nak for a flit the replay has passed   the replay goes back to that flit
 ack beyond the flit being replayed     the replay skips to the ack
-packer offers while a nak arrives      ``rp_flit_ready`` low, the replay goes
-                                       first
+packer hands over as a nak arrives     the flit is numbered and stored and
+                                       goes out after the replayed flits
+nak while a first beat waits for the   the beat is withdrawn and the replay
+lane                                   goes first
 ``ls_link_init`` or ``ls_flush`` with  the clear wins
 anything
 =====================================  ======================================
@@ -224,7 +253,7 @@ Ports and registers
 Signal               Dir  Meaning
 ===================  ===  ===================================================
 ``rp_full``          out  64 flits outstanding
-``rp_flit_ready``    out  a flit offered by the packer is taken
+``rp_flit_ready``    out  a flit offered by the packer is taken, a register
 ``rp_beat_*``        out  beats to lane transmit, ``valid`` held until ready
 ``rp_retrain_req``   out  one-cycle request for a retrain
 ``ev_replay``        out  one pulse per replay started
@@ -250,14 +279,17 @@ ready output of both units is low.
 Latency
 -------
 
-=======================================================  =======
-Path (16 lanes, lane always ready)                       Cycles
-=======================================================  =======
-bad beat at rxcheck to the nak's first beat at the lane  4 or 5
-nak's first beat at rxcheck to the replayed first beat   5 or 6
-flit taken from the packer to its first beat             3
-=======================================================  =======
+===========================================================  ========  ========
+Path (cycles at the lane transmit input)                     16 lanes  8 lanes
+===========================================================  ========  ========
+bad second beat at rxcheck to the nak's first beat taken     3 to 5    4 to 7
+nak's first beat at rxcheck to the replayed first beat taken 4 or 5    4 to 7
+flit handed over to its first beat offered                   2         2
+===========================================================  ========  ========
 
-The first two rows were measured by the ``budgets`` test of
-``dv/unit/replay/test_replay.py``, in both phases of the flit cadence. The
-lane transmit unit adds one cycle to the PHY port.
+The lane transmit unit adds one cycle to the PHY port, and an alignment
+marker word in the window adds one more. The first two rows were measured by
+``nak_offsets_16`` and ``nak_offsets_8`` of ``dv/unit/replay/test_replay.py``
+with a model of the flit slots of lane transmit, over every phase of the nak
+against those slots. At 8 lanes a flit can start only every fourth cycle,
+which sets the upper end.
