@@ -7,7 +7,10 @@
 // the RAM. A message released after its time, or flagged late by the sender, goes out with
 // m_det_late set.
 `include "abd_defines.vh"
-module abd_det_release (
+module abd_det_release #(
+    parameter integer DEPTH = `ABD_REL_DEPTH,
+    parameter integer AW    = 5
+) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      ls_flush,
@@ -31,8 +34,6 @@ module abd_det_release (
   localparam integer LW = `ABD_RELEASE_W;
   localparam integer DW = `ABD_DEADLINE_W;
   localparam integer EW = MW + DW + 1;
-  localparam integer DEPTH = `ABD_REL_DEPTH;
-  localparam integer AW = 5;
   localparam integer SLACK_W = 17;
   localparam integer CYC_W = 12;
   // floor(x / 3) is (x * 2731) >> 13 for every x below 4,096
