@@ -36,7 +36,8 @@ only moves ``rd_seq`` back to ``ack_seq``. When the lane can take a new flit
 the loader takes flit ``rd_seq`` from a slot if one holds it, else from the
 RAM output register if the read-ahead has it there. The read-ahead reads flit
 ``rd_seq`` whenever the RAM output register is not needed for the second beat
-of the flit being sent. When a new nak arrives we read the flit it names in
+of the flit being sent, which includes the cycle in which that beat is loaded.
+A replay from the RAM therefore keeps the lane as busy as first sends do. When a new nak arrives we read the flit it names in
 the same cycle, with the address taken straight from ``rx_ack_seq``, so it is
 in the RAM output register in the next cycle. A first beat that waits for the
 lane is withdrawn at that moment so that the replay does not queue behind it.
@@ -206,6 +207,8 @@ Test                           What it shows                                    
                                                                                         failure
 ``full_ram_and_wrap``          nak with all 64 flits outstanding, and three flits lost  pass
                                across the sequence wrap; restart 6 at the PHY
+``replay_rate``                a long replay from the RAM sends a flit every 2 cycles   pass
+                               at 16 lanes and every 4 at 8 lanes
 ``null_error_then_loss``       bad null flit, then the next flit lost, one timeout      pass
 ``retrain_with_lane_stalls``   ten short retrains starting while the lane holds a beat  pass
 ``random_soak``                12,000 cycles, 2% bad flits each way, gaps, 8-lane       pass

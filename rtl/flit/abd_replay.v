@@ -326,7 +326,7 @@ module abd_replay #(
   wire restart_read = running && replay_start && (restart_hit == 2'b00) && rdata_free &&
       !(ram_buf_valid_reg && (ram_buf_seq_reg == ack_next));
   wire ahead_read = running && !replay_start && !rd_passed && (rd_seq_reg != wr_seq_reg) &&
-      !slot_hit[0] && !slot_hit[1] && !ram_hit && !ram_b1_pending;
+      !slot_hit[0] && !slot_hit[1] && !ram_hit && rdata_free;
   wire read_now = restart_read || ahead_read;
   wire [SEQ_W-1:0] read_seq = replay_start ? ack_next : rd_seq_reg;
 

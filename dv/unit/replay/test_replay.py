@@ -449,6 +449,27 @@ async def full_ram_and_wrap(dut):
 
 
 @cocotb.test()
+async def replay_rate(dut):
+    """A long replay from the RAM keeps the lane busy: one flit every two cycles at 16 lanes and
+    every four at 8 lanes, with the lane's flit slots modelled."""
+    for words in (2, 4):
+        env = await setup(dut, 24 + words, 12000, timeout=300)
+        env.a.ready_fn = LaneGrid(words, 0, period=256)
+        env.b.ready_fn = LaneGrid(words, 1, period=256)
+        env.a.rate = 1.0
+        env.b2a.rules.append(Rule(lambda i: 200 <= i["cycle"] < 650, 10**6, half=0))
+        await env.step(800)
+        await env.drain()
+        assert env.a.counts["timeout"] >= 1
+        resends = [cycle for cycle, index in env.a2b.seq_log
+                   if env.a2b.transmissions[index] >= 2 and cycle >= 450]
+        steps = [b - a for a, b in zip(resends, resends[1:])]
+        run = steps[2:22]
+        dut._log.info("%d lanes: cycles between replayed flits %s", 32 // words, run)
+        assert run and max(run) <= words, f"replay gaps {run}"
+        no_retrain(env)
+
+@cocotb.test()
 async def null_error_then_loss(dut):
     """A bad null flit leaves a nak out, so losing the next sequenced flit costs a timeout."""
     env = await setup(dut, 18, 8000)
