@@ -196,9 +196,10 @@ and ``cfg_replay_limit`` replays have already started since ``A`` last moved,
 With the default limit a single error never asks for a retrain.
 
 ``rst_n``, ``ls_flush`` and ``ls_link_init`` clear all replay and receive
-state. The numbers start at 0, nothing is outstanding, the remembered and the
-sent nak id are 0 and no nak is outstanding. On ``ls_flush`` the flit being
-sent is dropped except for a second beat that the lane is owed. On
+state. The numbers start at 0, nothing is outstanding, both hand-over slots
+are empty, the remembered and the sent nak id are 0 and no nak is outstanding.
+``rp_flit_ready`` is low in the cycle after any of them. On ``ls_flush`` the
+flit being sent is dropped except for a second beat that the lane is owed. On
 ``ls_link_init`` and in reset that beat is dropped too.
 
 Events in one cycle
