@@ -39,6 +39,7 @@ class LaneChannel:
         self.words_sent = 0
         self.words_received = 0
         self.errors_injected = 0
+        self.error_log = []
         self.max_depth = 0
         self.monitor = None
         self._update_masks()
@@ -76,6 +77,7 @@ class LaneChannel:
     def _flip(self, word):
         lane = self.rng.choice(self.error_lanes)
         self.errors_injected += 1
+        self.error_log.append((self.words_sent - 1, getattr(self.monitor, "last_label", None)))
         return word ^ (1 << (LANE_BITS * lane + self.rng.randrange(LANE_BITS)))
 
     def send(self, word, now_fs):

@@ -50,7 +50,8 @@ def keystream_all(words):
 
 def header_fields(header):
     return dict(kind=header & 3, seq=(header >> 2) & 0xFF, ack=(header >> 10) & 0xFF,
-                nak=(header >> 18) & 1, nak_id=(header >> 19) & 1)
+                nak=(header >> 18) & 1, nak_id=(header >> 19) & 1, det=(header >> 28) & 1,
+                late=(header >> 29) & 1, launch=(header >> 30) & 0xFFFF)
 
 
 def beat_crc_ok(beat):

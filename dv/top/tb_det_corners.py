@@ -1,0 +1,240 @@
+"""Corner cases of the requirements with deterministic messages pending and AXI load."""
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from abd_tb_det import (CTRL_RETRAIN, R_CTRL, R_STATUS, DetModel, DetPort, ErrorMonitor,
+                        check_error_stats, cover, log_cover, quiet_none, read_stats, stat_delta,
+                        wait_until, write_reg)
+from abd_tb_env import SIDES, RandomTraffic, TbEnv, backpressure, watchdog
+from abd_tb_flit import KIND_SEQ
+from abd_tb_model import other
+from tb_det_load import bring_up, check_det_stats
+
+LS_ACTIVE = 5
+
+
+class Corner:
+    """Shared set-up: both dies, lenient deterministic model, AXI load and a monitor each way."""
+
+    def __init__(self, dut, seed, watchdog_cycles):
+        quiet_none()
+        self.env = env = TbEnv(dut, seed=seed, max_latency=60000)
+        for side in SIDES:
+            env.channel[side].random_skew()
+        cocotb.start_soon(watchdog(env, watchdog_cycles))
+        self.model = DetModel(env, master="a", lenient=True)
+        self.ports = {side: DetPort(env, side, self.model, 1_000_000, seed * 10 + i)
+                      for i, side in enumerate(SIDES)}
+        self.monitors = {side: WatchedMonitor(env, side) for side in SIDES}
+        for side in SIDES:
+            env.channel[side].monitor = self.monitors[side]
+        self.generators = []
+        self.tasks = []
+        self.seed = seed
+
+    async def start(self, outstanding=32):
+        env = self.env
+        await bring_up(env, self.model, self.ports)
+        await env.wait_cycles(300)
+        self.before = {side: await read_stats(env, side) for side in SIDES}
+        backpressure(env)
+        self.generators = [RandomTraffic(env, side, 1_000_000, self.seed * 10 + 5 + i, ids=range(8))
+                           for i, side in enumerate(SIDES)]
+        self.tasks = [cocotb.start_soon(g.run(limit=outstanding)) for g in self.generators]
+        for port in self.ports.values():
+            port.sending = True
+        await env.wait_cycles(1000)
+
+    async def finish(self):
+        env = self.env
+        for port in self.ports.values():
+            port.count = port.sent
+        await wait_until(env, lambda: not self.model.outstanding(), 4000, "all deterministic messages released")
+        for generator in self.generators:
+            generator.count = generator.queued
+        for task in self.tasks:
+            await task
+        await env.drain(60000)
+        await env.wait_cycles(200)
+        self.after = {side: await read_stats(env, side) for side in SIDES}
+        self.delta = {side: stat_delta(self.before[side], self.after[side]) for side in SIDES}
+        for side in SIDES:
+            env.log.info("%s statistics over the run: %s", side, self.delta[side])
+            env.log.info(self.monitors[side].summary())
+        env.log.info("model: %s", self.model.summary())
+        slack = {side: self.after[side]["det_slack"] for side in SIDES}
+        problems = check_det_stats(env, self.model, self.delta, slack)
+        if sum(self.model.released.values()) < 200:
+            problems.append(f"only {dict(self.model.released)} deterministic messages released")
+        return problems
+
+    def done(self, problems):
+        log_cover(self.env)
+        self.env.log.info(self.env.summary())
+        if problems:
+            self.env._fail("; ".join(problems))
+
+
+class WatchedMonitor(ErrorMonitor):
+    """Error monitor with the sending die's cycle on every flit and a hook for new naks."""
+
+    def __init__(self, env, side):
+        super().__init__(env.channel[side].name)
+        self.env = env
+        self.side = side
+        self.on_nak = None
+
+    def _record(self, fields, second_ok):
+        naks = len(self.nak_ids)
+        super()._record(fields, second_ok)
+        fields["now"] = self.env.cycles[self.side]
+        if len(self.nak_ids) != naks and self.on_nak is not None:
+            self.on_nak(fields)
+
+
+class DamageSeq:
+    """Damages chosen copies of sequenced flits by number: ``plan`` lists sequence numbers in order."""
+
+    def __init__(self, plan):
+        self.plan = list(plan)
+        self.armed = False
+        self.hits = []
+
+    def __call__(self, fields, monitor):
+        if not self.armed or not self.plan or fields["kind"] != KIND_SEQ:
+            return False
+        if fields["seq"] == self.plan[0]:
+            self.plan.pop(0)
+            self.hits.append((fields["seq"], monitor.cycle))
+            return True
+        return False
+
+
+async def wait_active(env, limit=8000):
+    start = env.cycles["a"]
+    while True:
+        states = [await env.read_reg(side, R_STATUS) & 0xF for side in SIDES]
+        if all(state == LS_ACTIVE for state in states):
+            return env.cycles["a"] - start
+        if env.cycles["a"] - start > limit:
+            env._fail(f"link not ACTIVE within {limit} cycles, states {states}")
+        await env.wait_cycles(16)
+
+
+@cocotb.test()
+async def seq_wrap_replay(dut):
+    """Flit 255 from a damaged, then its replay damaged again, so both replays run across the wrap."""
+    corner = Corner(dut, 461, 60000)
+    env = corner.env
+    damage = DamageSeq([255, 255, 255, 255])
+    corner.monitors["a"].damage = damage
+    await corner.start()
+    damage.armed = True
+    await wait_until(env, lambda: len(damage.plan) <= 2, 20000, "flit 255 damaged twice", poll=16)
+    damage.plan.clear()
+    await env.wait_cycles(1000)
+    problems = await corner.finish()
+    cover(env, "seq_wrap_during_replay")
+    problems += check_error_stats(env, "b", corner.delta, corner.monitors)
+    if corner.delta["a"]["replay"] != 2:
+        problems.append(f"a STAT_REPLAY rose by {corner.delta['a']['replay']} for flit 255 lost twice")
+    env.log.info("damaged %s", damage.hits)
+    corner.done(problems)
+
+
+@cocotb.test()
+async def nak_during_retrain(dut):
+    """A nak from b on its way to a while a starts a retrain, at several delays."""
+    corner = Corner(dut, 471, 80000)
+    env = corner.env
+    damage = DamageSeq([])
+    corner.monitors["a"].damage = damage
+    seen = []
+    corner.monitors["b"].on_nak = lambda fields: seen.append(env.cycles["a"])
+    await corner.start()
+    rounds = []
+    damage.armed = True
+    for delay in range(0, 12, 2):
+        replays = await env.read_reg("a", 0x208)
+        retrains = await env.read_reg("a", 0x210)
+        seen.clear()
+        target = None
+        # Damage the next sequenced flit from a, whatever its number
+        await RisingEdge(env.clock["a"])
+        damage.plan = [corner.monitors["a"].last_seq + 3 & 0xFF]
+        await wait_until(env, lambda: seen, 2000, "nak from b on the wire", poll=1)
+        for _ in range(delay):
+            await RisingEdge(env.clock["a"])
+        ctrl = await env.read_reg("a", R_CTRL)
+        await write_reg(env, "a", R_CTRL, (ctrl & ~CTRL_RETRAIN) | CTRL_RETRAIN)
+        target = env.cycles["a"]
+        await env.wait_cycles(40)
+        await wait_active(env)
+        await env.wait_cycles(600)
+        replays = await env.read_reg("a", 0x208) - replays
+        retrains = await env.read_reg("a", 0x210) - retrains
+        rounds.append((delay, replays, retrains))
+        env.log.info("nak seen on b's lanes, retrain of a %d cycles later at %d: %d replays, %d retrains",
+                     delay, target, replays, retrains)
+        if replays == 1:
+            cover(env, "nak_during_retrain")
+        await env.wait_cycles(1500)
+    problems = await corner.finish()
+    for delay, replays, retrains in rounds:
+        if retrains != 1 or not 1 <= replays <= 2:
+            problems.append(f"retrain {delay} cycles after the nak: {replays} replays, {retrains} retrains")
+    for side in SIDES:
+        if corner.delta[side]["retrain"] != len(rounds):
+            problems.append(f"{side} STAT_RETRAIN rose by {corner.delta[side]['retrain']} for {len(rounds)}")
+    if corner.delta["b"]["nak_sent"] < len(rounds):
+        problems.append(f"b started {corner.delta['b']['nak_sent']} naks for {len(rounds)} damaged flits")
+    corner.done(problems)
+
+
+@cocotb.test()
+async def lane_fail_det_pending(dut):
+    """A mapped lane from a fails while messages are pending both ways: repaired, none lost or early."""
+    corner = Corner(dut, 481, 60000)
+    env = corner.env
+    await corner.start()
+    env.log.info("lane 5 from a fails at cycle %d with %d messages pending", env.cycles["a"],
+                 corner.model.outstanding())
+    if corner.model.outstanding():
+        cover(env, "lane_fail_det_pending")
+    env.channel["a"].fail_lane(5, "stuck0")
+    await env.wait_cycles(3000)
+    await wait_active(env)
+    await env.wait_cycles(2000)
+    problems = await corner.finish()
+    late = sum(corner.model.late.values())
+    env.log.info("%d messages released late and flagged", late)
+    cover(env, "det_late_after_repair", late)
+    for side in SIDES:
+        if corner.delta[side]["retrain"] != 1:
+            problems.append(f"{side} STAT_RETRAIN rose by {corner.delta[side]['retrain']} for one repair")
+    if corner.delta["b"]["repair"] != 1 or corner.delta["a"]["repair"]:
+        problems.append(f"STAT_REPAIR rose by {corner.delta['a']['repair']} on a and "
+                        f"{corner.delta['b']['repair']} on b for a lane lost from a to b")
+    if corner.delta["a"]["timeout"] > 1:
+        problems.append(f"a counts {corner.delta['a']['timeout']} replay timeouts")
+    corner.done(problems)
+
+
+@cocotb.test()
+async def lost_ack_timeout(dut):
+    """Every word from b to a damaged for 300 words: a loses its acks and must time out and replay."""
+    corner = Corner(dut, 491, 60000)
+    env = corner.env
+    await corner.start()
+    env.channel["b"].burst_at(300)
+    await env.wait_cycles(3000)
+    problems = await corner.finish()
+    cover(env, "lost_ack_replay_timeout")
+    timeouts = corner.delta["a"]["timeout"]
+    if timeouts < 1:
+        problems.append("a counts no replay timeout with its acks lost for 300 words")
+    for side in SIDES:
+        problems += check_error_stats(env, side, corner.delta, corner.monitors, allow_timeouts=8)
+    if corner.delta["a"]["crc_err"] < 100:
+        problems.append(f"a counts {corner.delta['a']['crc_err']} CRC errors for 300 damaged words")
+    corner.done(problems)

@@ -1,0 +1,42 @@
+"""Deterministic class under load, changes of L, time sync and steps, corner cases and the remote window."""
+import pytest
+
+from abd_tb_det import run_case
+
+COMMIT_REASON = ("commits of L in mid-traffic follow the changed rules (release time in the header, the "
+                 "sender's L, the port closed after a lowering), which the design does not implement yet")
+
+
+def test_top_det_load_16():
+    run_case("tb_det_load", "det_load_16")
+
+
+def test_top_det_load_8():
+    run_case("tb_det_load", "det_load_8")
+
+
+def test_top_det_load_ppm():
+    run_case("tb_det_load", "det_load_ppm")
+
+
+@pytest.mark.xfail(reason=COMMIT_REASON, strict=False)
+def test_top_det_commit():
+    run_case("tb_det_commit", "det_commit")
+
+
+def test_top_time_hold():
+    run_case("tb_time_hold", "time_hold")
+
+
+def test_top_time_step_events():
+    run_case("tb_time_step", "time_step_events")
+
+
+@pytest.mark.parametrize("case", ["seq_wrap_replay", "nak_during_retrain", "lane_fail_det_pending",
+                                  "lost_ack_timeout"])
+def test_top_det_corner(case):
+    run_case("tb_det_corners", case)
+
+
+def test_top_remote_registers():
+    run_case("tb_remote_regs", "remote_registers")
