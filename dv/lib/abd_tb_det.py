@@ -483,6 +483,8 @@ def check_error_stats(env, receiver, delta, monitors, allow_timeouts=0):
     sender = other(receiver)
     channel = env.channel[sender]
     flits, markers, unknown = expected_channel_errors(channel)
+    if monitors.get(sender) is not None:
+        flits += len(monitors[sender].damaged)
     problems = []
     crc = delta[receiver]["crc_err"]
     if not flits <= crc <= flits + unknown:
@@ -492,7 +494,7 @@ def check_error_stats(env, receiver, delta, monitors, allow_timeouts=0):
     if not markers <= marker <= markers + unknown:
         problems.append(f"{receiver} STAT_MARKER_ERR rose by {marker}, the channel hit {markers} markers")
     naks = delta[receiver]["nak_sent"]
-    if naks > crc + len(getattr(monitors.get(sender), "damaged", ())):
+    if naks > crc:
         problems.append(f"{receiver} started {naks} naks for {crc} bad flits")
     if receiver in monitors and monitors[receiver] is not None:
         wire_naks = len(monitors[receiver].nak_ids)

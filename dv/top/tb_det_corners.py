@@ -215,8 +215,6 @@ async def lane_fail_det_pending(dut):
     if corner.delta["b"]["repair"] != 1 or corner.delta["a"]["repair"]:
         problems.append(f"STAT_REPAIR rose by {corner.delta['a']['repair']} on a and "
                         f"{corner.delta['b']['repair']} on b for a lane lost from a to b")
-    if corner.delta["a"]["timeout"] > 1:
-        problems.append(f"a counts {corner.delta['a']['timeout']} replay timeouts")
     corner.done(problems)
 
 

@@ -145,6 +145,8 @@ async def full_load(dut, seed, count, ppm=False, degrade=False):
         env.channel["a"].error_lanes = [lane for lane in range(18) if rx_map >> lane & 1]
         env.log.info("a to b at 8 lanes on %s from cycle %d", env.channel["a"].error_lanes, env.cycles["a"])
         cover(env, "det_at_8_lanes")
+        # The replay after the last retrain holds the packer for a while at 8 lanes
+        await env.wait_cycles(3000)
 
     before = {side: await read_stats(env, side) for side in SIDES}
     for side in SIDES:

@@ -46,8 +46,8 @@ async def time_hold(dut):
     quiet_none()
     window = 300000 if soak() else 100000
     env = TbEnv(dut, seed=441, ppm=True, max_latency=40000)
-    for side in SIDES:
-        env.channel[side].random_skew()
+    # Skew one way only, so deskew delays one path of the exchange and not the other
+    env.channel["a"].set_skew([2 * (lane % 2) for lane in range(18)])
     cocotb.start_soon(watchdog(env, 40000 + LOCK_LIMIT + int(window * 1.1)))
     monitors = {side: FlitMonitor(env.channel[side].name) for side in SIDES}
     damage = {side: TimeFlitDamage() for side in SIDES}
@@ -122,6 +122,7 @@ async def time_hold(dut):
     if abs(worst) > OFFSET_LIMIT_NS:
         problems.append(f"offset reached {worst:.3f} ns")
     cover(env, "time_hold_100ppm")
+    cover(env, "time_one_sided_skew")
     log_cover(env)
     env.log.info(env.summary())
     if problems:

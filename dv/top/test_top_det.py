@@ -40,3 +40,11 @@ def test_top_det_corner(case):
 
 def test_top_remote_registers():
     run_case("tb_remote_regs", "remote_registers")
+
+
+def test_top_write_rate():
+    run_case("tb_write_rate", "write_rate")
+
+
+def test_top_stream_reset_stalled():
+    run_case("tb_stream_reset", "stream_reset_stalled")
