@@ -274,6 +274,7 @@ class DetModel:
         self.wrong_l_rate = 0
         self.serial = Counter()
         self.context = None
+        self.last_release = {}
 
     def accept(self, sender, data, edge, instant):
         level = self.commit[sender].level_for(edge)
@@ -283,6 +284,12 @@ class DetModel:
                            f"inside the closed window after a lowering of L")
         launch = -(-self.time.value_at(instant) // UNIT)
         release = launch + UNITS_PER_CYCLE * level
+        # A message due before one accepted earlier would wait behind it in the release FIFO
+        if release < self.last_release.get(sender, release):
+            self.env._fail(f"{sender}: message accepted at edge {edge} with L {level} is due "
+                           f"{(self.last_release[sender] - release) / UNITS_PER_CYCLE:.1f} cycles before "
+                           f"the one accepted before it")
+        self.last_release[sender] = release
         release_fs = self.time.instant_of(release * UNIT)
         receiver = other(sender)
         self.expected[receiver].append(DetExpect(data, edge, instant, level, launch, release, release_fs,

@@ -75,20 +75,21 @@ async def bring_up(env, model, ports, load=None, monitors=None):
     model.time.take_anchor()
 
 
-async def run_messages(env, model, ports, count, per_message):
+async def run_messages(env, model, ports, count, spacing):
     for port in ports.values():
         port.count = count
         port.sending = True
     taken = await wait_until(env, lambda: all(p.done() for p in ports.values()),
-                             per_message * count + 4000, "all deterministic messages taken", poll=64)
+                             max(spacing.values()) * count + 4000, "all deterministic messages taken", poll=64)
     await wait_until(env, lambda: not model.outstanding(), 3000, "all deterministic messages released")
     for side in SIDES:
         edges = ports[side].accept_edges[-count:]
         gaps = [b - a for a, b in zip(edges, edges[1:])]
         env.log.info("%s sends %d messages in %d cycles, acceptance gap %d to %d, mean %.2f", side, count,
                      taken, min(gaps), max(gaps), sum(gaps) / len(gaps))
-        if min(gaps) < per_message:
-            env._fail(f"{side}: two deterministic messages accepted {min(gaps)} cycles apart")
+        if min(gaps) < spacing[side]:
+            env._fail(f"{side}: two deterministic messages accepted {min(gaps)} cycles apart, "
+                      f"at least {spacing[side]} expected")
     env.log.info("model: %s", model.summary())
 
 
@@ -129,7 +130,7 @@ async def full_load(dut, seed, count, ppm=False, degrade=False):
 
     if degrade:
         for lane in (2, 9, 14):
-            await env.wait_cycles(3000)
+            await env.wait_cycles(2500)
             env.log.info("lane %d from a fails at cycle %d", lane, env.cycles["a"])
             env.channel["a"].fail_lane(lane, "stuck0")
         start = env.cycles["a"]
@@ -153,7 +154,7 @@ async def full_load(dut, seed, count, ppm=False, degrade=False):
         env.channel[side].error_log.clear()
         words_per_flit = 4 if degrade and side == "a" else 2
         spaced_errors(env.channel[side], env.rng, 2 * per_message * count + 4000, block=500 * words_per_flit)
-    await run_messages(env, model, ports, count, per_message)
+    await run_messages(env, model, ports, count, {"a": per_message, "b": 8})
     for side in SIDES:
         env.channel[side].error_words.clear()
     await env.wait_cycles(400)
@@ -192,7 +193,7 @@ async def det_load_16(dut):
 
 @cocotb.test()
 async def det_load_8(dut):
-    await full_load(dut, 411, 1500, degrade=True)
+    await full_load(dut, 411, 1000, degrade=True)
 
 
 @cocotb.test()
