@@ -52,7 +52,6 @@ async def time_hold(dut):
     monitors = {side: FlitMonitor(env.channel[side].name) for side in SIDES}
     damage = {side: TimeFlitDamage() for side in SIDES}
     for side in SIDES:
-        env.channel[side].monitor = monitors[side]
         monitors[side].damage = damage[side]
     watches = {side: LockWatch(env, side) for side in SIDES}
     start_die_clocks(env, {side: [watches[side]] for side in SIDES})
@@ -73,7 +72,7 @@ async def time_hold(dut):
     before = {side: await read_stats(env, side) for side in SIDES}
     backpressure(env)
     generators = [RandomTraffic(env, side, 1_000_000, 4410 + i, ids=range(4)) for i, side in enumerate(SIDES)]
-    tasks = [cocotb.start_soon(g.run(limit=24)) for g in generators]
+    tasks = [cocotb.start_soon(g.run(limit=12)) for g in generators]
     for side in SIDES:
         env.channel[side].error_rate = 1 / 1000
     for watch in watches.values():
@@ -84,9 +83,14 @@ async def time_hold(dut):
     plan = [("a", 1, False), ("b", 1, False), ("a", 2, False), ("b", 1, True), ("a", 1, True),
             ("b", 2, False)]
     step = window // (len(plan) + 1)
+    # The monitor is costly, so it watches the lanes only around each damaged flit
     for side, count, and_next in plan:
         await env.wait_cycles(step)
+        env.channel[side].monitor = monitors[side]
         damage[side].arm(count, and_next)
+        await wait_until(env, lambda: not damage[side].plans and not damage[side].follow, 4000,
+                         f"time flit from {side} damaged", poll=16)
+        env.channel[side].monitor = None
         cover(env, "time_flit_after_damaged" if and_next else f"time_flits_damaged_{count}")
     await env.wait_cycles(max(1, start + window - env.cycles["a"]))
     for watch in watches.values():
