@@ -137,7 +137,7 @@ shared machine, which ran the testbench at 220 to 460 cycles a second.
 +---------------------------------------------+------------------------------------+----------------------------+
 | Time lock after link up, 100 ppm            | 1,307 cycles                       | test_top_time_hold         |
 +---------------------------------------------+------------------------------------+----------------------------+
-| Offset between the dies over 100,000        | -0.73 to +1.50 ns                  | test_top_time_hold         |
+| Offset between the dies over 100,000        | -0.94 to +1.50 ns                  | test_top_time_hold         |
 | cycles, traffic, errors, damaged time flits |                                    |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
 | Slave following a master step or set        | 102 to 269 cycles                  | test_top_time_step_events  |
