@@ -130,8 +130,8 @@ shared machine, which ran the testbench at 220 to 460 cycles a second.
 | load, 16 lanes                              | each way, none late, 80 CRC errors |                            |
 |                                             | each way, smallest slack 25 cycles |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
-| The same at 8 lanes from a to b             | 96 cycles for every message, none  | test_top_det_load_8        |
-|                                             | late, smallest slack 9 cycles      |                            |
+| The same at 8 lanes from a to b, 1,000      | 96 cycles for every message, none  | test_top_det_load_8        |
+| messages each way                           | late, smallest slack 11 cycles     |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
 | Release against the model, 100 ppm          | -1 to +1 cycle, none late          | test_top_det_load_ppm      |
 +---------------------------------------------+------------------------------------+----------------------------+

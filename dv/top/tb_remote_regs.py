@@ -45,10 +45,12 @@ async def expect_ok(env, side, address, value=None, expected=None):
 class CounterWatch:
     """Polls a counter of one die and counts the times it falls, which only a clear does."""
 
-    def __init__(self, env, side, address):
+    def __init__(self, env, side, address, extra=None):
         self.env = env
         self.side = side
         self.address = address
+        self.extra = extra
+        self.extra_values = []
         self.falls = []
         self.running = True
 
@@ -60,6 +62,8 @@ class CounterWatch:
             if value < last:
                 self.falls.append((self.env.cycles[self.side], last, value))
             last = value
+            if self.extra is not None and not self.falls:
+                self.extra_values.append(await self.env.read_reg(self.side, self.extra))
 
 
 async def cut(env, line, start, length):
@@ -69,10 +73,15 @@ async def cut(env, line, start, length):
     line.value = 0
 
 
-async def clear_once(env, side, cut_line, cut_start, cut_length, what):
-    """A remote STAT_CLEAR with one sideband frame cut: the far die must clear exactly once."""
+async def clear_once(env, side, cut_line, cut_start, cut_length, what, damaged_at=None):
+    """A remote STAT_CLEAR with one sideband frame cut: the far die must clear exactly once.
+
+    With ``damaged_at`` the cut frame reaches that die damaged, and its STAT_SB_ERR
+    must count it before the resend clears the counters.
+    """
     far = other(side)
-    watch = CounterWatch(env, far, R_STAT_FLITS)
+    # The far die's counters are read by one coroutine only, because the APB master is shared
+    watch = CounterWatch(env, far, R_STAT_FLITS, extra=R_STAT_SB_ERR if damaged_at == far else None)
     task = cocotb.start_soon(watch.run())
     await env.wait_cycles(100)
     cutter = cocotb.start_soon(cut(env, cut_line, cut_start, cut_length))
@@ -84,6 +93,11 @@ async def clear_once(env, side, cut_line, cut_start, cut_length, what):
     env.log.info("remote STAT_CLEAR from %s, %s: %d cycles, far counter fell %s", side, what, cycles, watch.falls)
     if len(watch.falls) != 1:
         env._fail(f"remote STAT_CLEAR from {side} with {what}: the far counter fell {len(watch.falls)} times")
+    if watch.extra is not None:
+        counted = max(watch.extra_values) - watch.extra_values[0]
+        env.log.info("%s counts %d damaged sideband frames before the clear", far, counted)
+        if counted != 1:
+            env._fail(f"{far}: STAT_SB_ERR rose by {counted} for one damaged request")
     return cycles
 
 
@@ -133,13 +147,10 @@ async def remote_registers(dut):
     await env.wait_cycles(3000)
 
     # A lost reply and a corrupted request: the resend must not clear twice
-    sb_before = {side: await env.read_reg(side, R_STAT_SB_ERR) for side in SIDES}
     await clear_once(env, "a", dut.sb_cut_ba, FRAME_CYCLES - 40, FRAME_CYCLES + 120, "its reply lost")
     cover(env, "remote_reply_lost_runs_once")
-    await clear_once(env, "b", dut.sb_cut_ba, 12 * 4, 24 * 4, "its request corrupted")
+    await clear_once(env, "b", dut.sb_cut_ba, 12 * 4, 24 * 4, "its request corrupted", damaged_at="a")
     cover(env, "remote_request_corrupted")
-    sb_after = {side: await env.read_reg(side, R_STAT_SB_ERR) for side in SIDES}
-    env.log.info("STAT_SB_ERR before %s after %s", sb_before, sb_after)
 
     for generator in generators:
         generator.count = generator.queued
