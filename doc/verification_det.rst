@@ -112,8 +112,8 @@ initial state with every bound checker and a cycle watchdog.
 | test_top_write_rate         | 600 writes of 256 bytes from a alone, steady rate against   |
 |                             | the 64 bytes a cycle of the W port.                         |
 +-----------------------------+-------------------------------------------------------------+
-| test_top_stream_reset_      | b's stream consumer stalled until its buffers are full,     |
-| stalled                     | then a reset alone. Messages b held come out in order,      |
+| test_top_stream_reset       | b's stream consumer stalled until its buffers are full,     |
+|                             | then a reset alone. Messages b held come out in order,      |
 |                             | then every message sent after the reset, none lost.         |
 +-----------------------------+-------------------------------------------------------------+
 

@@ -48,5 +48,5 @@ def test_top_write_rate():
     run_case("tb_write_rate", "write_rate")
 
 
-def test_top_stream_reset_stalled():
+def test_top_stream_reset():
     run_case("tb_stream_reset", "stream_reset_stalled")
