@@ -212,6 +212,14 @@ async def lane_fail_det_pending(dut):
     for side in SIDES:
         if corner.delta[side]["retrain"] != 1:
             problems.append(f"{side} STAT_RETRAIN rose by {corner.delta[side]['retrain']} for one repair")
+    # Each sender replays once per nak it saw, once per timeout and at most once after the retrain
+    for side in SIDES:
+        naks = len(corner.monitors[other(side)].nak_ids)
+        extra = corner.delta[side]["replay"] - naks - corner.delta[side]["timeout"]
+        if corner.delta[other(side)]["nak_sent"] != naks or extra not in (0, 1):
+            problems.append(f"{side}: {corner.delta[side]['replay']} replays and {corner.delta[side]['timeout']} "
+                            f"timeouts for {naks} naks on the far lanes, which counted "
+                            f"{corner.delta[other(side)]['nak_sent']}")
     if corner.delta["b"]["repair"] != 1 or corner.delta["a"]["repair"]:
         problems.append(f"STAT_REPAIR rose by {corner.delta['a']['repair']} on a and "
                         f"{corner.delta['b']['repair']} on b for a lane lost from a to b")
