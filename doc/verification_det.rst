@@ -70,6 +70,11 @@ initial state with every bound checker and a cycle watchdog.
 | test_top_det_load_8         | The same after three lanes from a fail under load, so a to  |
 |                             | b runs at 8 lanes. 1,000 messages each way.                 |
 +-----------------------------+-------------------------------------------------------------+
+| test_top_det_load_clustered | 2,500 messages each way under the same load with errors at  |
+|                             | random words, so two can fall within one replay window. A   |
+|                             | message may then be late, only with its flag, and every     |
+|                             | late one is counted in STAT_DET_LATE.                       |
++-----------------------------+-------------------------------------------------------------+
 | test_top_det_load_ppm       | The same load with die b's clock 100 ppm slower, 3,000      |
 |                             | messages each way, every release within one cycle.          |
 +-----------------------------+-------------------------------------------------------------+
@@ -133,6 +138,10 @@ shared machine, which ran the testbench at 220 to 460 cycles a second.
 | The same at 8 lanes from a to b, 1,000      | 96 cycles for every message, none  | test_top_det_load_8        |
 | messages each way                           | late, smallest slack 11 cycles     |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
+| Errors at random words, 2,500 messages each | 6 of 2,500 messages from b late by | test_top_det_load_clustered|
+| way, 22 and 17 flits hit                    | 5 to 15 cycles, flagged and        |                            |
+|                                             | counted, none from a               |                            |
++---------------------------------------------+------------------------------------+----------------------------+
 | Release against the model, 100 ppm          | -1 to +1 cycle, none late          | test_top_det_load_ppm      |
 +---------------------------------------------+------------------------------------+----------------------------+
 | Time lock after link up, 100 ppm            | 1,307 cycles                       | test_top_time_hold         |
@@ -163,7 +172,8 @@ on b. ``test_top_write_rate`` is an expected failure: writes alone reach about
 Not covered
 -----------
 
-Errors closer together than one replay window are not part of the load tests.
+Errors closer together than one replay window are left out of the zero-variation
+tests and covered only by ``test_top_det_load_clustered``.
 The 100 ppm load test runs 3,000 messages rather than 10,000 to stay within
 the time budget. The flit monitor does not follow 8-lane frames, so the 8-lane
 test checks only that the CRC count does not exceed the errors injected.

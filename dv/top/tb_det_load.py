@@ -109,14 +109,14 @@ def check_det_stats(env, model, delta, slack, level=DET_L_DEFAULT):
     return problems
 
 
-async def full_load(dut, seed, count, ppm=False, degrade=False):
+async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False):
     quiet_none()
     env = TbEnv(dut, seed=seed, ppm=ppm, max_latency=60000)
     for side in SIDES:
         env.channel[side].random_skew()
     per_message = 16 if degrade else 8
     cocotb.start_soon(watchdog(env, 60000 + 14 * per_message * count + (60000 if degrade else 0)))
-    model = DetModel(env, master="a", tolerance=1 if ppm else 0)
+    model = DetModel(env, master="a", tolerance=1 if ppm else 0, lenient=clustered)
     ports = {side: DetPort(env, side, model, count, seed * 100 + i) for i, side in enumerate(SIDES)}
     load = Load(env, seed)
     monitors = {}
@@ -153,10 +153,15 @@ async def full_load(dut, seed, count, ppm=False, degrade=False):
     for side in SIDES:
         env.channel[side].error_log.clear()
         words_per_flit = 4 if degrade and side == "a" else 2
-        spaced_errors(env.channel[side], env.rng, 2 * per_message * count + 4000, block=500 * words_per_flit)
+        if clustered:
+            env.channel[side].error_rate = 1 / (500 * words_per_flit)
+        else:
+            spaced_errors(env.channel[side], env.rng, 2 * per_message * count + 4000,
+                          block=500 * words_per_flit)
     await run_messages(env, model, ports, count, {"a": per_message, "b": 8})
     for side in SIDES:
         env.channel[side].error_words.clear()
+        env.channel[side].error_rate = 0
     await env.wait_cycles(400)
     after = {side: await read_stats(env, side) for side in SIDES}
     await load.stop()
@@ -171,7 +176,7 @@ async def full_load(dut, seed, count, ppm=False, degrade=False):
     problems = check_det_stats(env, model, delta, slack)
     for side in SIDES:
         if not degrade:
-            problems += check_error_stats(env, side, delta, monitors)
+            problems += check_error_stats(env, side, delta, monitors, allow_timeouts=2 if clustered else 0)
         elif delta[side]["crc_err"] > env.channel[other(side)].errors_injected:
             problems.append(f"{side} counts {delta[side]['crc_err']} CRC errors for "
                             f"{env.channel[other(side)].errors_injected} bit errors")
@@ -179,6 +184,8 @@ async def full_load(dut, seed, count, ppm=False, degrade=False):
             problems.append(f"{side}: {delta[side]['retrain']} retrains, {delta[side]['repair']} repairs")
         cover(env, "det_crc_errors", delta[side]["crc_err"])
     cover(env, "det_full_load_ppm" if ppm else "det_full_load_shared")
+    if clustered:
+        cover(env, "det_late_after_close_errors", sum(model.late.values()))
     log_cover(env)
     spread = {side: sorted(model.deviation[side]) for side in SIDES}
     env.log.info("release deviation from the model's cycle: %s", spread)
@@ -194,6 +201,12 @@ async def det_load_16(dut):
 @cocotb.test()
 async def det_load_8(dut):
     await full_load(dut, 411, 1000, degrade=True)
+
+
+@cocotb.test()
+async def det_load_random_errors(dut):
+    """Errors at random words, so two can fall in one replay window: late only with the flag."""
+    await full_load(dut, 461, 2500, clustered=True)
 
 
 @cocotb.test()
