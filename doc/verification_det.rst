@@ -82,7 +82,9 @@ initial state with every bound checker and a cycle watchdog.
 |                             | 200 and 96 (two of them 100 cycles apart) and to 64, 255,   |
 |                             | 120, 32 and 96. No message early, none on time but flagged  |
 |                             | late, every message on its own L, the port closed after a   |
-|                             | lowering, ``DET_L[15:8]`` showing the new L.                |
+|                             | lowering, ``DET_L[15:8]`` showing the new L. Two more cases |
+|                             | lower L twice back to back (255, 100, 32) and go from 255   |
+|                             | to 32 with the clocks 100 ppm apart.                        |
 +-----------------------------+-------------------------------------------------------------+
 | test_top_time_hold          | Clocks 100 ppm apart, skew on one direction only. Lock      |
 |                             | within 20,000 cycles of link up, then 100,000 cycles of     |

@@ -237,6 +237,14 @@ class CommitWatch:
                 level = value
         return level
 
+    def level_at(self, edge):
+        """The L a message accepted at ``edge`` was sent under, from the commit history."""
+        level = DET_L_DEFAULT
+        for when, _, after in self.commits:
+            if when <= edge:
+                level = after
+        return level
+
     def closed(self, edge):
         """A lowering from L1 to L2 closes the send queue for L1 - L2 cycles."""
         for when, before, after in self.commits:

@@ -12,6 +12,16 @@ PLAN = {
     "a": [(600, 150), (1300, 40), (2000, 255), (2900, 32), (3000, 200), (3700, 96)],
     "b": [(950, 64), (1650, 255), (2500, 120), (3300, 32), (4000, 96)],
 }
+# Two lowerings back to back: the second must not open the port before the first allows
+BACK_TO_BACK = {
+    "a": [(600, 255), (1400, 100), (1400, 32), (2200, 96)],
+    "b": [(700, 255), (1500, 100), (1500, 32), (2300, 96)],
+}
+# From the largest L to the smallest in mid-traffic
+EXTREMES = {
+    "a": [(600, 255), (1500, 32), (2400, 96)],
+    "b": [(800, 255), (1700, 32), (2600, 96)],
+}
 # Below this L a message may miss its cycle under load, and must then be flagged late
 TIGHT_L = 48
 
@@ -36,34 +46,34 @@ async def commit(env, model, side, level, results):
         cover(env, f"det_commit_to_{level}")
 
 
-async def run_plan(env, model, side, start, results):
-    for at, level in PLAN[side]:
+async def run_plan(env, model, side, start, results, plan):
+    for at, level in plan[side]:
         await env.wait_cycles(max(1, start + at - env.cycles["a"]))
         await commit(env, model, side, level, results)
 
 
-@cocotb.test()
-async def det_commit(dut):
+async def commits(dut, seed, plan, ppm=False):
     quiet_none()
-    env = TbEnv(dut, seed=431, max_latency=40000)
+    env = TbEnv(dut, seed=seed, ppm=ppm, max_latency=40000)
     for side in SIDES:
         env.channel[side].random_skew()
     cocotb.start_soon(watchdog(env, 40000))
-    model = CommitModel(env, master="a")
-    ports = {side: DetPort(env, side, model, 1_000_000, 4310 + i) for i, side in enumerate(SIDES)}
+    model = CommitModel(env, master="a", tolerance=1 if ppm else 0)
+    ports = {side: DetPort(env, side, model, 1_000_000, seed * 10 + i) for i, side in enumerate(SIDES)}
     await bring_up(env, model, ports)
     before = {side: await read_stats(env, side) for side in SIDES}
 
     backpressure(env)
-    generators = [RandomTraffic(env, side, 1_000_000, 4320 + i, ids=range(4)) for i, side in enumerate(SIDES)]
+    generators = [RandomTraffic(env, side, 1_000_000, seed * 10 + 5 + i, ids=range(4))
+                  for i, side in enumerate(SIDES)]
     tasks = [cocotb.start_soon(g.run(limit=40)) for g in generators]
     for port in ports.values():
         port.sending = True
     start = env.cycles["a"]
     results = []
-    plans = [cocotb.start_soon(run_plan(env, model, side, start, results)) for side in SIDES]
-    for plan in plans:
-        await plan
+    plans = [cocotb.start_soon(run_plan(env, model, side, start, results, plan)) for side in SIDES]
+    for task in plans:
+        await task
     await env.wait_cycles(800)
     for port in ports.values():
         port.count = port.sent
@@ -88,7 +98,8 @@ async def det_commit(dut):
             window = previous - level
             last = max((e for e in edges if e < when), default=when - 8)
             first = min((e for e in edges if e >= when), default=None)
-            opens = max(when + window, last + 8)
+            # Open again once the hold is over and a new message would be due after the last one
+            opens = max(when + window, last + 8 + model.commit[side].level_at(last) - level)
             env.log.info("%s: L %d to %d at edge %d, last accept %d, first after %s, port due open at %d",
                          side, previous, level, when, last, first, opens)
             if first is None or first > opens + 8:
@@ -101,3 +112,18 @@ async def det_commit(dut):
     log_cover(env)
     if problems:
         env._fail("; ".join(problems))
+
+
+@cocotb.test()
+async def det_commit(dut):
+    await commits(dut, 431, PLAN)
+
+
+@cocotb.test()
+async def det_commit_back_to_back(dut):
+    await commits(dut, 433, BACK_TO_BACK)
+
+
+@cocotb.test()
+async def det_commit_ppm(dut):
+    await commits(dut, 435, EXTREMES, ppm=True)

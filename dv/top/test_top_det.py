@@ -24,8 +24,9 @@ def test_top_det_load_ppm():
 
 
 @pytest.mark.xfail(reason=COMMIT_REASON, strict=False)
-def test_top_det_commit():
-    run_case("tb_det_commit", "det_commit")
+@pytest.mark.parametrize("case", ["det_commit", "det_commit_back_to_back", "det_commit_ppm"])
+def test_top_det_commit(case):
+    run_case("tb_det_commit", case)
 
 
 def test_top_time_hold():
