@@ -13,6 +13,7 @@ from cocotbext.axi import AxiBus, AxiRam
 from abd_tb_axi import (FIXED, INCR, WRAP, AxiHost, Burst, FarMemory, Sig, fill_write,
                         random_legal_burst)
 from abd_tb_channel import LaneChannel, ReadyGaps
+from abd_tb_cover import cover
 from abd_tb_model import SIDES, AddressBook, RefModel, other
 
 PERIOD_FS = 3_000_000
@@ -207,6 +208,7 @@ class TbEnv:
     # Reset of one die alone
     async def reset_die(self, side, cycles=16, survivor_window=20000):
         self.reset_count[side] += 1
+        cover(f"reset_{side}_alone")
         survivor_cycle = self.hosts[other(side)].cycle
         self.model.flush(side, self.hosts, survivor_cycle + survivor_window)
         self.reset_n[side].value = 0

@@ -2,6 +2,8 @@
 import zlib
 from functools import lru_cache
 
+from abd_tb_cover import cover
+
 LANES = 18
 LANE_BITS = 64
 LANE_MASK = (1 << LANE_BITS) - 1
@@ -160,6 +162,7 @@ class FlitMonitor:
             self.seq_sent += 1
             if self.last_seq is not None and fields["seq"] != (self.last_seq + 1) & 0xFF:
                 self.rewinds += 1
+                cover("replay_rewind")
             self.last_seq = fields["seq"]
         elif kind == KIND_NULL:
             self.null_sent += 1

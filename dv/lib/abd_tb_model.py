@@ -2,6 +2,7 @@
 from collections import Counter, deque
 
 from abd_tb_axi import (BUS_BYTES, OKAY, SLVERR, RESP_NAMES, beat_lanes, lane_mask)
+from abd_tb_cover import CoverCounter
 
 SIDES = ("a", "b")
 
@@ -43,7 +44,7 @@ class RefModel:
         self.flush_events = 0
         self.latencies = {side: [] for side in SIDES}
         self.on_done = lambda item: None
-        self.coverage = Counter()
+        self.coverage = CoverCounter()
         self.peak = Counter()
         self.tracked = {side: True for side in SIDES}
         self.cycles_per_beat = 4

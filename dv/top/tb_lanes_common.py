@@ -3,6 +3,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from abd_tb_channel import LANE_BITS, LANE_MASK, LANES
+from abd_tb_cover import cover
 from abd_tb_env import SIDES, TbEnv
 from abd_tb_flit import KIND_SEQ, FlitMonitor, looks_like_marker
 
@@ -111,6 +112,9 @@ class LinkEnv(TbEnv):
             problems.append(f"STATUS of {sender} transmit reversed, expected {reverse}")
         if problems:
             self._fail("; ".join(problems))
+        cover("lanes_8" if width8 else "lanes_16")
+        if reverse:
+            cover("lanes_reversed")
 
     async def check_links(self, dead, reverse):
         """Both directions, with ``dead`` and ``reverse`` keyed by sending die."""
