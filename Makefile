@@ -36,8 +36,12 @@ elab:
 	mkdir -p build
 	yosys -q -l build/elab.log -s syn/elab.ys
 
+# Every test build carries coverage counters, and each run leaves its data in build/coverage
 test:
-	cd dv && $(PYTHON) -m pytest -n $(JOBS) -q -p no:cacheprovider .
+	rm -rf build/coverage
+	mkdir -p build/coverage
+	cd dv && ABD_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q -p no:cacheprovider .
+	touch build/coverage/complete
 
 model:
 	$(MAKE) -C dv/model
@@ -51,7 +55,11 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
-coverage formal:
+coverage:
+	@if [ ! -f build/coverage/complete ]; then $(MAKE) test; fi
+	$(PYTHON) dv/coverage/check_coverage.py
+
+formal:
 	@echo "$@: not built yet, see README known issues"; exit 1
 
 clean:

@@ -6,6 +6,28 @@ from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
+COVERAGE_DIR = ROOT / "build" / "coverage"
+
+
+def coverage_on():
+    """make test sets ABD_COVERAGE, so every build carries line and cover-property counters."""
+    return bool(os.environ.get("ABD_COVERAGE"))
+
+
+def coverage_build_args():
+    return ["--coverage-line", "--coverage-user"] if coverage_on() else []
+
+
+def coverage_plusargs(build_name, test_module, testcase=None):
+    """Data file of one run, announced first so that make coverage misses no lost file."""
+    if not coverage_on():
+        return []
+    name = f"{build_name}.{test_module}.{testcase or 'all'}"
+    announced = COVERAGE_DIR / "runs"
+    announced.mkdir(parents=True, exist_ok=True)
+    (COVERAGE_DIR / "data").mkdir(exist_ok=True)
+    (announced / name).touch()
+    return [f"+verilator+coverage+file+{COVERAGE_DIR / 'data' / (name + '.dat')}"]
 
 
 def read_filelist(name):
@@ -41,7 +63,7 @@ def run(toplevel, test_module, filelists, test_dir, build_name,
         parameters=parameters or {},
         build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                     "--x-assign", "unique", "--x-initial", "unique",
-                    "-O2", *extra_args],
+                    "-O2", *coverage_build_args(), *extra_args],
         timescale=timescale,
         always=False,
     )
@@ -52,6 +74,7 @@ def run(toplevel, test_module, filelists, test_dir, build_name,
         build_dir=build_dir,
         seed=seed,
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs,
+                  *coverage_plusargs(build_name, test_module, testcase)],
         results_xml=str(build_dir / f"results_{test_module}.xml"),
     )

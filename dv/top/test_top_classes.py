@@ -34,7 +34,8 @@ def run_classes(testcase, seed=1):
         build_dir=build_dir,
         seed=seed,
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                  *abd_runner.coverage_plusargs(build_name, "tb_classes", testcase)],
         results_xml=str(build_dir / f"results_tb_classes_{testcase}.xml"),
     )
 

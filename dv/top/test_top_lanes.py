@@ -40,7 +40,8 @@ def run_lanes(test_module, testcase=None, seed=1):
         build_dir=build_dir,
         seed=seed,
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                  *abd_runner.coverage_plusargs(build_name, test_module, testcase)],
         results_xml=str(results),
     )
 
