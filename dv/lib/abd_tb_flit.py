@@ -87,6 +87,7 @@ class FlitMonitor:
         self.time_sent = 0
         self.nak_ids = []
         self.cycle = 0
+        self.slots = None
 
     def _logical(self, plain, order):
         out = 0
@@ -152,6 +153,8 @@ class FlitMonitor:
             beat1 = self._logical(plain, self.pending[1])
             self.pending = None
             self._record(header_fields(beat0 & LANE_MASK), beat_crc_ok(beat1))
+            if self.slots is not None and beat_crc_ok(beat1):
+                self.slots.flit(beat0, beat1, self.cycle)
         return word
 
     def _record(self, fields, second_ok):
