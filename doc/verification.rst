@@ -305,6 +305,58 @@ time and a cycle watchdog. The numbers are for the default run. Setting
 |                        | an encoder written from the lane specification.    |                                        |
 +------------------------+----------------------------------------------------+----------------------------------------+
 
+Rate tests
+~~~~~~~~~~
+
+The rate tests saturate the link and measure what arrives. They run on the
+lane testbench build and every one of them checks delivery as well as rate:
+the AXI scoreboard, each stream message once and in order, and each
+deterministic message once and in order.
+
+Payload efficiency is counted by the flit monitor on each transmitter. Its
+slot decoder follows the run map of every sequenced flit and counts the
+payload slots that the packing specification names (AW and AR messages, W
+data that is not strobe, R data, stream slots and the deterministic message
+in slot 14). Replayed copies are skipped, and a W slot is counted once the AW
+of its burst tells data from strobe slots. Payload is 16 bytes a slot over
+128 raw bytes a cycle, measured over 20,000 cycles after 4,000 cycles of
+warm-up. STAT_PAYLOAD over the same window must agree with the monitor to
+within 0.5% plus 30 slots, because the registers count at the packer and the
+monitor at the PHY. The decoder also fails the test on a run map or response
+stream that breaks the flit format.
+
+The decoder knows two formats. In the current one, run type 3 holds R data
+only and the descriptors ride in control runs. In the typed format, run type
+3 is the whole response stream and the decoder walks it with the FOLLOW count
+of each R descriptor. ``abd_tb_slots.FORMAT`` selects the format that the
+design sends.
+
+==========================  ===================================================
+Test                        Stimulus and target
+==========================  ===================================================
+test_lanes_efficiency       ``mixed``: AXI reads and writes of random legal
+                            sizes and burst types from both hosts, all four
+                            stream classes and deterministic messages at full
+                            rate both ways, die a the time master.
+                            ``axi_256``: 256-byte INCR reads and writes at
+                            random alignment both ways, nothing else. Payload
+                            at least 88% of raw in each direction.
+test_top_read_bandwidth     256-byte reads from a, far memory latency set so
+                            that one read takes 180 cycles (540 ns) from AR to
+                            the last R beat on an idle link, 64 outstanding.
+                            At least 21.3 GB/s at the host port, counted
+                            between completions in steady state.
+test_top_write_bandwidth    The same for 256-byte writes, AW to B.
+test_top_stream_rate        One stream class at a time, saturated from both
+                            dies, no PHY ready gaps. One message a cycle at the
+                            far master port over 3,000 cycles.
+test_top_stream_all         All four classes saturated from both dies until
+                            3,000 messages a class have been taken. Nothing
+                            lost or reordered, aggregate rate logged.
+==========================  ===================================================
+
+Results go to ``build/rate/*.txt``.
+
 Running
 -------
 

@@ -1,106 +1,119 @@
-"""Payload efficiency of AXI reads and writes of 256 bytes at random alignment in both directions."""
-import random
-from pathlib import Path
-
+"""Payload efficiency of a saturated link, from the flit monitors and the statistics registers."""
 import cocotb
 
-from abd_tb_axi import INCR, Burst, fill_write
+import tb_classes
 from abd_tb_env import SIDES, watchdog
+from abd_tb_rate import (AxiLoad, DetLoad, StreamLoad, efficiency_report, lock_time, pair,
+                         payload_monitors, read_payload_stats, step_loads, write_result)
 from tb_lanes_common import LinkEnv
 
 TARGET = 0.88
-RAW_BYTES_PER_CYCLE = 128
-SLOT_BYTES = 16
 WARM_UP = 4000
 WINDOW = 20000
-BASE = 0x10000
-SPAN = 0x80000
+
+# The monitor counts at the PHY and the registers at the packer, a few flits apart at the edges
+STAT_TOLERANCE = 0.005
 
 
-def burst_256(rng, write, ident):
-    """Four beats of 64 bytes from a random byte address, within one 4 KB page."""
-    while True:
-        addr = rng.randrange(BASE, BASE + SPAN - 320)
-        item = Burst(write, ident, addr, 4, 64, INCR)
-        if not item.crosses_4k():
-            break
-    if write:
-        fill_write(rng, item, sparse=0)
-    return item
-
-
-async def keep_busy(env, side, rng, state):
-    host = env.hosts[side]
-    while state["run"]:
-        if host.pending() >= 140:
-            await env.wait_cycles(4, side)
-            continue
-        item = burst_256(rng, rng.random() < 0.5, rng.randrange(16))
-        if env.try_queue(side, item):
-            state["queued"][side] += 1
-        else:
-            await env.wait_cycles(1, side)
-
-
-async def sample_outstanding(env, state):
-    while state["run"]:
-        for side in SIDES:
-            host = env.hosts[side]
-            state["samples"][side].append((host.reads_out, host.writes_out))
-        await env.wait_cycles(16)
-
-
-@cocotb.test()
-async def efficiency(dut):
-    seed = 361
-    env = LinkEnv(dut, seed=seed, max_latency=20000)
+async def efficiency(dut, name, seed, axi_kind, classes):
+    if classes:
+        tb_classes.quiet_except("m_stream_valid", "m_det_valid")
+    env = LinkEnv(dut, seed=seed, max_latency=30000)
     for side in SIDES:
         env.channel[side].random_skew()
-    cocotb.start_soon(watchdog(env, 150000))
+    monitors = payload_monitors(env)
+    cocotb.start_soon(watchdog(env, 200000))
     await env.start()
     for side in SIDES:
         far = env.far[side]
         far.ready_chance = 1.0
         far.latency = (2, 10)
+    if classes:
+        await env.apb["a"].write(tb_classes.R_CTRL, tb_classes.CTRL_TIME_MASTER)
     await env.wait_active(30000)
+    if classes:
+        await lock_time(env)
 
-    state = {"run": True, "queued": {side: 0 for side in SIDES}, "samples": {side: [] for side in SIDES}}
-    tasks = [cocotb.start_soon(keep_busy(env, side, random.Random(seed + i), state))
-             for i, side in enumerate(SIDES)]
+    # Saturating load on every source
+    axi = {side: AxiLoad(env, side, seed + i, kind=axi_kind) for i, side in enumerate(SIDES)}
+    tasks = [cocotb.start_soon(load.run()) for load in axi.values()]
+    streams = dets = None
+    if classes:
+        streams = pair({side: StreamLoad(env, side, range(4), seed * 3 + i) for i, side in enumerate(SIDES)})
+        dets = pair({side: DetLoad(env, side, seed * 5 + i) for i, side in enumerate(SIDES)})
+        for side in SIDES:
+            cocotb.start_soon(step_loads(env, side, [streams[side], dets[side]]))
     await env.wait_cycles(WARM_UP)
-    sampler = cocotb.start_soon(sample_outstanding(env, state))
-    start = {side: (await env.stats(side), env.cycles[side]) for side in SIDES}
+
+    start = {side: await read_payload_stats(env, side) for side in SIDES}
     await env.wait_cycles(WINDOW)
-    end = {side: (await env.stats(side), env.cycles[side]) for side in SIDES}
-    state["run"] = False
-    await sampler
+    end = {side: await read_payload_stats(env, side) for side in SIDES}
+
+    # Stop, drain and check everything
+    for load in axi.values():
+        load.running = False
     for task in tasks:
         await task
-    await env.drain(60000)
+    if classes:
+        for side in SIDES:
+            streams[side].sending = False
+            dets[side].sending = False
+    await env.drain(80000)
+    if classes:
+        limit = env.cycles["a"] + 20000
+        while any(streams[s].outstanding() or dets[s].outstanding() for s in SIDES):
+            if env.cycles["a"] > limit:
+                env._fail(f"stream or deterministic messages not delivered: "
+                          f"{[(streams[s].outstanding(), dets[s].outstanding()) for s in SIDES]}")
+            await env.wait_cycles(32)
     env.log.info(env.summary())
 
     lines = []
     short = []
+    problems = []
     for side in SIDES:
-        cycles = end[side][1] - start[side][1]
-        payload = end[side][0]["payload"] - start[side][0]["payload"]
-        flits = end[side][0]["flits"] - start[side][0]["flits"]
-        replays = end[side][0]["replay"] - start[side][0]["replay"]
-        share = payload * SLOT_BYTES / (RAW_BYTES_PER_CYCLE * cycles)
-        busy = 2 * flits / cycles
-        per_flit = payload / flits if flits else 0
-        lines.append(f"{side} to {'b' if side == 'a' else 'a'}: payload {share:.1%} of raw over {cycles} cycles, "
-                     f"{flits} sequenced flits ({busy:.1%} of cycles), {per_flit:.2f} payload slots a flit, "
-                     f"{replays} replays")
-        samples = state["samples"][side]
-        lines.append(f"{side} host: {sum(r for r, _ in samples) / len(samples):.1f} reads and "
-                     f"{sum(w for _, w in samples) / len(samples):.1f} writes outstanding on average")
-        if share < TARGET:
-            short.append(f"{side} {share:.1%}")
+        decoder = monitors[side].slots
+        first = start[side]["after"]
+        last = end[side]["before"]
+        report = efficiency_report(decoder, (start[side], end[side]), first, last)
+        busy = 2 * report["flits"] / report["cycles"]
+        lines.append(f"{side} to {'b' if side == 'a' else 'a'}: payload {report['share']:.1%} of raw over "
+                     f"{report['cycles']} cycles ({report['payload']} slots in {report['flits']} flits, "
+                     f"{report['payload'] / max(1, report['flits']):.2f} a flit, flits in {busy:.1%} of "
+                     f"cycles), registers {report['reg_share']:.1%} ({report['reg_payload']} slots, "
+                     f"STAT_FLITS {report['reg_flits']})")
+        lines.append(f"{side} slots: {decoder.summary()}")
+        if classes:
+            stream = streams[side]
+            lines.append(f"{side} sent {stream.sent} stream messages, {dets[side].sent} deterministic, "
+                         f"{dets[other_side(side)].late} released late")
+        if decoder.errors:
+            problems.append(f"{side}: flit decode: {'; '.join(decoder.errors[:4])}")
+        if abs(report["payload"] - report["reg_payload"]) > STAT_TOLERANCE * report["payload"] + 30:
+            problems.append(f"{side}: monitor counts {report['payload']} payload slots, STAT_PAYLOAD "
+                            f"{report['reg_payload']}")
+        if report["share"] < TARGET:
+            short.append(f"{side} {report['share']:.1%}")
     result = "\n".join(lines)
-    env.log.info("AXI only, %d and %d bursts queued\n%s", state["queued"]["a"], state["queued"]["b"], result)
-    out = Path(__file__).resolve().parents[2] / "build" / "lanes_top" / "efficiency.txt"
-    out.parent.mkdir(parents=True, exist_ok=True)
-    out.write_text(result + "\n")
+    env.log.info("%s\n%s", name, result)
+    write_result(f"efficiency_{name}", result)
+    if problems:
+        env._fail("; ".join(problems))
     if short:
         env._fail(f"payload below {TARGET:.0%} of raw: {', '.join(short)}")
+
+
+def other_side(side):
+    return "b" if side == "a" else "a"
+
+
+@cocotb.test()
+async def mixed(dut):
+    """AXI of random sizes both ways, all four stream classes and deterministic messages."""
+    await efficiency(dut, "mixed", 361, "random", classes=True)
+
+
+@cocotb.test()
+async def axi_256(dut):
+    """AXI reads and writes of 256 bytes at random alignment both ways, nothing else."""
+    await efficiency(dut, "axi_256", 363, "unaligned", classes=False)
