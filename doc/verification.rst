@@ -368,6 +368,45 @@ failure. ``ABD_TB_SEED=n`` moves every seed of a test away from its fixed
 default. Each test module leaves its results in
 ``build/top_tb/results_<module>.xml``.
 
+Coverage
+--------
+
+``make test`` builds every unit and top-level testbench with Verilator line,
+branch and cover-property counters (``--coverage-line --coverage-user``), and
+each simulator run writes its own data file to ``build/coverage/data``. The
+runner records every run in ``build/coverage/runs`` before it starts, so a run
+that dies before writing its data is noticed. ``make coverage`` runs
+``make test`` first when ``build/coverage/complete`` is missing, then
+``dv/coverage/check_coverage.py`` merges the data with ``verilator_coverage``
+into ``build/coverage/merged.dat`` (and ``merged.info`` for lcov viewers) and
+writes the report per RTL file to ``build/coverage/report.txt``.
+
+The files counted are those of ``rtl/abd.f``. A line is covered when any
+point on it has counted. Verilator places a branch point on every arm of an
+``if``, a ``case`` and a ``?:``, and each arm counts on its own. Both totals
+must reach 90%. Every exclusion is a line of ``dv/coverage/exclusions.txt``
+with its reason:
+
+==============================  ==============================================
+Excluded                        Reason
+==============================  ==============================================
+``rtl/checkers/``               bound checkers, simulation only
+``rtl/common/abd_ram_1r1w.v``   RAM simulation model, a fakeram macro in ASAP7
+``rtl/common/abd_ram_sp.v``     RAM simulation model, a fakeram macro in ASAP7
+``rtl/abd_top.v``               instances and wiring only, no points
+``rtl/link/abd_link.v``         instances and wiring only, no points
+==============================  ==============================================
+
+The test plan's cover points are listed by name in
+``dv/coverage/cover_points.txt``. A testbench logs a point with
+``abd_tb_cover.cover(name)``, and every key of the reference model's coverage
+counter is logged as it first counts (for example ``axi_size_8_burst_wrap``).
+Only simulator runs under ``make test`` log, into ``build/coverage/points``.
+The target fails on a missing or unreadable data file, a shipped file that no
+test reached, a total below 90%, or a listed cover point that no test logged,
+and it lists what failed. The SVA cover properties of the checkers are counted
+and the ones never hit are listed.
+
 Results
 -------
 

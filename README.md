@@ -103,7 +103,12 @@ through the channel model with 8 cycles of latency each way.
 | Isolated marker bit errors (64 each way) | no lane lost | 0 replays, 0 retrains, maps kept | `test_lanes_marker_errors` |
 | Replays for single damaged flits | one each | 9 replays for 9 damaged flits | `dv/top/test_top_errors.py::test_top_crc_single` |
 | Read bandwidth, 540 ns unloaded round trip, 64 reads outstanding | 21.3 GB/s | 12.7 GB/s (38 bytes a cycle) | `dv/top/test_top_axi_errors.py::test_top_axi_bandwidth` |
-| Payload efficiency, AXI reads and writes of 256 bytes both ways | 88% | 44% and 47% | `test_lanes_efficiency` (expected failure) |
+| Payload efficiency, mixed traffic both ways (AXI of random sizes, four stream classes, deterministic at full rate) | 88% | 77.0% and 77.4% | `dv/top/test_top_lanes.py::test_lanes_efficiency[mixed]` (expected failure) |
+| Payload efficiency, 256-byte AXI reads and writes alone both ways | 88% | 45.0% and 46.0% | `test_lanes_efficiency[axi_256]` (expected failure) |
+| Read bandwidth at the host port, 540 ns unloaded round trip, 64 reads outstanding | 21.3 GB/s | 12.6 GB/s (37.8 bytes a cycle) | `dv/top/test_top_rate.py::test_top_read_bandwidth` (expected failure) |
+| Write bandwidth at the host port, 540 ns unloaded round trip | 21.3 GB/s | 14.8 GB/s (44.4 bytes a cycle), at most 36 writes accepted at a time | `test_top_write_bandwidth` (expected failure) |
+| One stream class alone through the link | 1 message a cycle | 0.636 messages a cycle | `test_top_stream_rate` (expected failure) |
+| Four stream classes saturated both ways | none lost or reordered | 3,000 a class each way in order, 0.442 a class a cycle | `test_top_stream_all` |
 | Receive latency, PHY to rxcheck input, 16 lanes | 4 cycles | 3 cycles | `dv/unit/lane/test_lane.py` |
 | Nak out, bad CRC to nak at the lane | 6 cycles | 4 to 5 cycles | `dv/unit/replay/test_replay.py` (`budgets`) |
 | Replay restart, nak in to replayed beat at the PHY | 6 cycles | 6 to 7 cycles | `dv/unit/replay/test_replay.py` (`budgets`) |
@@ -124,11 +129,13 @@ through the channel model with 8 cycles of latency each way.
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by reasoning, with its reason.
 
-- Payload efficiency is 44% to 47% against the 88% target, and read bandwidth
-  12.7 GB/s against 21.3 GB/s. The packer plans at most three runs a flit and
-  the response stream alternates R descriptors and R data, so flits leave with
-  7 to 8 of their 15 slots. `test_lanes_efficiency` is kept as an expected
-  failure.
+- Payload efficiency is 77% with mixed traffic and 45% to 46% with 256-byte
+  AXI bursts alone against the 88% target, and read and write bandwidth are
+  12.6 and 14.8 GB/s against 21.3 GB/s. The packer plans at most three runs a
+  flit and the response stream alternates R descriptors and R data, so AXI
+  flits leave with about 7.4 of their 15 slots. `test_lanes_efficiency`,
+  `test_top_read_bandwidth` and `test_top_write_bandwidth` are kept as
+  expected failures.
 - The packer misses 333 MHz after two attempts. The best figure is a worst
   path of 4.57 ns (slack -1,605 ps) at the slow corner after initial
   placement, measured on the packer alone with Yosys, ABC and OpenROAD (the
@@ -146,8 +153,9 @@ weakness found by reasoning, with its reason.
 - The replay restart is 6 to 7 cycles at the PHY against a 6-cycle budget.
 - At 8 lanes a deterministic message can wait up to 8 cycles in the packer,
   against 4 cycles in the 8-lane budget.
-- A stream class moves at most 32 messages per credit round trip, about half
-  of its port rate over the link, because the receive buffer is 32 messages.
+- A stream class moves at most 32 messages per credit round trip, 0.636
+  messages a cycle over the link against one at its port, because the receive
+  buffer is 32 messages. `test_top_stream_rate` is kept as an expected failure.
 - The deterministic target has been measured at the top level only without
   other traffic: zero variation over 10,000 events while the other classes
   run at full random load with maximum skew and one CRC error per 500 flits
