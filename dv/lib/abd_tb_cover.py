@@ -22,7 +22,10 @@ def point_name(key):
         return key
     if len(key) == 3 and key[0] in ("read", "write") and isinstance(key[1], int):
         return f"axi_size_{key[2]}_burst_{BURST_TYPES.get(key[1], key[1])}"
-    text = "_".join(str(part) for part in ("axi",) + tuple(key))
+    if key[0] == "corner":
+        return str(key[1])
+    prefix = ("axi",) if key[0] in ("read", "write") else ()
+    text = "_".join(str(part) for part in prefix + tuple(key))
     return re.sub(r"[^a-z0-9]+", "_", text.lower()).strip("_")
 
 
