@@ -320,8 +320,9 @@ data that is not strobe, R data, stream slots and the deterministic message
 in slot 14). Replayed copies are skipped, and a W slot is counted once the AW
 of its burst tells data from strobe slots. Payload is 16 bytes a slot over
 128 raw bytes a cycle, measured over 20,000 cycles after 4,000 cycles of
-warm-up. STAT_PAYLOAD over the same window must agree with the monitor to
-within 0.5% plus 30 slots, because the registers count at the packer and the
+warm-up. STAT_PAYLOAD and STAT_FLITS over the same window must agree with the
+monitor's payload slots and first copies of sequenced flits to within 0.5%
+(plus 30 slots or 4 flits), because the registers count at the packer and the
 monitor at the PHY. The decoder also fails the test on a run map or response
 stream that breaks the flit format.
 

@@ -92,6 +92,9 @@ async def efficiency(dut, name, seed, axi_kind, classes):
         if abs(report["payload"] - report["reg_payload"]) > STAT_TOLERANCE * report["payload"] + 30:
             problems.append(f"{side}: monitor counts {report['payload']} payload slots, STAT_PAYLOAD "
                             f"{report['reg_payload']}")
+        if abs(report["flits"] - report["reg_flits"]) > STAT_TOLERANCE * report["flits"] + 4:
+            problems.append(f"{side}: monitor counts {report['flits']} sequenced flits, STAT_FLITS "
+                            f"{report['reg_flits']}")
         if report["share"] < TARGET:
             short.append(f"{side} {report['share']:.1%}")
     result = "\n".join(lines)
