@@ -442,9 +442,22 @@ cycles, so 64 reads in flight carry only 38 bytes a cycle.
 Status
 ------
 
-Every top-level test passes on the landed tree except
-``test_lanes_efficiency``, which is kept as an expected failure because the
-payload is about 45% of raw against the 88% target (README known issues).
+Every top-level test passes on the landed tree except the rate tests below,
+which are kept as expected failures with their figures (README known issues).
+
+==============================  =================  ==============================
+Test                            Target             Measured
+==============================  =================  ==============================
+test_lanes_efficiency[mixed]    88% of raw         77.0% (a to b), 77.4% (b to a)
+test_lanes_efficiency[axi_256]  88% of raw         45.0% (a to b), 46.0% (b to a)
+test_top_read_bandwidth         21.3 GB/s          12.6 GB/s
+test_top_write_bandwidth        21.3 GB/s          14.8 GB/s
+test_top_stream_rate            1 message a cycle  0.636 messages a cycle
+==============================  =================  ==============================
+
+The flit monitor and the statistics registers agree on the payload to within
+20 slots in 72,000. ``test_top_stream_all`` passes: 3,000 messages a class in
+each direction arrive once and in order, at 0.442 messages a cycle a class.
 ``doc/verification_link.rst`` lists the lane, training and repair tests.
 
 The testbench found one fault of its own: the far memory dropped W beats
