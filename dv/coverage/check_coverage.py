@@ -198,6 +198,17 @@ def main():
     branch_total = percent(total_branches[1], total_branches[0])
     out.append(f"{'Total':44s} {total_lines[1]:5d}/{total_lines[0]:<5d}{line_total:5.1f}% "
                f"{total_branches[1]:5d}/{total_branches[0]:<5d}{branch_total:5.1f}%")
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for name, hit, found, taken, arms in rows:
+        unit = units[name.split("/")[1] if name.count("/") > 1 else "top"]
+        for index, value in enumerate((hit, found, taken, arms)):
+            unit[index] += value
+    out.append("")
+    out.append(f"{'Unit folder':44s} {'Lines':>15s} {'Branches':>15s}")
+    for unit, (hit, found, taken, arms) in sorted(units.items()):
+        out.append(f"{'rtl/' + unit:44s} {hit:5d}/{found:<5d}{percent(hit, found):5.1f}% "
+                   f"{taken:5d}/{arms:<5d}{percent(taken, arms):5.1f}%")
+    out.append("")
     out.append(f"SVA cover properties hit: {user[1]} of {user[0]}")
     out.extend(f"  never hit: {name}" for name in user_missed)
     out.append(f"Data files merged: {len(files)}")
