@@ -1,32 +1,67 @@
 # ASAP7 synthesis, timing and layout through the OpenROAD flow
 #
-#   make -C syn synth                 whole adapter to a netlist, then STA
-#   make -C syn pnr                   layout of each unit in PNR_UNITS
+#   make -C syn synth                    whole adapter to a netlist, then STA
+#   make -C syn synth-unit UNIT=abd_time one unit to a netlist, then STA
+#   make -C syn synth-units              every unit in SYNTH_UNITS, one at a time
+#   make -C syn pnr                      layout of each unit in PNR_UNITS
 #   make -C syn pnr PNR_UNITS=abd_replay
 
 SHELL     := /bin/bash
 FLOW_HOME ?= /opt/orfs/flow
 ROOT      := $(abspath $(CURDIR)/..)
+
+# ABC hangs on a long temporary path or a dumb terminal
+export TMPDIR := /tmp
+export TERM   ?= xterm
 WORK      ?= $(ROOT)/build/syn
 
 PNR_UNITS ?= abd_replay abd_packer abd_rxcheck abd_lane_tx abd_lane_rx \
              abd_deskew abd_link abd_credit abd_stream abd_det_tx \
              abd_det_release abd_time abd_regs abd_axi_slave abd_axi_master
 
-ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk
+SYNTH_UNITS ?= abd_replay abd_rxcheck abd_credit abd_lane_tx abd_lane_rx \
+               abd_deskew abd_link abd_stream abd_det_tx abd_det_release \
+               abd_time abd_regs abd_axi_slave abd_axi_master abd_packer
 
-.PHONY: synth sta pnr
+# Synthesis and timing use at most this many cores
+CORES ?= 3
 
-synth:
-	$(ORFS) WORK_HOME=$(WORK)/abd_top ABD_UNIT=abd_top synth
-	$(MAKE) sta UNIT=abd_top
+ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk NUM_CORES=$(CORES)
+YOSYS_NETLIST = results/asap7/$(UNIT)/base/1_2_yosys.v
+
+.PHONY: synth synth-unit synth-units sta pnr
+
+# The whole adapter is built from the unit netlists. The top level is
+# synthesized with every unit as a black box and joined to them, so a unit
+# that is already up to date is not synthesized again.
+TOP_WORK    = $(WORK)/abd_top
+TOP_NETLIST = $(TOP_WORK)/abd_top_full.v
+UNIT_NETLISTS = $(foreach u,$(SYNTH_UNITS),$(WORK)/$(u)/results/asap7/$(u)/base/1_2_yosys.v)
+
+synth: synth-units
+	$(ORFS) WORK_HOME=$(TOP_WORK) ABD_UNIT=abd_top SYNTH_BLACKBOXES="$(SYNTH_UNITS)" \
+	  $(TOP_WORK)/results/asap7/abd_top/base/1_2_yosys.v
+	cat $(TOP_WORK)/results/asap7/abd_top/base/1_2_yosys.v $(UNIT_NETLISTS) > $(TOP_NETLIST)
+	$(MAKE) sta UNIT=abd_top ABD_NETLIST=$(TOP_NETLIST)
+
+UNIT ?= abd_top
+synth-unit:
+	$(ORFS) WORK_HOME=$(WORK)/$(UNIT) ABD_UNIT=$(UNIT) \
+	  $(WORK)/$(UNIT)/$(YOSYS_NETLIST)
+	$(MAKE) sta UNIT=$(UNIT)
+
+# One unit after another, and the target fails at the end if any failed
+synth-units:
+	@failed=""; for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) synth-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "synth-units: failed:$$failed"; exit 1; }
 
 # Pre-layout timing at the slow corner
-UNIT ?= abd_top
 sta:
-	cd $(WORK)/$(UNIT) && ABD_UNIT=$(UNIT) FLOW_HOME=$(FLOW_HOME) \
-	  sta -no_init -exit -threads 4 $(ROOT)/syn/sta.tcl > sta_wc.log 2>&1
-	@grep -E "^(tns|wns|worst slack)" $(WORK)/$(UNIT)/sta_wc.log
+	cd $(WORK)/$(UNIT) && ABD_UNIT=$(UNIT) FLOW_HOME=$(FLOW_HOME) ABD_NETLIST=$(ABD_NETLIST) \
+	  sta -no_init -exit -threads $(CORES) $(ROOT)/syn/sta.tcl > sta_wc.log 2>&1
+	@grep -E "^(tns|wns|worst slack|sta:)" $(WORK)/$(UNIT)/sta_wc.log
 
 # Every unit runs the whole flow and then the sign-off checks, and the
 # target fails at the end if any unit failed

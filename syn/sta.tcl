@@ -22,7 +22,12 @@ foreach lib [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
   read_liberty $lib
 }
 
-read_verilog $results/1_2_yosys.v
+# The whole adapter comes as one file joined from the unit netlists
+if {[info exists ::env(ABD_NETLIST)] && $::env(ABD_NETLIST) ne ""} {
+  read_verilog $::env(ABD_NETLIST)
+} else {
+  read_verilog $results/1_2_yosys.v
+}
 link_design $unit
 read_sdc $results/1_2_yosys.sdc
 set_false_path -from [get_ports rst_n]
@@ -33,7 +38,59 @@ set_false_path -from [get_ports rst_n]
 set clock_sinks [get_pins -of_objects [get_nets clk] -filter "direction == input"]
 set_clock_latency 600 $clock_sinks
 
+# Worst setup path in one line, with its logic depth in cells
+proc worst_path_line {} {
+  set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
+  if {$path_end eq ""} {
+    return "sta: no constrained path"
+  }
+  set pins [lreverse [[$path_end path] pins]]
+  set start [lindex $pins 0]
+  set start_cell ""
+  if {![$start is_top_level_port]} {
+    set start_cell [get_full_name [$start instance]]
+  }
+  set depth 0
+  foreach pin $pins {
+    if {[$pin is_top_level_port] || [get_property $pin direction] ne "output"} {
+      continue
+    }
+    if {[get_full_name [$pin instance]] ne $start_cell} {
+      incr depth
+    }
+  }
+  return [format "sta: worst setup %.1f ps from %s to %s, depth %d" \
+    [expr {[$path_end slack] * 1e12}] [get_full_name $start] \
+    [get_full_name [lindex $pins end]] $depth]
+}
+
+# Cell, flop and macro counts
+proc cell_count_line {} {
+  set cells 0
+  set flops 0
+  array set macros {}
+  foreach cell [get_cells -hierarchical *] {
+    if {[get_property $cell is_hierarchical]} {
+      continue
+    }
+    incr cells
+    set ref [get_property $cell ref_name]
+    if {[string match DFF* $ref]} {
+      incr flops
+    } elseif {[string match fake* $ref]} {
+      incr macros($ref)
+    }
+  }
+  set macro_list {}
+  foreach ref [lsort [array names macros]] {
+    lappend macro_list "$macros($ref) $ref"
+  }
+  return "sta: cells $cells flops $flops macros [join $macro_list {, }]"
+}
+
 # Summary
+puts [cell_count_line]
+puts [worst_path_line]
 report_units
 report_tns
 report_wns
