@@ -17,7 +17,7 @@ LINT_BUILDS := abd_top:abd.f \
                abd_det_tx:abd_det.f abd_det_release:abd_det.f \
                abd_time:abd_time.f
 
-.PHONY: all ci lint test elab model mutants coverage formal synth pnr clean
+.PHONY: all ci lint test elab model mutants coverage formal synth gatesim pnr clean
 
 all: ci
 
@@ -47,6 +47,9 @@ mutants:
 
 synth:
 	$(MAKE) -C syn synth
+
+gatesim:
+	$(MAKE) -C syn gatesim
 
 pnr:
 	$(MAKE) -C syn pnr

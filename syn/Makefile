@@ -29,7 +29,7 @@ CORES ?= 3
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk NUM_CORES=$(CORES)
 YOSYS_NETLIST = results/asap7/$(UNIT)/base/1_2_yosys.v
 
-.PHONY: synth synth-unit synth-units sta pnr
+.PHONY: synth synth-unit synth-units sta gatesim gatesim-reset gatesim-axi pnr
 
 # The whole adapter is built from the unit netlists. The top level is
 # synthesized with every unit as a black box and joined to them, so a unit
@@ -45,7 +45,13 @@ synth: synth-units
 	$(MAKE) sta UNIT=abd_top ABD_NETLIST=$(TOP_NETLIST)
 
 UNIT ?= abd_top
+# The flow tracks the source files but not the headers, so a header newer
+# than the elaborated design sends the unit through synthesis again
+UNIT_RTLIL = $(WORK)/$(UNIT)/results/asap7/$(UNIT)/base/1_1_yosys_canonicalize.rtlil
+
 synth-unit:
+	@if [ -f $(UNIT_RTLIL) ] && [ -n "$$(find $(ROOT)/rtl -name '*.vh' -newer $(UNIT_RTLIL))" ]; then \
+	  rm -f $(UNIT_RTLIL); fi
 	$(ORFS) WORK_HOME=$(WORK)/$(UNIT) ABD_UNIT=$(UNIT) \
 	  $(WORK)/$(UNIT)/$(YOSYS_NETLIST)
 	$(MAKE) sta UNIT=$(UNIT)
@@ -62,6 +68,26 @@ sta:
 	cd $(WORK)/$(UNIT) && ABD_UNIT=$(UNIT) FLOW_HOME=$(FLOW_HOME) ABD_NETLIST=$(ABD_NETLIST) \
 	  sta -no_init -exit -threads $(CORES) $(ROOT)/syn/sta.tcl > sta_wc.log 2>&1
 	@grep -E "^(tns|wns|worst slack|sta:)" $(WORK)/$(UNIT)/sta_wc.log
+
+# Gate-level checks of the whole adapter netlist from make synth: reset from
+# X in Icarus with the platform cell models, then one top-level AXI test in
+# Verilator with both dies as netlists
+CELLS       = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATESIM_AXI ?= tb_axi_same_id
+
+gatesim: gatesim-reset gatesim-axi
+
+gatesim-reset:
+	mkdir -p $(WORK)/gatesim
+	iverilog -g2005 -I$(ROOT)/rtl -s abd_reset_tb -o $(WORK)/gatesim/reset.vvp \
+	  $(ROOT)/syn/gatesim/abd_reset_tb.v $(TOP_NETLIST) $(wildcard $(CELLS)/*RVT*.v) \
+	  $(CELLS)/empty.v $(ROOT)/syn/models/fakeram_models.v 2> $(WORK)/gatesim/reset_build.log
+	cd $(WORK)/gatesim && vvp -n reset.vvp | tee reset.log
+	grep -q "gatesim reset: PASS" $(WORK)/gatesim/reset.log
+
+gatesim-axi:
+	FLOW_HOME=$(FLOW_HOME) CORES=$(CORES) python3 $(ROOT)/syn/gatesim/run_axi.py \
+	  $(TOP_NETLIST) $(GATESIM_AXI)
 
 # Every unit runs the whole flow and then the sign-off checks, and the
 # target fails at the end if any unit failed

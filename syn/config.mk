@@ -11,12 +11,32 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(ABD_UNIT)
 export DESIGN_NICKNAME = $(ABD_UNIT)
 
-# Sources, from the shipped file list plus the macro mapping
-ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/abd.f)
+# Sources, from the unit's own file list plus the macro mapping of the
+# wrappers it uses. The flow rebuilds a netlist when one of these files
+# changes, so a unit does not depend on the sources of the others.
+ABD_LIST_abd_top         = abd.f
+ABD_LIST_abd_lane_tx     = abd_lane.f
+ABD_LIST_abd_deskew      = abd_lane.f
+ABD_LIST_abd_lane_rx     = abd_lane.f
+ABD_LIST_abd_link        = abd_link.f
+ABD_LIST_abd_packer      = abd_packer.f
+ABD_LIST_abd_credit      = abd_packer.f
+ABD_LIST_abd_replay      = abd_replay.f
+ABD_LIST_abd_rxcheck     = abd_replay.f
+ABD_LIST_abd_axi_slave   = abd_axi_slave.f
+ABD_LIST_abd_axi_master  = abd_axi_master.f
+ABD_LIST_abd_regs        = abd_regs.f
+ABD_LIST_abd_stream      = abd_stream.f
+ABD_LIST_abd_det_tx      = abd_det.f
+ABD_LIST_abd_det_release = abd_det.f
+ABD_LIST_abd_time        = abd_time.f
 
-export VERILOG_FILES = $(addprefix $(ABD_ROOT)/,$(filter-out +%,$(ABD_FILE_LIST))) \
-                       $(ABD_ROOT)/rtl/common/abd_ram_sp_asap7.v \
-                       $(ABD_ROOT)/rtl/common/abd_ram_1r1w_asap7.v
+ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/$(ABD_LIST_$(ABD_UNIT)))
+ABD_SOURCES   := $(filter-out +%,$(ABD_FILE_LIST))
+
+export VERILOG_FILES = $(addprefix $(ABD_ROOT)/,$(ABD_SOURCES)) \
+  $(if $(filter rtl/common/abd_ram_sp.v,$(ABD_SOURCES)),$(ABD_ROOT)/rtl/common/abd_ram_sp_asap7.v) \
+  $(if $(filter rtl/common/abd_ram_1r1w.v,$(ABD_SOURCES)),$(ABD_ROOT)/rtl/common/abd_ram_1r1w_asap7.v)
 export VERILOG_INCLUDE_DIRS = $(addprefix $(ABD_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(ABD_FILE_LIST))))
 export VERILOG_DEFINES      = -D ABD_ASAP7
 export SDC_FILE             = $(ABD_ROOT)/syn/abd.sdc
