@@ -69,11 +69,15 @@ sta:
 	  sta -no_init -exit -threads $(CORES) $(ROOT)/syn/sta.tcl > sta_wc.log 2>&1
 	@grep -E "^(tns|wns|worst slack|sta:)" $(WORK)/$(UNIT)/sta_wc.log
 
-# Gate-level checks of the whole adapter netlist from make synth: reset from
-# X in Icarus with the platform cell models, then one top-level AXI test in
-# Verilator with both dies as netlists
-CELLS       = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATESIM_AXI ?= tb_axi_same_id
+# Gate-level checks of the netlist from make synth: reset from X in Icarus
+# with the platform cell models, then one top-level AXI test in Verilator.
+# GATESIM_UNITS picks the unit netlists that stand in for their RTL in the
+# AXI test (abd_top for the whole adapter).
+CELLS         = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATESIM_AXI   ?= tb_axi_same_id
+GATESIM_UNITS ?= abd_top
+GATESIM_NETLISTS = $(foreach u,$(GATESIM_UNITS),$(if $(filter abd_top,$(u)),$(TOP_NETLIST),\
+                     $(WORK)/$(u)/results/asap7/$(u)/base/1_2_yosys.v))
 
 gatesim: gatesim-reset gatesim-axi
 
@@ -86,8 +90,9 @@ gatesim-reset:
 	grep -q "gatesim reset: PASS" $(WORK)/gatesim/reset.log
 
 gatesim-axi:
-	FLOW_HOME=$(FLOW_HOME) CORES=$(CORES) python3 $(ROOT)/syn/gatesim/run_axi.py \
-	  $(TOP_NETLIST) $(GATESIM_AXI)
+	rm -rf $(ROOT)/build/gatesim_top
+	FLOW_HOME=$(FLOW_HOME) CORES=$(CORES) GATESIM_AXI=$(GATESIM_AXI) \
+	  python3 $(ROOT)/syn/gatesim/run_axi.py $(GATESIM_NETLISTS)
 
 # Every unit runs the whole flow and then the sign-off checks, and the
 # target fails at the end if any unit failed

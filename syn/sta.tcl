@@ -1,8 +1,5 @@
-# Pre-layout timing of a synthesized block at the slow corner
-#
-# Run from the block's work directory. The netlist has no buffer trees yet,
-# so a net with thousands of sinks (rst_n above all) looks far slower than it
-# will after placement. We therefore leave rst_n untimed here.
+# Pre-layout timing of a synthesized block at the slow corner, run from the
+# block's work directory
 
 # Output pins with timing groups in the SIMPLE library
 suppress_msg 1212
@@ -30,6 +27,9 @@ if {[info exists ::env(ABD_NETLIST)] && $::env(ABD_NETLIST) ne ""} {
 }
 link_design $unit
 read_sdc $results/1_2_yosys.sdc
+
+# rst_n fans out to thousands of flops with no buffer tree before placement,
+# so its paths are left to the layout runs
 set_false_path -from [get_ports rst_n]
 
 # Give every clock sink the expected insertion delay that the port budgets
@@ -87,6 +87,9 @@ proc cell_count_line {} {
   }
   return "sta: cells $cells flops $flops macros [join $macro_list {, }]"
 }
+
+# Ports without delays, endpoints without a clock
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock
 
 # Summary
 puts [cell_count_line]

@@ -9,9 +9,32 @@ through placement and routing on its own, because the whole adapter is far
 past the 40,000 cells that route in reasonable time, and then runs the
 sign-off checks on the result.
 
-The flow reads the shipped file list (``rtl/abd.f``) with the slang front end
-and defines ``ABD_ASAP7``. Nothing else sets that define, so simulation, lint
-and ``make elab`` always see the behavioural RAM models.
+Each run reads the file list of its unit (for example ``rtl/abd_lane.f`` for
+``abd_deskew``) with the slang front end and defines ``ABD_ASAP7``. Nothing
+else sets that define, so simulation, lint and ``make elab`` always see the
+behavioural RAM models.
+
+Whole adapter
+-------------
+
+``make synth`` builds the adapter unit by unit and joins the netlists. Every
+unit in ``SYNTH_UNITS`` is synthesized flat on its own, then ``abd_top`` is
+synthesized with all fifteen units as black boxes, and the sixteen netlists
+are concatenated into ``build/syn/abd_top/abd_top_full.v``. OpenSTA times
+that file as one design, so paths that cross unit boundaries are timed
+through both units.
+
+We build it this way because a flat synthesis of ``abd_top`` does not
+finish. Yosys saw about 844,000 gates before mapping, the coarse steps took
+25 minutes and 9 GB, and ABC had not mapped the result after 45 minutes.
+ABC time grows faster than the size of the netlist it is given, so many
+small runs are far cheaper than one large one. ``SYNTH_HIERARCHICAL`` would
+split ABC the same way, but it still runs every unit in one Yosys process
+each time, while the unit runs are kept and only a unit whose sources or a
+header changed is synthesized again. The unit netlists are also exactly the
+ones that the per-unit figures below come from. Because ``abd_top`` contains
+only wiring, the join loses nothing but constant propagation across unit
+ports, which can only make the joined netlist slightly larger and slower.
 
 Memories
 --------
@@ -66,7 +89,27 @@ adapter. If the stream port rate allows it, a stream bank folded to 64 rows of
 The platform ships a Verilog view of the fakeregfile macros that has a single
 address port, so it cannot stand in for them in a netlist simulation.
 ``syn/models/fakeram_models.v`` holds our own models of every macro in the
-table. Their outputs hold on write and idle cycles, as the wrappers expect.
+table. Their outputs hold on write and idle cycles, as the wrappers expect,
+and the port names and widths of every model match the macro's Liberty view.
+
+Every array in the design was listed from a Yosys elaboration of
+``abd_top`` (``proc`` and ``memory_collect``, no flattening of memories).
+Every array over 4,096 bits is one of the wrapper instances above. The
+arrays left as flops that come closest to the limit are:
+
+==========================================  ======  =======  =====================================
+Array                                       Shape   Bits     Note
+==========================================  ======  =======  =====================================
+``u_axi_master.u_rsp.slot_reg``             32x128  4,096    exactly at the limit, any growth in
+                                                             depth or width stops the flow
+``u_axi_master.u_awq`` even and odd halves  16x129  2x2,064  one 32-entry queue of 4,128 bits kept
+                                                             under the limit by its two halves
+``u_axi_slave.u_reorder.u_expect``          256x14  3,584    a 256-entry flop FIFO with a 256-way
+                                                             read multiplexer
+``u_axi_master.u_w.u_out``                  4x577   2,308
+``u_axi_slave.u_reorder.u_rq``              4x523   2,092
+packer slot buffers (six)                   16x128  2,048
+==========================================  ======  =======  =====================================
 
 Constraints
 -----------
@@ -102,9 +145,25 @@ The two latencies are estimates. After CTS the flops and macros of the replay
 unit sit between 280 and 480 ps from the clock port at the slow corner, so 600
 ps is high. It makes input setup pessimistic and output setup and input hold
 optimistic by up to about 120 ps, and it should come down once more units have
-been through CTS. There is one timing exception. ``sb_rx`` is asynchronous to
-``clk`` and goes straight into the synchronizer wrapper, so it is declared a
-false path.
+been through CTS.
+
+Every input port other than ``clk`` gets both a minimum and a maximum input
+delay, and every output both a minimum and a maximum output delay. The
+timing exceptions are:
+
+=====================================  ====================  ================================================
+Exception                              Where                 Reason
+=====================================  ====================  ================================================
+false path from ``sb_rx``              ``syn/abd.sdc``       asynchronous to ``clk``, it enters the two-flop
+                                                             synchronizer wrapper, so only the second flop
+                                                             onwards is timed
+false path from ``rst_n``              ``syn/sta.tcl`` only  before placement the reset net drives thousands
+                                                             of flops with no buffer tree, so its delay
+                                                             means nothing until the layout runs time it
+=====================================  ====================  ================================================
+
+The pre-layout report therefore lists exactly one unconstrained endpoint per
+sideband, the D pin of the first synchronizer flop.
 
 Flow settings
 -------------
@@ -126,15 +185,29 @@ path.
 Running
 -------
 
-=========================================  ==========================================================
-Command                                    Result
-=========================================  ==========================================================
-``make synth``                             netlist and cell count in ``build/syn/abd_top``, then
-                                           ``sta_wc.log`` and ``violators.rpt`` from OpenSTA
-``make -C syn sta UNIT=abd_replay``        the same timing report for a unit already synthesized
-``make pnr``                               layout of every unit in ``PNR_UNITS``, then the sign-off
-``make -C syn pnr PNR_UNITS=abd_replay``   one unit
-=========================================  ==========================================================
+=====================================================  ==========================================================
+Command                                                Result
+=====================================================  ==========================================================
+``make synth``                                         every unit, then the joined netlist
+                                                       ``build/syn/abd_top/abd_top_full.v`` and its timing
+``make -C syn synth-unit UNIT=abd_time``               one unit to a netlist, then its timing
+``make -C syn synth-units``                            every unit in ``SYNTH_UNITS``, one after another
+``make -C syn sta UNIT=abd_time``                      the timing report again for a unit already synthesized
+``make gatesim``                                       the two gate-level checks below
+``make pnr``                                           layout of every unit in ``PNR_UNITS``, then the sign-off
+``make -C syn pnr PNR_UNITS=abd_replay``               one unit
+=====================================================  ==========================================================
+
+Synthesis and timing use at most three cores (``CORES``) and one Yosys run
+at a time. Each timing run writes ``sta_wc.log`` and ``violators.rpt`` to
+the unit folder under ``build/syn`` and prints two summary lines, for
+example::
+
+  sta: cells 18000 flops 2808 macros
+  sta: worst setup 760.6 ps from cfg_time_master to tp_locked, depth 8
+
+The depth is the number of cells on the worst path, not counting the
+launching flop. The cell count includes macros and tie cells.
 
 The pre-layout report times the netlist as synthesized, with no buffer trees.
 A net with thousands of sinks then looks far slower than it will be once
@@ -146,6 +219,31 @@ so port paths are timed as they will be after CTS.
 The sign-off script (``syn/signoff.tcl``) runs on the final database of each
 unit. It fails the unit if any signal net is unrouted, if the router reports
 any DRC violation, or if setup or hold slack is negative at either corner.
+
+Gate-level checks
+-----------------
+
+``make gatesim`` runs outside CI on the netlists of ``make synth``.
+
+The reset check (``make -C syn gatesim-reset``) simulates the whole adapter
+netlist in Icarus with the platform cell models (``*RVT*.v`` and
+``empty.v``) and our macro models. Every flop and macro starts at X. The
+testbench (``syn/gatesim/abd_reset_tb.v``) holds reset for 16 cycles with
+every input idle, then requires each control output to be 0 or 1 in each of
+the 200 cycles that follow. The control outputs are ``phy_tx_data``,
+``sb_tx``, every AXI valid and ready, the stream and deterministic valids,
+readies and ``m_det_late``, ``tp_locked``, ``tp_sched_ready``, ``tp_event``,
+``tp_time``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
+
+The AXI check (``make -C syn gatesim-axi``) runs one top-level test
+(``GATESIM_AXI``, by default ``tb_axi_same_id``) on the two-adapter testbench
+in Verilator, with the netlists named in ``GATESIM_UNITS`` in place of
+their RTL in both dies and the remaining units as RTL. Bound checkers of the
+replaced units are left out. Verilator has no four-state logic and does not
+read the UDP tables of the platform flop models, so ``syn/models`` holds a
+two-state model of the one flop that synthesis maps to
+(``DFFHQx4_ASAP7_75t_R``), and the combinational platform models are used
+as they are.
 
 Results
 -------
