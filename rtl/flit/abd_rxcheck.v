@@ -2,6 +2,9 @@
 // number and accepts only the flit that carries it. Flits ahead of it or with a bad CRC start a
 // nak, duplicates are dropped. Accepted flits go out with a slot class per slot, and the ack and
 // nak of every flit with a good header half go to the local replay unit. Nothing here stalls.
+// Response runs are parsed with the count of R data slots still owed, which we carry from one
+// accepted flit to the next. The parse of slots 0 to 6 runs while the first half waits for the
+// second, and slots 7 to 14 are parsed when the flit completes.
 `include "abd_defines.vh"
 module abd_rxcheck (
     input  wire                           clk,
@@ -34,7 +37,7 @@ module abd_rxcheck (
     // deterministic message
     output wire                           rx_det_valid,
     output wire [         `ABD_DET_W-1:0] rx_det_msg,
-    output wire [      `ABD_RELEASE_W-1:0] rx_det_release,
+    output wire [     `ABD_RELEASE_W-1:0] rx_det_release,
     output wire                           rx_det_late,
     // time flit
     output wire                           rx_time_valid,
@@ -51,6 +54,7 @@ module abd_rxcheck (
   localparam integer SLOT_W = `ABD_SLOT_W;
   localparam integer HDR_W = `ABD_HDR_W;
   localparam integer TIME_W = `ABD_TIME_W;
+  localparam integer RSP_W = `ABD_RD_FOLLOW_W;
   // Slot 14 sits at content bits 1856 and up, which is bit 864 of the second half
   localparam integer DET_LSB = HDR_W + SLOT_W * `ABD_DET_SLOT - HALF_W;
 
@@ -67,6 +71,12 @@ module abd_rxcheck (
   reg                            head_ok_reg;
   reg  [             HALF_W-1:0] head_reg;
   reg  [             TIME_W-1:0] head_stamp_reg;
+
+  // Response stream parse
+  reg  [              RSP_W-1:0] owed_reg;
+  reg  [              RSP_W-1:0] owed_mid_reg;
+  reg  [              SLOTS-1:0] response_reg;
+  reg  [                7*4-1:0] classes_reg;
 
   // Sequence and nak state
   reg  [              SEQ_W-1:0] expected_reg;
@@ -88,7 +98,7 @@ module abd_rxcheck (
   reg  [                    4:0] cr_count_reg;
   reg                            det_valid_reg;
   reg  [         `ABD_DET_W-1:0] det_msg_reg;
-  reg  [      `ABD_RELEASE_W-1:0] det_launch_reg;
+  reg  [     `ABD_RELEASE_W-1:0] det_launch_reg;
   reg                            det_late_reg;
   reg                            time_valid_reg;
   reg  [`ABD_TIME_PAYLOAD_W-1:0] time_payload_reg;
@@ -182,22 +192,129 @@ module abd_rxcheck (
     end
   end
 
-  // Slot classes from the run map and the control types
+  // Response run slots of a run map, header bits 62:46
+  localparam integer MAP_LSB = 46;
+
+  function automatic [SLOTS-1:0] response_slots;
+    input [62-MAP_LSB:0] map;
+    input outside;
+    reg [2:0] run;
+    integer j;
+    begin
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (j < map[49-MAP_LSB:46-MAP_LSB]) begin
+          run = map[56-MAP_LSB:54-MAP_LSB];
+        end else if (j < map[53-MAP_LSB:50-MAP_LSB]) begin
+          run = map[59-MAP_LSB:57-MAP_LSB];
+        end else begin
+          run = map[62-MAP_LSB:60-MAP_LSB];
+        end
+        response_slots[j] = (run == `ABD_RUN_RSP);
+      end
+      if (outside) begin
+        response_slots[`ABD_DET_SLOT] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Response stream parse of up to eight slots. The running count is kept
+  // one-hot and saturates at eight, because no slot of an eight-slot group
+  // can see zero from there. The exact count out is picked from the
+  // candidates of each descriptor, so the serial part is one AND-OR per slot.
+  localparam integer GROUP = 8;
+
+  function automatic [GROUP*4+RSP_W-1:0] parse_group;
+    input [RSP_W-1:0] start;
+    input [GROUP-1:0] response;
+    input [GROUP*SLOT_W-1:0] group;
+    reg [GROUP:0] level;
+    reg [RSP_W-1:0] rest;
+    reg [RSP_W-1:0] follow;
+    reg [RSP_W-1:0] after;
+    reg [GROUP*RSP_W-1:0] behind;
+    reg [3:0] control;
+    integer j;
+    begin
+      after = {RSP_W{1'b0}};
+      for (j = GROUP - 1; j >= 0; j = j - 1) begin
+        behind[RSP_W*j+:RSP_W] = after;
+        after = after + {{(RSP_W - 1) {1'b0}}, response[j]};
+      end
+      rest = start - after;
+      level = (start >= GROUP[RSP_W-1:0]) ? {1'b1, {GROUP{1'b0}}} : ({{GROUP{1'b0}}, 1'b1} << start);
+      parse_group = {(GROUP * 4 + RSP_W) {1'b0}};
+      for (j = 0; j < GROUP; j = j + 1) begin
+        control = group[SLOT_W*j+:4];
+        follow  = (control == `ABD_CT_RDESC) ? group[SLOT_W*j+116+:RSP_W] : {RSP_W{1'b0}};
+        if (!response[j]) begin
+          parse_group[4*j+:4] = `ABD_SC_IDLE;
+        end else if (level[0]) begin
+          if (control == `ABD_CT_BDESC) begin
+            parse_group[4*j+:4] = `ABD_SC_BDESC;
+          end else if (control == `ABD_CT_RDESC) begin
+            parse_group[4*j+:4] = `ABD_SC_RDESC;
+          end else begin
+            parse_group[4*j+:4] = `ABD_SC_IDLE;
+          end
+          level = (follow >= GROUP[RSP_W-1:0]) ? {1'b1, {GROUP{1'b0}}} : ({{GROUP{1'b0}}, 1'b1} << follow);
+          rest = follow - behind[RSP_W*j+:RSP_W];
+        end else begin
+          parse_group[4*j+:4] = `ABD_SC_RDATA;
+          level = level >> 1;
+        end
+      end
+      parse_group[GROUP*4+:RSP_W] = rest;
+    end
+  endfunction
+
+  // First group, slots 0 to 6, parsed while the first half waits
+  // slot 14 is outside the map when it holds a message or is reserved
+  wire head_outside = in_data_reg[`ABD_H_DETP] || (in_data_reg[3:2] == 2'b00);
+  wire [SLOTS-1:0] head_response = response_slots(in_data_reg[62:MAP_LSB], head_outside);
+  wire [GROUP*4+RSP_W-1:0] head_parse = parse_group(
+      owed_reg, {1'b0, head_response[GROUP-2:0]}, {{SLOT_W{1'b0}}, in_data_reg[HALF_W-33:HDR_W]}
+  );
+
+  always @(posedge clk) begin
+    if (take_head) begin
+      response_reg <= head_response;
+      classes_reg  <= head_parse[(GROUP-1)*4-1:0];
+      owed_mid_reg <= head_parse[GROUP*4+:RSP_W];
+    end
+  end
+
+  // Second group, slots 7 to 14, when the flit completes
+  wire [`ABD_SLOTS_W-1:0] slots = {in_data_reg, head_reg[HALF_W-1:HDR_W]};
+  wire [GROUP*4+RSP_W-1:0] tail_parse = parse_group(
+      owed_mid_reg, response_reg[SLOTS-1:GROUP-1], slots[`ABD_SLOTS_W-1:SLOT_W*(GROUP-1)]
+  );
+  wire [SLOTS*4-1:0] parsed = {tail_parse[GROUP*4-1:0], classes_reg};
+  wire [RSP_W-1:0] owed_end = tail_parse[GROUP*4+:RSP_W];
+  wire unused_parse = ^head_parse[GROUP*4-1:(GROUP-1)*4];
+
+  // R data slots still owed, moved only by accepted flits
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      owed_reg <= {RSP_W{1'b0}};
+    end else if (accept) begin
+      owed_reg <= owed_end;
+    end
+  end
+
+  // Slot classes of the other runs
   function automatic [3:0] slot_class;
     input [2:0] run;
     input [3:0] control;
     begin
       case (run)
         `ABD_RUN_CTRL: begin
-          if (control == `ABD_CT_AW || control == `ABD_CT_AR || control == `ABD_CT_BDESC ||
-              control == `ABD_CT_RDESC) begin
+          if (control == `ABD_CT_AW || control == `ABD_CT_AR) begin
             slot_class = control;
           end else begin
             slot_class = `ABD_SC_IDLE;
           end
         end
         `ABD_RUN_WRITE: slot_class = `ABD_SC_WDATA;
-        `ABD_RUN_RSP: slot_class = `ABD_SC_RDATA;
         `ABD_RUN_ST0:   slot_class = `ABD_SC_ST0;
         `ABD_RUN_ST1:   slot_class = `ABD_SC_ST1;
         `ABD_RUN_ST2:   slot_class = `ABD_SC_ST2;
@@ -207,20 +324,21 @@ module abd_rxcheck (
     end
   endfunction
 
-  wire    [`ABD_SLOTS_W-1:0] slots = {in_data_reg, head_reg[HALF_W-1:HDR_W]};
-  wire                       det_present = header[`ABD_H_DETP];
-  wire                       det_reserved = (header[3:2] == 2'b00);
+  wire                  det_present = header[`ABD_H_DETP];
+  wire                  det_reserved = (header[3:2] == 2'b00);
   // Slot 14 is outside the run map when it holds a message or is reserved
-  wire                       slot14_out = det_present || det_reserved;
-  wire    [             3:0] bound0 = header[`ABD_H_RB0];
-  wire    [             3:0] bound1 = header[`ABD_H_RB1];
-  reg     [     SLOTS*4-1:0] types;
+  wire                  slot14_out = det_present || det_reserved;
+  wire    [        3:0] bound0 = header[`ABD_H_RB0];
+  wire    [        3:0] bound1 = header[`ABD_H_RB1];
+  reg     [SLOTS*4-1:0] types;
 
-  integer                    s;
+  integer               s;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (s == `ABD_DET_SLOT && slot14_out) begin
         types[4*s+:4] = det_present ? `ABD_SC_DET : `ABD_SC_IDLE;
+      end else if (response_reg[s]) begin
+        types[4*s+:4] = parsed[4*s+:4];
       end else if (s < bound0) begin
         types[4*s+:4] = slot_class(header[`ABD_H_RT0], slots[SLOT_W*s+:4]);
       end else if (s < bound1) begin
@@ -292,7 +410,7 @@ module abd_rxcheck (
   assign rx_flit_types   = types_reg;
   assign rx_det_valid    = det_valid_reg;
   assign rx_det_msg      = det_msg_reg;
-  assign rx_det_release   = det_launch_reg;
+  assign rx_det_release  = det_launch_reg;
   assign rx_det_late     = det_late_reg;
   assign rx_time_valid   = time_valid_reg;
   assign rx_time_payload = time_payload_reg;
