@@ -68,10 +68,6 @@ module abd_axi_master (
     output wire [     3*`ABD_CR_W-1:0] am_rcv_used
 );
 
-  wire [             2:0] rsp_count4;
-  wire [`ABD_WORD4_W-1:0] rsp_slots4;
-  wire [             3:0] rsp_rdata4;
-
   localparam integer SLOT_W = `ABD_SLOT_W;
   localparam integer SLOTS = `ABD_SLOTS;
   localparam integer CNT_W = 11;
@@ -618,7 +614,8 @@ module abd_axi_master (
   );
 
   // Response stream
-  wire [              5:0] rsp_used;
+  wire [              5:0] rsp_data_used;
+  wire [              3:0] rsp_desc_used;
   wire                     rb_valid;
   wire [   `ABD_TAG_W-1:0] rb_tag;
   wire [              1:0] rb_resp;
@@ -627,33 +624,34 @@ module abd_axi_master (
   wire [5*`ABD_SLOT_W-1:0] rb_slots;
 
   abd_axi_master_r u_r (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (ls_flush),
-      .alloc_valid (ar_issue),
-      .alloc_index (rpool_index),
-      .alloc_addr  (ar_head[ADDR_LO+11:ADDR_LO]),
-      .alloc_len   (ar_head[`ABD_CS_LEN]),
-      .alloc_size  (ar_head[`ABD_CS_SIZE]),
-      .alloc_burst (ar_head[`ABD_CS_BURST]),
-      .beat_valid  (r_valid),
-      .beat_take   (r_take),
-      .beat_data   (r_head[`ABD_AXI_DATA_W-1:0]),
-      .beat_resp   (r_head[`ABD_AXI_DATA_W+2:`ABD_AXI_DATA_W+1]),
-      .beat_last   (r_head[`ABD_AXI_DATA_W]),
-      .lookup_hit  (rhit),
-      .lookup_index(rhit_index),
-      .lookup_tag  (rhit_tag),
-      .lookup_drop (rhit_drop),
-      .retire_valid(r_retire),
-      .retire_index(r_retire_index),
-      .rsp_used    (rsp_used),
-      .out_valid   (rb_valid),
-      .out_tag     (rb_tag),
-      .out_resp    (rb_resp),
-      .out_last    (rb_last),
-      .out_count   (rb_count),
-      .out_slots   (rb_slots)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (ls_flush),
+      .alloc_valid  (ar_issue),
+      .alloc_index  (rpool_index),
+      .alloc_addr   (ar_head[ADDR_LO+11:ADDR_LO]),
+      .alloc_len    (ar_head[`ABD_CS_LEN]),
+      .alloc_size   (ar_head[`ABD_CS_SIZE]),
+      .alloc_burst  (ar_head[`ABD_CS_BURST]),
+      .beat_valid   (r_valid),
+      .beat_take    (r_take),
+      .beat_data    (r_head[`ABD_AXI_DATA_W-1:0]),
+      .beat_resp    (r_head[`ABD_AXI_DATA_W+2:`ABD_AXI_DATA_W+1]),
+      .beat_last    (r_head[`ABD_AXI_DATA_W]),
+      .lookup_hit   (rhit),
+      .lookup_index (rhit_index),
+      .lookup_tag   (rhit_tag),
+      .lookup_drop  (rhit_drop),
+      .retire_valid (r_retire),
+      .retire_index (r_retire_index),
+      .rsp_data_used(rsp_data_used),
+      .rsp_desc_used(rsp_desc_used),
+      .out_valid    (rb_valid),
+      .out_tag      (rb_tag),
+      .out_resp     (rb_resp),
+      .out_last     (rb_last),
+      .out_count    (rb_count),
+      .out_slots    (rb_slots)
   );
 
   abd_axi_master_rsp u_rsp (
@@ -670,18 +668,13 @@ module abd_axi_master (
       .b_ready     (rsp_b_ready),
       .b_tag       (whit_tag),
       .b_resp      (b_head[1:0]),
-      .used        (rsp_used),
-      .am_rsp_count(rsp_count4),
-      .am_rsp_slots(rsp_slots4),
-      .am_rsp_rdata(rsp_rdata4),
-      .pk_rsp_take (pk_rsp_take[2:0])
+      .data_used   (rsp_data_used),
+      .desc_used   (rsp_desc_used),
+      .am_rsp_count(am_rsp_count),
+      .am_rsp_slots(am_rsp_slots),
+      .am_rsp_rdata(am_rsp_rdata),
+      .pk_rsp_take (pk_rsp_take)
   );
-
-  // Four-slot offer on the wide port
-  assign am_rsp_count = {1'b0, rsp_count4};
-  assign am_rsp_slots = {{(`ABD_WORD8_W - `ABD_WORD4_W) {1'b0}}, rsp_slots4};
-  assign am_rsp_rdata = {4'd0, rsp_rdata4};
-  wire unused_rsp_take = pk_rsp_take[3];
 
   // Credits: units freed this cycle and units held
   reg  [      9:0] free_pend_reg;

@@ -29,7 +29,8 @@ module abd_axi_master_r (
     output wire                       retire_valid,
     output wire [                5:0] retire_index,
     // response stream
-    input  wire [                5:0] rsp_used,
+    input  wire [                5:0] rsp_data_used,
+    input  wire [                3:0] rsp_desc_used,
     output wire                       out_valid,
     output wire [     `ABD_TAG_W-1:0] out_tag,
     output wire [                1:0] out_resp,
@@ -40,7 +41,8 @@ module abd_axi_master_r (
 
   localparam integer ENTRIES = 64;
   localparam [6:0] RSP_DEPTH = 7'd32;
-  localparam [6:0] BEAT_NEED = 7'd6;
+  localparam [6:0] BEAT_NEED = 7'd5;
+  localparam [3:0] DESC_LIMIT = 4'd3;
 
   // Per-transaction beat state
   reg  [11:0] addr_reg                                                   [0:ENTRIES-1];
@@ -71,12 +73,17 @@ module abd_axi_master_r (
     endcase
   end
 
-  // Stage 0: take a beat when the response stream has room for it
+  // Stage 0: take a beat when the response queues have room for it. The beat
+  // in stage 1 is charged its exact data slots and this one the most a beat
+  // can need. Seals in flight need at most three descriptor entries.
   reg        s1_valid_reg;
-  wire [6:0] committed = {1'b0, rsp_used} + (s1_valid_reg ? BEAT_NEED : 7'd0);
-  wire       room = (committed + BEAT_NEED + 7'd1) <= RSP_DEPTH;
+  reg  [2:0] s1_need_reg;
+  wire [6:0] committed = {1'b0, rsp_data_used} + (s1_valid_reg ? {4'd0, s1_need_reg} : 7'd0);
+  wire       room = ((committed + BEAT_NEED) <= RSP_DEPTH) && (rsp_desc_used <= DESC_LIMIT);
   wire       take = beat_valid && room;
   wire       step = take && lookup_hit;
+  wire [6:0] beat_end = {3'd0, packed_count[3:0]} + beat_bytes;
+  wire [2:0] beat_need = beat_end[6:4] + {2'd0, beat_last && (beat_end[3:0] != 4'd0)};
 
   always @(posedge clk) begin
     if (alloc_valid) begin
@@ -146,6 +153,7 @@ module abd_axi_master_r (
       s1_bytes_reg <= beat_bytes;
       s1_lane_reg  <= cur[5:0];
       s1_data_reg  <= beat_data;
+      s1_need_reg  <= beat_need;
     end
     if (s1_valid_reg) begin
       bypass_index_reg <= s1_index_reg;

@@ -1,145 +1,195 @@
 // Master-side response stream: B descriptors, R descriptors and R data slots
-// The stream is a 32-slot queue offered four slots at a time. An R descriptor
-// takes its place in the queue when its first beat arrives and is filled in
-// while the data slots of later beats queue behind it, so every data slot
-// follows the descriptor naming its beat. B responses gather in a separate
-// slot that joins the queue when it is full or has waited long enough.
+// R data slots wait in a 32-slot data queue and sealed descriptors in an
+// 8-entry descriptor queue. An R descriptor collects the beats that arrive
+// at one a cycle and is sealed with its follow count once its data is queued
+// (16 data slots or 12 entries, or a pause in the beats). The offer merges
+// the two queues: the data still owed by the last descriptor taken, then at
+// most one new descriptor and its data, up to eight slots a cycle.
 `include "abd_defines.vh"
 module abd_axi_master_rsp (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     flush,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
     // read beats
-    input  wire                     r_valid,
-    input  wire [   `ABD_TAG_W-1:0] r_tag,
-    input  wire [              1:0] r_resp,
-    input  wire                     r_last,
-    input  wire [              2:0] r_count,
-    input  wire [5*`ABD_SLOT_W-1:0] r_slots,
+    input  wire                       r_valid,
+    input  wire [     `ABD_TAG_W-1:0] r_tag,
+    input  wire [                1:0] r_resp,
+    input  wire                       r_last,
+    input  wire [                2:0] r_count,
+    input  wire [  5*`ABD_SLOT_W-1:0] r_slots,
     // write responses
-    input  wire                     b_valid,
-    output wire                     b_ready,
-    input  wire [   `ABD_TAG_W-1:0] b_tag,
-    input  wire [              1:0] b_resp,
-    output wire [              5:0] used,
+    input  wire                       b_valid,
+    output wire                       b_ready,
+    input  wire [     `ABD_TAG_W-1:0] b_tag,
+    input  wire [                1:0] b_resp,
+    // queue levels for the R path
+    output wire [                5:0] data_used,
+    output wire [                3:0] desc_used,
     // to the packer
-    output wire [              2:0] am_rsp_count,
-    output wire [ `ABD_WORD4_W-1:0] am_rsp_slots,
-    output wire [              3:0] am_rsp_rdata,
-    input  wire [              2:0] pk_rsp_take
+    output wire [                3:0] am_rsp_count,
+    output wire [   `ABD_WORD8_W-1:0] am_rsp_slots,
+    output wire [`ABD_WIDE_SLOTS-1:0] am_rsp_rdata,
+    input  wire [                3:0] pk_rsp_take
 );
 
-  localparam integer DEPTH = 32;
-  localparam [5:0] DEPTH_COUNT = 6'd32;
+  localparam integer SLOT_W = `ABD_SLOT_W;
+  localparam integer DATA_DEPTH = 32;
+  localparam integer DESC_DEPTH = 8;
+  localparam integer OFFER = `ABD_WIDE_SLOTS;
+  localparam integer FOLLOW_W = `ABD_RD_FOLLOW_W;
+  localparam integer R_ENTRIES_W = `ABD_RD_ENTRY_W * `ABD_RD_MAX;
+  localparam integer B_ENTRIES_W = `ABD_BD_ENTRY_W * `ABD_BD_MAX;
   localparam [3:0] R_MAX = `ABD_RD_MAX;
   localparam [3:0] B_MAX = `ABD_BD_MAX;
-  localparam [4:0] R_BEHIND_MAX = 5'd24;
+  // Sixteen data slots are one 256-byte burst, one descriptor in 17 slots
+  localparam [FOLLOW_W-1:0] R_SEAL_FOLLOW = 6'd16;
   // B responses wait at most this long for company, to save descriptor slots
   localparam [4:0] B_HOLD = 5'd16;
+  // A B descriptor leaves two descriptor entries for the R side
+  localparam [3:0] B_DESC_LIMIT = 4'd5;
 
-  reg [`ABD_SLOT_W-1:0] slot_reg[0:DEPTH-1];
-  reg [DEPTH-1:0] rdata_reg;
-  reg [DEPTH-1:0] ready_reg;
-  reg [4:0] head_reg;
-  reg [4:0] tail_reg;
-  reg [5:0] used_reg;
+  // Queues
+  reg [SLOT_W-1:0] data_reg[0:DATA_DEPTH-1];
+  reg [4:0] data_head_reg;
+  reg [4:0] data_tail_reg;
+  reg [5:0] data_used_reg;
+  reg [SLOT_W-1:0] desc_reg[0:DESC_DEPTH-1];
+  reg [2:0] desc_head_reg;
+  reg [2:0] desc_tail_reg;
+  reg [3:0] desc_used_reg;
+  reg [FOLLOW_W-1:0] owed_reg;
 
+  // Descriptors being filled
   reg ropen_reg;
-  reg [4:0] rpos_reg;
   reg [3:0] rcount_reg;
-  reg [`ABD_SLOT_W-9:0] rdesc_reg;
+  reg [FOLLOW_W-1:0] rfollow_reg;
+  reg [R_ENTRIES_W-1:0] rdesc_reg;
   reg [3:0] bcount_reg;
-  reg [`ABD_SLOT_W-9:0] bdesc_reg;
+  reg [B_ENTRIES_W-1:0] bdesc_reg;
   reg [4:0] bage_reg;
 
-  // R descriptor: seal it when full, when enough data waits behind it, or
-  // when beats pause and the packer is about to reach it
-  wire [4:0] behind = tail_reg - rpos_reg;
-  wire [4:0] ahead = rpos_reg - head_reg;
-  wire                   seal_r = ropen_reg && ((rcount_reg == R_MAX) || (behind >= R_BEHIND_MAX) ||
-      (!r_valid && (ahead < 5'd4)));
+  // R descriptor: sealed when full, when 16 data slots are queued for it, or
+  // when the beats pause
+  wire seal_r = ropen_reg && ((rcount_reg == R_MAX) || (rfollow_reg >= R_SEAL_FOLLOW) || !r_valid);
   wire open_r = r_valid && (!ropen_reg || seal_r);
   wire append_r = r_valid && ropen_reg && !seal_r;
-  wire [2:0] r_push = r_valid ? r_count + {2'd0, open_r} : 3'd0;
-  wire [4:0] data_base = tail_reg + {4'd0, open_r};
 
   // B descriptor
-  wire [6:0] b_room = {1'b0, used_reg} + {4'd0, r_push} + 7'd1;
-  wire                   close_b = (bcount_reg != 4'd0) && ((bcount_reg == B_MAX) || (bage_reg >= B_HOLD)) &&
-      (b_room <= {1'b0, DEPTH_COUNT});
+  wire close_b = (bcount_reg != 4'd0) && ((bcount_reg == B_MAX) || (bage_reg >= B_HOLD)) &&
+      (desc_used_reg <= B_DESC_LIMIT);
   wire b_space = (bcount_reg != B_MAX) || close_b;
   wire take_b = b_valid && b_space;
-  wire [4:0] b_pos = tail_reg + {2'd0, r_push};
 
-  wire [8:0] r_entry = {r_last, r_resp, r_tag};
-  wire [7:0] b_entry = {b_resp, b_tag};
+  wire [`ABD_RD_ENTRY_W-1:0] r_entry = {r_last, r_resp, r_tag};
+  wire [`ABD_BD_ENTRY_W-1:0] b_entry = {b_resp, b_tag};
+  wire [SLOT_W-1:0] r_desc_slot = {
+    {(SLOT_W - 8 - R_ENTRIES_W - FOLLOW_W) {1'b0}},
+    rfollow_reg,
+    rdesc_reg,
+    rcount_reg,
+    `ABD_CT_RDESC
+  };
+  wire [SLOT_W-1:0] b_desc_slot = {bdesc_reg, bcount_reg, `ABD_CT_BDESC};
 
-  // Entry writes
+  // Offer: owed data first, then one descriptor and as much of its data as fits
+  wire [SLOT_W-1:0] desc_head = desc_reg[desc_head_reg];
+  wire desc_ready = (desc_used_reg != 4'd0);
+  wire [FOLLOW_W-1:0] head_follow = (desc_head[3:0] == `ABD_CT_RDESC) ?
+      desc_head[`ABD_RD_FOLLOW] : {FOLLOW_W{1'b0}};
+  wire owed_fits = (owed_reg < OFFER[FOLLOW_W-1:0]);
+  wire [3:0] owed_part = owed_fits ? owed_reg[3:0] : OFFER[3:0];
+  wire offer_desc = owed_fits && desc_ready;
+  wire [3:0] room_after = OFFER[3:0] - owed_part - 4'd1;
+  wire [3:0] follow_part = ({2'd0, room_after} < head_follow) ? room_after : head_follow[3:0];
+  wire [3:0] offer_count = owed_part + (offer_desc ? 4'd1 + follow_part : 4'd0);
+
+  genvar g;
+  generate
+    for (g = 0; g < OFFER; g = g + 1) begin : gen_offer
+      wire [4:0] at = data_head_reg + g[4:0];
+      wire [4:0] at_after = at - 5'd1;
+      wire owed_slot = (g[3:0] < owed_part);
+      wire is_desc = offer_desc && (g[3:0] == owed_part);
+      assign am_rsp_slots[SLOT_W*g+:SLOT_W] = owed_slot ? data_reg[at] :
+          is_desc ? desc_head : data_reg[at_after];
+      assign am_rsp_rdata[g] = (g[3:0] < offer_count) && !is_desc;
+    end
+  endgenerate
+
+  // Taken slots
+  wire took_desc = offer_desc && (pk_rsp_take > owed_part);
+  wire [3:0] data_pop = pk_rsp_take - {3'd0, took_desc};
+  wire [FOLLOW_W-1:0] owed_next = took_desc ?
+      head_follow - ({2'd0, pk_rsp_take} - {2'd0, owed_part} - 6'd1) :
+      owed_reg - {2'd0, pk_rsp_take};
+
+  // Queue writes
+  wire [2:0] desc_pushes = {2'd0, seal_r} + {2'd0, close_b};
+  wire [2:0] b_at = desc_tail_reg + {2'd0, seal_r};
+
+  always @(posedge clk) begin
+    if (seal_r) begin
+      desc_reg[desc_tail_reg] <= r_desc_slot;
+    end
+    if (close_b) begin
+      desc_reg[b_at] <= b_desc_slot;
+    end
+  end
+
   genvar e;
   generate
-    for (e = 0; e < DEPTH; e = e + 1) begin : gen_entry
-      wire [4:0] offset = e[4:0] - data_base;
-      wire       data_we = r_valid && (offset < {2'd0, r_count});
-      wire       seal_we = seal_r && (e[4:0] == rpos_reg);
-      wire       open_we = open_r && (e[4:0] == tail_reg);
-      wire       b_we = close_b && (e[4:0] == b_pos);
+    for (e = 0; e < DATA_DEPTH; e = e + 1) begin : gen_data
+      wire [4:0] offset = e[4:0] - data_tail_reg;
 
       always @(posedge clk) begin
-        if (data_we) begin
-          slot_reg[e] <= r_slots[`ABD_SLOT_W*offset+:`ABD_SLOT_W];
-        end
-        if (seal_we) begin
-          slot_reg[e] <= {rdesc_reg, rcount_reg, `ABD_CT_RDESC};
-        end
-        if (b_we) begin
-          slot_reg[e] <= {bdesc_reg, bcount_reg, `ABD_CT_BDESC};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n || flush) begin
-          rdata_reg[e] <= 1'b0;
-          ready_reg[e] <= 1'b0;
-        end else if (data_we) begin
-          rdata_reg[e] <= 1'b1;
-          ready_reg[e] <= 1'b1;
-        end else if (open_we) begin
-          rdata_reg[e] <= 1'b0;
-          ready_reg[e] <= 1'b0;
-        end else if (seal_we || b_we) begin
-          rdata_reg[e] <= 1'b0;
-          ready_reg[e] <= 1'b1;
+        if (r_valid && (offset < {2'd0, r_count})) begin
+          data_reg[e] <= r_slots[SLOT_W*offset[2:0]+:SLOT_W];
         end
       end
     end
   endgenerate
 
-  // Pointers and open descriptors
-  wire [5:0] pushes = {3'd0, r_push} + {5'd0, close_b};
-
+  // Pointers
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      head_reg   <= 5'd0;
-      tail_reg   <= 5'd0;
-      used_reg   <= 6'd0;
-      ropen_reg  <= 1'b0;
-      rpos_reg   <= 5'd0;
-      rcount_reg <= 4'd0;
-      bcount_reg <= 4'd0;
-      bage_reg   <= 5'd0;
+      data_head_reg <= 5'd0;
+      data_tail_reg <= 5'd0;
+      data_used_reg <= 6'd0;
+      desc_head_reg <= 3'd0;
+      desc_tail_reg <= 3'd0;
+      desc_used_reg <= 4'd0;
+      owed_reg      <= {FOLLOW_W{1'b0}};
     end else begin
-      head_reg <= head_reg + {2'd0, pk_rsp_take};
-      tail_reg <= tail_reg + pushes[4:0];
-      used_reg <= used_reg + pushes - {3'd0, pk_rsp_take};
+      data_head_reg <= data_head_reg + {1'b0, data_pop};
+      data_tail_reg <= data_tail_reg + (r_valid ? {2'd0, r_count} : 5'd0);
+      data_used_reg <= data_used_reg + (r_valid ? {3'd0, r_count} : 6'd0) - {2'd0, data_pop};
+      desc_head_reg <= desc_head_reg + {2'd0, took_desc};
+      desc_tail_reg <= desc_tail_reg + desc_pushes;
+      desc_used_reg <= desc_used_reg + {1'b0, desc_pushes} - {3'd0, took_desc};
+      owed_reg      <= owed_next;
+    end
+  end
+
+  // Descriptors being filled
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ropen_reg   <= 1'b0;
+      rcount_reg  <= 4'd0;
+      rfollow_reg <= {FOLLOW_W{1'b0}};
+      bcount_reg  <= 4'd0;
+      bage_reg    <= 5'd0;
+    end else begin
       if (open_r) begin
-        ropen_reg  <= 1'b1;
-        rpos_reg   <= tail_reg;
-        rcount_reg <= 4'd1;
+        ropen_reg   <= 1'b1;
+        rcount_reg  <= 4'd1;
+        rfollow_reg <= {3'd0, r_count};
       end else if (append_r) begin
-        rcount_reg <= rcount_reg + 1'b1;
+        rcount_reg  <= rcount_reg + 1'b1;
+        rfollow_reg <= rfollow_reg + {3'd0, r_count};
       end else if (seal_r) begin
-        ropen_reg  <= 1'b0;
-        rcount_reg <= 4'd0;
+        ropen_reg   <= 1'b0;
+        rcount_reg  <= 4'd0;
+        rfollow_reg <= {FOLLOW_W{1'b0}};
       end
       if (close_b) begin
         bcount_reg <= {3'd0, take_b};
@@ -155,49 +205,22 @@ module abd_axi_master_rsp (
 
   always @(posedge clk) begin
     if (open_r) begin
-      rdesc_reg <= {{(`ABD_SLOT_W - 17) {1'b0}}, r_entry};
+      rdesc_reg <= {{(R_ENTRIES_W - `ABD_RD_ENTRY_W) {1'b0}}, r_entry};
     end else if (append_r) begin
-      rdesc_reg[9*rcount_reg+:9] <= r_entry;
+      rdesc_reg[`ABD_RD_ENTRY_W*rcount_reg+:`ABD_RD_ENTRY_W] <= r_entry;
     end
     if (take_b) begin
       if (close_b || bcount_reg == 4'd0) begin
-        bdesc_reg <= {{(`ABD_SLOT_W - 16) {1'b0}}, b_entry};
+        bdesc_reg <= {{(B_ENTRIES_W - `ABD_BD_ENTRY_W) {1'b0}}, b_entry};
       end else begin
-        bdesc_reg[8*bcount_reg+:8] <= b_entry;
+        bdesc_reg[`ABD_BD_ENTRY_W*bcount_reg+:`ABD_BD_ENTRY_W] <= b_entry;
       end
     end
   end
 
-  // Offer: ready slots from the head, up to four
-  reg     [2:0] offer_count;
-  reg           offer_stop;
-  reg     [4:0] pos;
-  integer       n;
-
-  always @(*) begin
-    offer_count = 3'd0;
-    offer_stop  = 1'b0;
-    for (n = 0; n < 4; n = n + 1) begin
-      pos = head_reg + n[4:0];
-      if (!offer_stop && ({3'd0, n[2:0]} < used_reg) && ready_reg[pos]) begin
-        offer_count = offer_count + 1'b1;
-      end else begin
-        offer_stop = 1'b1;
-      end
-    end
-  end
-
-  genvar g;
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : gen_offer
-      wire [4:0] at = head_reg + g[4:0];
-      assign am_rsp_slots[`ABD_SLOT_W*g+:`ABD_SLOT_W] = slot_reg[at];
-      assign am_rsp_rdata[g] = rdata_reg[at] && (g[2:0] < offer_count);
-    end
-  endgenerate
-
-  assign am_rsp_count = rst_n ? offer_count : 3'd0;
+  assign am_rsp_count = rst_n ? offer_count : 4'd0;
   assign b_ready      = b_space && rst_n;
-  assign used         = used_reg;
+  assign data_used    = data_used_reg;
+  assign desc_used    = desc_used_reg;
 
 endmodule

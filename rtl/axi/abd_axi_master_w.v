@@ -122,7 +122,9 @@ module abd_axi_master_w #(
     end
   endfunction
 
-  assign job_take = job_out_valid && !act_reg;
+  // The next burst is loaded in the cycle of the last beat, so bursts follow
+  // each other without a gap
+  assign job_take = job_out_valid && (!act_reg || issue_last);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -132,12 +134,6 @@ module abd_axi_master_w #(
       packed_reg      <= 9'd0;
       base_reg        <= 9'd0;
     end else begin
-      if (job_take) begin
-        act_reg         <= 1'b1;
-        strobe_done_reg <= 1'b0;
-        beat_reg        <= 8'd0;
-        packed_reg      <= 9'd0;
-      end
       if (issue && need_strobe) begin
         strobe_done_reg <= 1'b1;
       end
@@ -148,6 +144,12 @@ module abd_axi_master_w #(
       if (issue_last) begin
         act_reg  <= 1'b0;
         base_reg <= ring_add(base_reg, job_slots);
+      end
+      if (job_take) begin
+        act_reg         <= 1'b1;
+        strobe_done_reg <= 1'b0;
+        beat_reg        <= 8'd0;
+        packed_reg      <= 9'd0;
       end
     end
   end

@@ -17,6 +17,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 
 AWQ, ARQ, WBUF = 32, 32, 320
+RD_MAX = 12
 CHECKERS = [ROOT / "rtl" / "checkers" / f"abd_axi_master{part}_chk.sv"
             for part in ("", "_reqq", "_idq", "_rsp", "_w")]
 SLVERR_BASE, DECERR_BASE = 0x8000, 0x9000
@@ -101,6 +102,12 @@ class Bench:
         self.in_reset = False
         self.resp_slots = 0
         self.data_slot_count = 0
+        self.owed = 0
+        self.rdesc_count = 0
+        self.r_cycles = []
+        self.w_cycles = []
+        self.r_stalls = 0
+        self.rsp_cycles = []
 
     # Stimulus
     def new_txn(self, write, addr, length, size, burst, ident, strobe="random"):
@@ -186,17 +193,19 @@ class Bench:
         slots += [(SC_IDLE, 0)] * (15 - len(slots))
         return slots
 
-    # Response stream decode
+    # Response stream decode: the stream describes itself by the follow counts
     def take_slot(self, slot, rdata):
         self.resp_slots += 1
-        if rdata:
+        if self.owed:
+            assert rdata, "R data slot not flagged as R data"
+            self.owed -= 1
             self.data_slot_count += 1
-            assert self.expect_slots, "R data slot ahead of its descriptor"
             tag = self.expect_slots.popleft()
             self.rx_bytes[tag] += slot.to_bytes(16, "little")
             self.slots_left[tag] -= 1
             self.check_read_done(tag)
             return
+        assert not rdata, "descriptor expected, slot flagged as R data"
         kind = slot & 0xF
         if kind == CT_BDESC:
             entries = decode_bdesc(slot)
@@ -211,7 +220,10 @@ class Bench:
                 self.done_writes += 1
         elif kind == CT_RDESC:
             entries = decode_rdesc(slot)
-            assert 1 <= len(entries) <= 13
+            assert 1 <= len(entries) <= RD_MAX
+            assert slot >> 122 == 0, "R descriptor bits 127:122"
+            follow = (slot >> 116) & 0x3F
+            owed = 0
             for tag, resp, last in entries:
                 txn = self.rtxn.get(tag)
                 assert txn is not None, f"R descriptor for idle tag {tag}"
@@ -221,14 +233,21 @@ class Bench:
                 assert last == int(beat == txn.len), f"tag {tag} beat {beat} RLAST"
                 self.beats_seen[tag] = beat + 1
                 count = txn.slots_completed(beat)
+                owed += count
                 self.slots_left[tag] = self.slots_left.get(tag, 0) + count
                 self.expect_slots.extend([tag] * count)
+            assert follow == owed, f"follow count {follow}, entries complete {owed} slots"
+            self.owed = follow
+            self.rdesc_count += 1
+            for tag, _, _ in entries:
                 self.check_read_done(tag)
         else:
-            raise AssertionError(f"unexpected control slot type {kind}")
+            raise AssertionError(f"unexpected descriptor type {kind}")
 
     def check_read_done(self, tag):
-        txn = self.rtxn[tag]
+        txn = self.rtxn.get(tag)
+        if txn is None:
+            return
         if self.beats_seen[tag] != txn.len + 1 or self.slots_left[tag]:
             return
         got = bytes(self.rx_bytes[tag])
@@ -305,6 +324,7 @@ class Bench:
             else:
                 self.w_owner.append(txn)
         if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+            self.w_cycles.append(self.cycle)
             self.w_beats.append((int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value),
                                  int(dut.m_axi_wlast.value)))
             if self.w_beats[-1][2]:
@@ -323,8 +343,12 @@ class Bench:
             self.r_wait.setdefault(txn.id, deque()).append((start, txn))
         if self.b_bus is not None and int(dut.m_axi_bready.value):
             self.b_bus = None
-        if self.r_bus is not None and int(dut.m_axi_rready.value):
-            self.r_bus = None
+        if self.r_bus is not None:
+            if int(dut.m_axi_rready.value):
+                self.r_bus = None
+                self.r_cycles.append(self.cycle)
+            else:
+                self.r_stalls += 1
 
     def finish_write(self):
         """A whole W burst has arrived: check it against the AW it belongs to."""
@@ -379,6 +403,8 @@ class Bench:
                     take = self.rng.randint(0, count)
                 slots = int(dut.am_rsp_slots.value)
                 rdata = int(dut.am_rsp_rdata.value)
+                if take:
+                    self.rsp_cycles.append(self.cycle)
                 for k in range(take):
                     self.take_slot((slots >> (128 * k)) & ((1 << 128) - 1), rdata >> k & 1)
             dut.pk_rsp_take.value = take
@@ -447,6 +473,7 @@ class Bench:
         self.rtxn.clear()
         self.expect_slots.clear()
         self.slots_left.clear()
+        self.owed = 0
         self.wtags = deque(list(range(32, 64)) + list(range(32)))
         self.rtags = deque(list(range(32, 64)) + list(range(32)))
         self.credit = None
@@ -782,17 +809,17 @@ async def buffers_full(dut):
 
 @cocotb.test()
 async def throughput(dut):
-    """Sustained 256-byte writes, then reads, with no backpressure."""
+    """Sustained 256-byte writes, then reads, with no backpressure: one beat a cycle."""
     bench = await start(dut, 10)
     bench.ready_prob = {"aw": 1.0, "w": 1.0, "ar": 1.0}
     bench.resp_prob = 1.0
     bench.take_policy = "all"
     bench.flit_gap = (1, 1)
     results = {}
+    count = 128
     for write in (1, 0):
-        count = 128
-        first = bench.cycle
         slots_before = (bench.resp_slots, bench.data_slot_count)
+        bench.r_cycles, bench.w_cycles, bench.rsp_cycles = [], [], []
         done = 0
         while done < count:
             tags = bench.wtags if write else bench.rtags
@@ -802,14 +829,23 @@ async def throughput(dut):
             else:
                 await RisingEdge(dut.clk)
         await drain(bench)
-        results["write" if write else "read"] = (bench.cycle - first - 40) / count
+        name = "write" if write else "read"
+        if write:
+            # first W beat to the last one
+            results[name] = (bench.w_cycles[-1] - bench.w_cycles[0] + 1) / count
+        else:
+            # R beats taken, and response slots handed to the packer
+            results[name] = (bench.r_cycles[-1] - bench.r_cycles[0] + 1) / count
+            results["read_out"] = (bench.rsp_cycles[-1] - bench.rsp_cycles[0] + 1) / count
         descriptors = (bench.resp_slots - slots_before[0]) - (bench.data_slot_count - slots_before[1])
-        results["desc_" + ("write" if write else "read")] = descriptors / count
-    dut._log.info("cycles per 256-byte transfer: write %.2f read %.2f", results["write"],
-                  results["read"])
-    dut._log.info("descriptor slots per transfer: write %.2f read %.2f",
-                  results["desc_write"], results["desc_read"])
-    assert results["write"] <= 8.0 and results["read"] <= 8.0, results
+        results["desc_" + name] = descriptors / count
+    dut._log.info("cycles per 256-byte transfer: write %.2f, read %.2f in and %.2f out",
+                  results["write"], results["read"], results["read_out"])
+    dut._log.info("descriptor slots per transfer: write %.2f read %.2f, R stalls %d",
+                  results["desc_write"], results["desc_read"], bench.r_stalls)
+    # 21.3 GB/s is 64 bytes a cycle, four cycles per 256 bytes
+    for name in ("write", "read", "read_out"):
+        assert results[name] <= 4.0 + 8 / count, results
 
 
 def test_axi_master():
