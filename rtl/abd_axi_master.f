@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/common/abd_fifo.v
 rtl/common/abd_ram_1r1w.v
+rtl/common/abd_ram_sp.v
 rtl/axi/abd_axi_master_reqq.v
 rtl/axi/abd_axi_master_wbuf.v
 rtl/axi/abd_axi_master_idq.v

@@ -389,10 +389,11 @@ module abd_axi_master (
   endfunction
 
   // W buffer
-  wire                     buf_rd_en;
-  wire [              8:0] buf_rd_base;
-  wire [5*`ABD_SLOT_W-1:0] buf_rd_slots;
-  wire [              4:0] buf_free;
+  wire                      buf_rd_en;
+  wire [               8:0] buf_rd_base;
+  wire [               4:0] buf_rd_count;
+  wire [16*`ABD_SLOT_W-1:0] buf_rd_slots;
+  wire [               4:0] buf_free;
 
   abd_axi_master_wbuf #(
       .ROWS(`ABD_WBUF_SLOTS / 16)
@@ -404,6 +405,7 @@ module abd_axi_master (
       .wr_slots(wr_slots_reg),
       .rd_en   (buf_rd_en),
       .rd_base (buf_rd_base),
+      .rd_count(buf_rd_count),
       .rd_slots(buf_rd_slots)
   );
 
@@ -472,7 +474,8 @@ module abd_axi_master (
 
   // W data
   abd_axi_master_w #(
-      .BUF_SLOTS(`ABD_WBUF_SLOTS)
+      .BUF_SLOTS(`ABD_WBUF_SLOTS),
+      .CNT_W    (CNT_W)
   ) u_w (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -487,10 +490,16 @@ module abd_axi_master (
       .job_strobe    (aw_head[`ABD_CS_STRB]),
       .job_first     (aw_head[`ABD_CS_FIRST]),
       .job_last      (aw_head[`ABD_CS_LAST]),
+      .written       (written_reg),
+      .buf_busy      (wr_valid_reg),
       .buf_rd_en     (buf_rd_en),
       .buf_rd_base   (buf_rd_base),
+      .buf_rd_count  (buf_rd_count),
       .buf_rd_slots  (buf_rd_slots),
       .buf_free      (buf_free),
+      .flushing      (flushing),
+      .cut           (queue_cut),
+      .cut_end       (cut_end),
       .m_axi_wdata   (m_axi_wdata),
       .m_axi_wstrb   (m_axi_wstrb),
       .m_axi_wlast   (m_axi_wlast),

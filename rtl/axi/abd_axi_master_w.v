@@ -1,11 +1,15 @@
 // Master-side W issue: rebuilds write beats from the packed W data slots
-// Issued bursts queue as jobs. A sequencer walks the beats of the head job
-// and reads a five-slot window for each, and two stages shift the packed
-// bytes down to the window start and then up to the beat's byte lanes. Beats
-// of bursts issued before a link flush leave with all strobes low.
+// The W buffer is read in order into a 32-slot prefetch queue, up to 16 slots
+// in each cycle without a buffer write. Issued bursts queue as jobs. A
+// sequencer starts a burst once all its slots are in the prefetch queue and
+// then takes a five-slot window per beat, one beat a cycle, and two stages
+// shift the packed bytes down to the window start and then up to the beat's
+// byte lanes. Beats of bursts issued before a link flush leave with all
+// strobes low.
 `include "abd_defines.vh"
 module abd_axi_master_w #(
-    parameter integer BUF_SLOTS = 320
+    parameter integer BUF_SLOTS = 320,
+    parameter integer CNT_W     = 11
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -21,11 +25,18 @@ module abd_axi_master_w #(
     input  wire                       job_strobe,
     input  wire [                7:0] job_first,
     input  wire [                7:0] job_last,
-    // W buffer read port
+    // W buffer read port, free in cycles without a write
+    input  wire [          CNT_W-1:0] written,
+    input  wire                       buf_busy,
     output wire                       buf_rd_en,
     output wire [                8:0] buf_rd_base,
-    input  wire [  5*`ABD_SLOT_W-1:0] buf_rd_slots,
+    output wire [                4:0] buf_rd_count,
+    input  wire [ 16*`ABD_SLOT_W-1:0] buf_rd_slots,
     output wire [                4:0] buf_free,
+    // flush: no reads, then the slots past cut_end are dropped
+    input  wire                       flushing,
+    input  wire                       cut,
+    input  wire [          CNT_W-1:0] cut_end,
     // AXI write data
     output wire [`ABD_AXI_DATA_W-1:0] m_axi_wdata,
     output wire [`ABD_AXI_STRB_W-1:0] m_axi_wstrb,
@@ -64,20 +75,105 @@ module abd_axi_master_w #(
       .count(unused_job_count)
   );
 
+  // Prefetch queue: slot count c sits in entry c mod 32, which is also its
+  // buffer position mod 32 because 320 is a multiple of 32
+  localparam integer PQ_DEPTH = 32;
+  localparam [5:0] PQ_COUNT = 6'd32;
+  localparam [4:0] READ_MAX = 5'd16;
+
+  reg [`ABD_SLOT_W-1:0] pq_reg[0:PQ_DEPTH-1];
+  reg [CNT_W-1:0] fetched_reg;
+  reg [CNT_W-1:0] landed_reg;
+  reg [CNT_W-1:0] consumed_reg;
+  reg [8:0] fetch_pos_reg;
+  reg land_valid_reg;
+  reg [4:0] land_start_reg;
+  reg [4:0] land_count_reg;
+
+  wire [CNT_W-1:0] unread = written - fetched_reg;
+  wire [5:0] queued = fetched_reg[5:0] - consumed_reg[5:0];
+  wire [5:0] pq_room = PQ_COUNT - queued;
+  wire [5:0] read_room = (pq_room < {1'b0, READ_MAX}) ? pq_room : {1'b0, READ_MAX};
+  wire unread_many = (unread >= {{(CNT_W - 6) {1'b0}}, read_room});
+  wire [4:0] read_count = unread_many ? read_room[4:0] : unread[4:0];
+  wire read_now = !flushing && !buf_busy && (read_count != 5'd0);
+
+  function [8:0] ring_add;
+    input [8:0] base;
+    input [4:0] step;
+    reg [9:0] sum;
+    begin
+      sum = {1'b0, base} + {5'd0, step};
+      ring_add = (sum > {1'b0, LAST_SLOT}) ? sum[8:0] - BUF_SLOTS[8:0] : sum[8:0];
+    end
+  endfunction
+
+  // Slots past the cut were read ahead and belong to requests the flush removed
+  wire [CNT_W-1:0] cut_back = fetched_reg - cut_end;
+  wire cut_some = cut && !cut_back[CNT_W-1] && (cut_back != {CNT_W{1'b0}});
+  wire [9:0] cut_pos = {1'b0, fetch_pos_reg} - cut_back[9:0];
+  wire [8:0] cut_fetch_pos = cut_pos[9] ? cut_pos[8:0] + BUF_SLOTS[8:0] : cut_pos[8:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetched_reg    <= {CNT_W{1'b0}};
+      landed_reg     <= {CNT_W{1'b0}};
+      fetch_pos_reg  <= 9'd0;
+      land_valid_reg <= 1'b0;
+    end else if (cut_some) begin
+      fetched_reg    <= cut_end;
+      landed_reg     <= cut_end;
+      fetch_pos_reg  <= cut_fetch_pos;
+      land_valid_reg <= 1'b0;
+    end else begin
+      land_valid_reg <= read_now;
+      if (read_now) begin
+        fetched_reg   <= fetched_reg + {{(CNT_W - 5) {1'b0}}, read_count};
+        fetch_pos_reg <= ring_add(fetch_pos_reg, read_count);
+      end
+      if (land_valid_reg) begin
+        landed_reg <= landed_reg + {{(CNT_W - 5) {1'b0}}, land_count_reg};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_now) begin
+      land_start_reg <= fetched_reg[4:0];
+      land_count_reg <= read_count;
+    end
+  end
+
+  genvar q;
+  generate
+    for (q = 0; q < PQ_DEPTH; q = q + 1) begin : gen_pq
+      wire [4:0] offset = q[4:0] - land_start_reg;
+
+      always @(posedge clk) begin
+        if (land_valid_reg && (offset < land_count_reg)) begin
+          pq_reg[q] <= buf_rd_slots[`ABD_SLOT_W*(q%16)+:`ABD_SLOT_W];
+        end
+      end
+    end
+  endgenerate
+
+  assign buf_rd_en    = read_now;
+  assign buf_rd_base  = fetch_pos_reg;
+  assign buf_rd_count = read_count;
+
   // Sequencer
   reg         act_reg;
+  reg         first_reg;
   reg  [11:0] addr_reg;
   reg  [ 7:0] len_reg;
   reg  [ 2:0] size_reg;
   reg  [ 1:0] burst_reg;
   reg  [ 4:0] data_slots_reg;
   reg         strobe_reg;
-  reg  [ 7:0] first_reg;
+  reg  [ 7:0] first_byte_reg;
   reg  [ 7:0] last_reg;
-  reg         strobe_done_reg;
   reg  [ 7:0] beat_reg;
   reg  [ 8:0] packed_reg;
-  reg  [ 8:0] base_reg;
 
   wire [ 6:0] beat_size = 7'd1 << size_reg;
   wire [ 6:0] size_mask = beat_size - 1'b1;
@@ -98,29 +194,22 @@ module abd_axi_master_w #(
   end
 
   // Output space: FIFO entries plus beats in the two stages
-  wire [2:0] out_count;
-  reg        s1_valid_reg;
-  reg        s1_beat_reg;
-  reg        s2_valid_reg;
-  wire [2:0] in_flight = out_count + {2'd0, s1_valid_reg && s1_beat_reg} + {2'd0, s2_valid_reg};
-  wire       space = (in_flight < OUT_DEPTH);
+  wire [      2:0] out_count;
+  reg              s1_valid_reg;
+  reg              s2_valid_reg;
+  wire [      2:0] in_flight = out_count + {2'd0, s1_valid_reg} + {2'd0, s2_valid_reg};
+  wire             space = (in_flight < OUT_DEPTH);
 
-  wire       need_strobe = strobe_reg && !strobe_done_reg;
-  wire       issue = act_reg && space;
-  wire       issue_beat = issue && !need_strobe;
-  wire       issue_last = issue_beat && (beat_reg == len_reg);
-  wire [4:0] strobe_slots = !strobe_reg ? 5'd0 : (data_slots_reg > 5'd8) ? 5'd2 : 5'd1;
-  wire [4:0] job_slots = data_slots_reg + strobe_slots;
-
-  function [8:0] ring_add;
-    input [8:0] base;
-    input [4:0] step;
-    reg [9:0] sum;
-    begin
-      sum = {1'b0, base} + {5'd0, step};
-      ring_add = (sum > {1'b0, LAST_SLOT}) ? sum[8:0] - BUF_SLOTS[8:0] : sum[8:0];
-    end
-  endfunction
+  // A burst starts when all its slots, strobe slots too, are in the queue
+  wire [      4:0] strobe_slots = !strobe_reg ? 5'd0 : (data_slots_reg > 5'd8) ? 5'd2 : 5'd1;
+  wire [      4:0] job_slots = data_slots_reg + strobe_slots;
+  wire [CNT_W-1:0] landed_ahead = landed_reg - consumed_reg;
+  wire             all_landed = (landed_ahead >= {{(CNT_W - 5) {1'b0}}, job_slots});
+  wire             issue = act_reg && space && (!first_reg || all_landed);
+  wire             issue_last = issue && (beat_reg == len_reg);
+  wire [      6:0] beat_end = {3'd0, packed_reg[3:0]} + beat_bytes;
+  wire [      4:0] pop = issue_last ? job_slots - packed_reg[8:4] : {2'd0, beat_end[6:4]};
+  wire             unused_beat_end = ^beat_end[3:0];
 
   // The next burst is loaded in the cycle of the last beat, so bursts follow
   // each other without a gap
@@ -128,67 +217,70 @@ module abd_axi_master_w #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      act_reg         <= 1'b0;
-      strobe_done_reg <= 1'b0;
-      beat_reg        <= 8'd0;
-      packed_reg      <= 9'd0;
-      base_reg        <= 9'd0;
+      act_reg      <= 1'b0;
+      first_reg    <= 1'b0;
+      beat_reg     <= 8'd0;
+      packed_reg   <= 9'd0;
+      consumed_reg <= {CNT_W{1'b0}};
     end else begin
-      if (issue && need_strobe) begin
-        strobe_done_reg <= 1'b1;
-      end
-      if (issue_beat) begin
-        beat_reg   <= beat_reg + 1'b1;
-        packed_reg <= packed_reg + {2'd0, beat_bytes};
+      if (issue) begin
+        first_reg    <= 1'b0;
+        beat_reg     <= beat_reg + 1'b1;
+        packed_reg   <= packed_reg + {2'd0, beat_bytes};
+        consumed_reg <= consumed_reg + {{(CNT_W - 5) {1'b0}}, pop};
       end
       if (issue_last) begin
-        act_reg  <= 1'b0;
-        base_reg <= ring_add(base_reg, job_slots);
+        act_reg <= 1'b0;
       end
       if (job_take) begin
-        act_reg         <= 1'b1;
-        strobe_done_reg <= 1'b0;
-        beat_reg        <= 8'd0;
-        packed_reg      <= 9'd0;
+        act_reg    <= 1'b1;
+        first_reg  <= 1'b1;
+        beat_reg   <= 8'd0;
+        packed_reg <= 9'd0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (job_take) begin
-      {addr_reg, len_reg, size_reg, burst_reg, data_slots_reg, strobe_reg, first_reg, last_reg} <=
-          job_out;
-    end else if (issue_beat) begin
+      {addr_reg, len_reg, size_reg, burst_reg, data_slots_reg, strobe_reg, first_byte_reg,
+       last_reg} <= job_out;
+    end else if (issue) begin
       addr_reg <= addr_next;
     end
   end
 
-  assign buf_rd_en = issue;
-  assign buf_rd_base = need_strobe ? ring_add(
-      base_reg, data_slots_reg
-  ) : ring_add(
-      base_reg, packed_reg[8:4]
-  );
   assign buf_free = issue_last ? job_slots : 5'd0;
 
+  // Window of the beat and, at the first beat, the strobe slots
+  wire [4:0] head = consumed_reg[4:0];
+  wire [4:0] strobe_at = head + data_slots_reg;
+  reg [5*`ABD_SLOT_W-1:0] window;
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < 5; w = w + 1) begin
+      window[`ABD_SLOT_W*w+:`ABD_SLOT_W] = pq_reg[head+w[4:0]];
+    end
+  end
+
   // Stage 1: window to packed bytes
-  reg [  3:0] s1_shift_reg;
-  reg [  6:0] s1_bytes_reg;
-  reg [  5:0] s1_lane_reg;
-  reg [  8:0] s1_packed_reg;
-  reg         s1_last_reg;
-  reg         s1_range_reg;
-  reg [  7:0] s1_first_reg;
-  reg [  7:0] s1_lastb_reg;
-  reg [255:0] strobe_bits_reg;
+  reg [              3:0] s1_shift_reg;
+  reg [              6:0] s1_bytes_reg;
+  reg [              5:0] s1_lane_reg;
+  reg [              8:0] s1_packed_reg;
+  reg                     s1_last_reg;
+  reg                     s1_range_reg;
+  reg [              7:0] s1_first_reg;
+  reg [              7:0] s1_lastb_reg;
+  reg [5*`ABD_SLOT_W-1:0] s1_window_reg;
+  reg [            255:0] strobe_bits_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
-      s1_beat_reg  <= 1'b0;
     end else begin
       s1_valid_reg <= issue;
-      s1_beat_reg  <= issue_beat;
     end
   end
 
@@ -200,12 +292,16 @@ module abd_axi_master_w #(
       s1_packed_reg <= packed_reg;
       s1_last_reg   <= issue_last;
       s1_range_reg  <= !strobe_reg;
-      s1_first_reg  <= first_reg;
+      s1_first_reg  <= first_byte_reg;
       s1_lastb_reg  <= last_reg;
+      s1_window_reg <= window;
+    end
+    if (issue && first_reg && strobe_reg) begin
+      strobe_bits_reg <= {pq_reg[strobe_at+5'd1], pq_reg[strobe_at]};
     end
   end
 
-  wire [5*`ABD_SLOT_W-1:0] window_all = buf_rd_slots >> {s1_shift_reg, 3'd0};
+  wire [5*`ABD_SLOT_W-1:0] window_all = s1_window_reg >> {s1_shift_reg, 3'd0};
   wire [`ABD_AXI_DATA_W-1:0] window_shift = window_all[`ABD_AXI_DATA_W-1:0];
   wire [5*`ABD_SLOT_W-`ABD_AXI_DATA_W-1:0] unused_window = window_all[5*`ABD_SLOT_W-1:`ABD_AXI_DATA_W];
   wire [255:0] strobe_shift = strobe_bits_reg >> s1_packed_reg[7:0];
@@ -228,12 +324,6 @@ module abd_axi_master_w #(
     end
   end
 
-  always @(posedge clk) begin
-    if (s1_valid_reg && !s1_beat_reg) begin
-      strobe_bits_reg <= buf_rd_slots[255:0];
-    end
-  end
-
   // Stage 2: packed bytes to byte lanes
   reg [`ABD_AXI_DATA_W-1:0] s2_data_reg;
   reg [`ABD_AXI_STRB_W-1:0] s2_strb_reg;
@@ -244,12 +334,12 @@ module abd_axi_master_w #(
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
     end else begin
-      s2_valid_reg <= s1_valid_reg && s1_beat_reg;
+      s2_valid_reg <= s1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (s1_valid_reg && s1_beat_reg) begin
+    if (s1_valid_reg) begin
       s2_data_reg <= packed_data;
       s2_strb_reg <= packed_strb;
       s2_lane_reg <= s1_lane_reg;

@@ -83,6 +83,10 @@ module abd_axi_master_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> count_class(
       rx_flit_types, 4'd2
   ) <= 2);
+  // Flits come at most every other cycle, which leaves the W buffer a read
+  // cycle between any two writes
+  a_flit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |=> !rx_flit_valid);
   a_no_flit_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
     flush_state_reg != 2'd0 && !ls_flush |-> !rx_flit_valid);

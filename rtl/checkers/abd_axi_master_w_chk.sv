@@ -8,8 +8,32 @@ module abd_axi_master_w_chk (
     input logic [11:0] owed_reg,
     input logic [11:0] stale_reg,
     input logic        job_valid,
-    input logic        job_ready
+    input logic        job_ready,
+    input logic        buf_rd_en,
+    input logic        buf_busy,
+    input logic [10:0] fetched_reg,
+    input logic [10:0] landed_reg,
+    input logic [10:0] consumed_reg,
+    input logic [10:0] written,
+    input logic        issue,
+    input logic        first_reg,
+    input logic        all_landed
 );
+
+  // Prefetch: the single-port buffer is read only in cycles without a write,
+  // and consumed <= landed <= fetched <= written, at most 32 slots apart
+  a_read_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_rd_en |-> !buf_busy);
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 11'(fetched_reg - consumed_reg) <= 11'd32);
+  a_landed_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    11'(landed_reg - consumed_reg) <= 11'(fetched_reg - consumed_reg));
+  a_fetched_written :
+  assert property (@(posedge clk) disable iff (!rst_n) 11'(written - fetched_reg) <= 11'd320);
+  a_burst_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && first_reg |-> all_landed);
+
 
   // Beat pipeline never overruns its output queue
   a_out_room :
@@ -33,5 +57,14 @@ bind abd_axi_master_w abd_axi_master_w_chk u_abd_axi_master_w_chk (
     .owed_reg        (owed_reg),
     .stale_reg       (stale_reg),
     .job_valid       (job_valid),
-    .job_ready       (job_ready)
+    .job_ready       (job_ready),
+    .buf_rd_en       (buf_rd_en),
+    .buf_busy        (buf_busy),
+    .fetched_reg     (fetched_reg),
+    .landed_reg      (landed_reg),
+    .consumed_reg    (consumed_reg),
+    .written         (written),
+    .issue           (issue),
+    .first_reg       (first_reg),
+    .all_landed      (all_landed)
 );
