@@ -108,6 +108,8 @@ class Bench:
         self.w_cycles = []
         self.r_stalls = 0
         self.rsp_cycles = []
+        self.holding = False
+        self.r_delay = (1, 30)
 
     # Stimulus
     def new_txn(self, write, addr, length, size, burst, ident, strobe="random"):
@@ -239,6 +241,8 @@ class Bench:
             assert follow == owed, f"follow count {follow}, entries complete {owed} slots"
             self.owed = follow
             self.rdesc_count += 1
+            if follow and self.take_policy == "hold_after_rdesc":
+                self.holding = True
             for tag, _, _ in entries:
                 self.check_read_done(tag)
         else:
@@ -339,7 +343,7 @@ class Bench:
             txn = self.ar_expected.popleft()
             assert got == txn.fields(), f"AR {got} != {txn.fields()}"
             txn.rresp = []
-            start = self.cycle + self.rng.randint(1, 30)
+            start = self.cycle + self.rng.randint(*self.r_delay)
             self.r_wait.setdefault(txn.id, deque()).append((start, txn))
         if self.b_bus is not None and int(dut.m_axi_bready.value):
             self.b_bus = None
@@ -399,6 +403,9 @@ class Bench:
             if count and self.credit is not None:
                 if self.take_policy == "all":
                     take = count
+                elif self.take_policy == "hold_after_rdesc":
+                    # one slot a cycle until an R descriptor with data is taken
+                    take = 0 if self.holding else 1
                 else:
                     take = self.rng.randint(0, count)
                 slots = int(dut.am_rsp_slots.value)
@@ -804,6 +811,127 @@ async def buffers_full(dut):
     assert peak[1] == ARQ and peak[2] >= WBUF - 18, peak
     await FallingEdge(dut.clk)
     bench.ready_prob = {"aw": 0.6, "w": 0.6, "ar": 0.6}
+    await drain(bench)
+
+
+def line_rate(bench):
+    bench.ready_prob = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    bench.resp_prob = 1.0
+    bench.take_policy = "all"
+    bench.flit_gap = (1, 1)
+    bench.r_delay = (1, 4)
+
+
+async def offer(bench, write, count, **kwargs):
+    issued = 0
+    while issued < count:
+        tags = bench.wtags if write else bench.rtags
+        if tags and len(bench.ctrl_q) < 8:
+            bench.random_txn(write, **kwargs)
+            issued += 1
+        else:
+            await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def line_rate_reads(dut):
+    """Every size and burst type read back to back: RREADY stays high."""
+    bench = await start(dut, 13, limit=80000)
+    line_rate(bench)
+    await offer(bench, 0, 600, ids=range(8), errors=False)
+    await drain(bench)
+    assert bench.r_stalls == 0, f"RREADY low for {bench.r_stalls} cycles with RVALID high"
+
+
+@cocotb.test()
+async def line_rate_writes(dut):
+    """64-byte beats leave one a cycle once a burst's data is in the buffer."""
+    bench = await start(dut, 14, limit=80000)
+    line_rate(bench)
+    for strobe in ("all", "range", "bits"):
+        bench.w_cycles = []
+        beats = 0
+        for n in range(64):
+            length = bench.rng.randint(0, 3)
+            while not bench.wtags:
+                await RisingEdge(dut.clk)
+            bench.new_txn(1, 0x4000 + 0x100 * n, length, 6, INCR, n % 4, strobe=strobe)
+            beats += length + 1
+        await drain(bench)
+        span = bench.w_cycles[-1] - bench.w_cycles[0] + 1
+        dut._log.info("W beats with %s strobes: %d beats in %d cycles", strobe, beats, span)
+        if strobe != "bits":
+            assert span <= beats + 8, (strobe, beats, span)
+
+
+@cocotb.test()
+async def line_rate_backpressure(dut):
+    """Line-rate traffic of every size and burst type with random stalls everywhere."""
+    bench = await start(dut, 15, limit=150000)
+    line_rate(bench)
+    bench.take_policy = "random"
+    bench.ready_prob = {"aw": 0.85, "w": 0.85, "ar": 0.85}
+    bench.resp_prob = 0.85
+    issued = 0
+    while issued < 1500:
+        write = bench.rng.getrandbits(1)
+        tags = bench.wtags if write else bench.rtags
+        if tags and len(bench.ctrl_q) < 12:
+            bench.random_txn(write, ids=range(8))
+            issued += 1
+        else:
+            await RisingEdge(dut.clk)
+    await drain(bench, limit=60000)
+
+
+@cocotb.test()
+async def flush_between_descriptor_and_data(dut):
+    """The packer has an R descriptor but none of its data when the link is lost."""
+    bench = await start(dut, 16, limit=60000)
+    line_rate(bench)
+    bench.take_policy = "hold_after_rdesc"
+    for n in range(6):
+        bench.new_txn(0, 0x2000 + 0x100 * n, 3, 6, INCR, n % 2)
+        bench.new_txn(1, 0x3000 + 0x100 * n, 3, 6, INCR, n % 2, strobe="all")
+    while not bench.holding:
+        await RisingEdge(dut.clk)
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.am_rsp_count.value) > 0
+    await flush_and_relink(bench)
+    # nothing of the old link is offered, and the new stream starts at a descriptor
+    assert int(dut.am_rsp_count.value) == 0
+    await FallingEdge(dut.clk)
+    bench.holding = False
+    bench.take_policy = "all"
+    for n in range(8):
+        bench.new_txn(0, 0x5000 + 0x100 * n, 3, 6, INCR, n % 3)
+    await drain(bench)
+    assert bench.done_reads == 8
+
+
+@cocotb.test()
+async def flush_mid_burst(dut):
+    """Link lost with W beats of a burst half sent and R beats of a burst half received."""
+    bench = await start(dut, 17, limit=60000)
+    line_rate(bench)
+    bench.ready_prob = {"aw": 1.0, "w": 0.5, "ar": 1.0}
+    bench.resp_prob = 0.5
+    for round_index in range(6):
+        for n in range(4):
+            bench.new_txn(1, 0x1000 + 0x100 * n, 3, 6, INCR, n, strobe="all")
+            bench.new_txn(0, 0x2000 + 0x100 * n, 3, 6, INCR, n)
+        while len(bench.w_beats) != 2 or not any(len(t.rresp) == 2 for t in bench.rtxn.values()
+                                                 if getattr(t, "rresp", None)):
+            await RisingEdge(dut.clk)
+        await flush_and_relink(bench)
+        await FallingEdge(dut.clk)
+    bench.ready_prob = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    bench.resp_prob = 1.0
+    for n in range(8):
+        bench.new_txn(1, 0x6000 + 0x100 * n, 3, 6, INCR, n % 3, strobe="all")
+        bench.new_txn(0, 0x7000 + 0x100 * n, 3, 6, INCR, n % 3)
     await drain(bench)
 
 
