@@ -11,20 +11,20 @@ explains how the logic does it.
 
    rx flit bus ──► ingest ──┬─► AW queue (reqq) ─► AW issue ─► m_axi_aw
                             ├─► AR queue (reqq) ─► AR issue ─► m_axi_ar
-                            └─► W buffer (wbuf) ─► W beats (w) ─► m_axi_w
+                            └─► W buffer (wbuf) ─► prefetch queue, W beats (w) ─► m_axi_w
    m_axi_b ─► B FIFO ─► write ID lists (idq) ─┐
-   m_axi_r ─► R FIFO ─► read ID lists (idq) ─► R packing (r) ─► response queue (rsp) ─► packer
+   m_axi_r ─► R FIFO ─► read ID lists (idq) ─► R packing (r) ─► data and descriptor queues (rsp) ─► packer
 
 =========================  ==================================================
 Module                     Job
 =========================  ==================================================
 ``abd_axi_master``         ingest, issue, flush sequence, credits
 ``abd_axi_master_reqq``    AW and AR queues, two pushes a cycle
-``abd_axi_master_wbuf``    320-slot W buffer in 16 banks
-``abd_axi_master_w``       write beat rebuild and stale-burst strobes
+``abd_axi_master_wbuf``    320-slot W buffer in 16 single-port banks
+``abd_axi_master_w``       prefetch queue, write beat rebuild, stale strobes
 ``abd_axi_master_idq``     outstanding transactions as per-ID lists
 ``abd_axi_master_r``       R beat packing into R data slots
-``abd_axi_master_rsp``     response queue, B and R descriptors
+``abd_axi_master_rsp``     response stream, B and R descriptors
 =========================  ==================================================
 
 Ingest
@@ -65,21 +65,34 @@ issue paths sustain one request a cycle.
 W buffer and write beats
 ------------------------
 
-The W buffer is 16 banks of ``abd_ram_1r1w`` with 20 rows of 128 bits (40,960
-bits). Slot ``s`` is in bank ``s mod 16``, row ``s/16``. A flit writes at most
-15 consecutive slots and a read takes a window of five consecutive slots, so
-neither touches a bank twice, and because every bank has its own read and
-write port, reads and writes never wait for each other. A slot is read only
-after the cycle in which it was written, so the wrapper's read-during-write
-behaviour never matters.
+The W buffer is 16 banks of ``abd_ram_sp``, each 20 rows of 128 bits (40,960
+bits in all). Slot ``s`` is in bank ``s mod 16``, row ``s/16``. A cycle
+either writes the compacted W slots of one flit (up to 15 consecutive slots)
+or reads up to 16 consecutive slots, so no bank sees two accesses in a cycle
+and a single port per bank is enough. Writes always win. Flits arrive at most
+every other cycle (the bound checker asserts it), so at least every other
+cycle is free for a read, and a read of 16 slots in half the cycles is twice
+the 4 slots a cycle that 64-byte beats use. A slot is read only after the
+cycle in which it was written.
 
-``abd_axi_master_w`` takes the issued bursts from a 4-deep job FIFO. Its
-sequencer walks the beats of one burst a cycle at a time. For a burst with
-strobe slots it first spends one cycle reading them into a 256-bit register.
-For each beat it reads the window that starts at the slot holding the beat's
-first packed byte, and steps the beat address (INCR, WRAP or FIXED) and the
-packed byte count. A new burst starts one cycle after the last beat of the
-previous one.
+``abd_axi_master_w`` reads the buffer in stream order, whatever the bursts,
+into a 32-slot prefetch queue in flops. Stream slot ``c`` goes to queue entry
+``c mod 32``. Because 320 is a multiple of 32 that is also its buffer
+position mod 32, so bank ``b`` only ever feeds entries ``b`` and ``b+16`` and
+no rotation is needed on the way in. Three 11-bit counts track the stream:
+*fetched* (read requested), *landed* (in the queue) and *consumed* (popped
+by the beat sequencer). A read takes ``min(16, written - fetched, room)``
+slots, where ``room`` is 32 less the slots fetched and not yet consumed.
+
+The sequencer takes the issued bursts from a 4-deep job FIFO. A burst starts
+once all its data and strobe slots have landed, which costs nothing for
+bursts that are already complete in the buffer when their AW is issued. Its
+first beat then loads the strobe slots, if any, from the queue entries right
+after its data into a 256-bit register. For each beat the sequencer takes the
+five queue entries from the head, steps the beat address (INCR, WRAP or FIXED)
+and the packed byte count, and pops the slots the beat has finished; the last
+beat pops the rest of the burst with its strobe slots. The next job is loaded
+in the cycle of the last beat, so bursts follow each other without a gap.
 
 Stage 1 shifts the window down by the byte offset inside the first slot
 (0 to 15 bytes), zeroes bytes past the beat's byte count, and computes the
@@ -87,9 +100,8 @@ strobe of each packed byte, from the AW's first and last byte or from the
 strobe register. Stage 2 shifts data and strobes up to the beat's first byte
 lane. Beats then wait in a 4-deep output FIFO. The sequencer only issues a
 beat when the FIFO, the two stages and the new beat fit in four entries, so
-nothing is ever dropped. A job frees its slots when its last beat is issued.
-From AW issue to the first WVALID takes 5 cycles, and bursts of 64-byte beats
-then flow at one beat a cycle, with one idle cycle between bursts.
+nothing is ever dropped. A job frees its slots (credits) when its last beat is
+issued. With ``m_axi_wready`` high, 64-byte beats leave at one a cycle.
 
 Stale bursts after a flush are handled at the output. A counter of beats owed
 by issued bursts is copied into a stale counter at the flush, less the beat
@@ -122,46 +134,62 @@ and steps it, and it starts a read of the transaction's partial slot. The
 partial slots are a 64 x 128 ``abd_ram_1r1w`` indexed by ID list entry. In
 stage 1 the beat's active bytes are shifted down from their lane, appended
 after the bytes already in the partial slot, and every completed slot is
-handed on. The new partial slot is written back. When two beats of one
-transaction come in back-to-back cycles, the read of the second one sees the
-old value, so stage 1 takes the value written in the previous cycle from a
-bypass register instead.
+handed on with the beat's descriptor entry. The new partial slot is written
+back. When two beats of one transaction come in back-to-back cycles, the read
+of the second one sees the old value, so stage 1 takes the value written in
+the previous cycle from a bypass register instead.
 
-Stage 0 only takes a beat when the response queue will have room for it after
-the beat in stage 1 has been added: it reserves 6 slots for each of the two
-beats (five data slots and a possible descriptor) and 1 for a B descriptor.
+Stage 0 takes a beat when the data queue has room for it after the beat in
+stage 1: that beat is charged its exact slot count (registered in stage 0)
+and the new one the most a beat can complete, 5. It also needs at most 3
+entries of the descriptor queue in use. With the packer taking what is
+offered, 64-byte beats at one a cycle never stall ``m_axi_rready``.
 
-Response queue
---------------
+Response stream
+---------------
 
-``abd_axi_master_rsp`` is a 32-slot queue in flops (4,096 bits of slots plus
-two flag bits per entry) that accepts up to seven slots a cycle and offers
-the first four. Each entry has a *ready* bit, and the offer stops at the first
-entry that is not ready.
+``abd_axi_master_rsp`` keeps R data slots and descriptors apart: a 32-slot
+data queue and an 8-entry descriptor queue, both in flops. An R descriptor is
+built in a register while the data slots of its beats go into the data queue.
+It is sealed, with its follow count, and pushed into the descriptor queue when
+it has 12 entries, when 16 or more data slots follow it, or in the first cycle
+without a beat. At that point all of its data is already queued. B responses
+collect in a separate register that joins the descriptor queue when it holds
+15 entries or has waited 16 cycles.
 
-The first R beat after a pause reserves a queue entry for an R descriptor and
-its data slots queue behind it. Later beats add their entries to that
-descriptor, which stays not ready, so the packer cannot pass it. The
-descriptor is sealed (filled in and marked ready) when it holds 13 entries,
-when 24 slots queue behind it, or when no beat arrives and it is within the
-first four entries. B responses collect in a separate descriptor register
-that joins the queue when it holds 15 entries or has waited 16 cycles. The 24
-and the 16 trade descriptor overhead against latency. At 24, a stream of
-256-byte reads needs 0.68 descriptor slots per read.
+The offer merges the two queues. A 6-bit count holds the data slots still owed
+by the last descriptor taken, and those are offered first. If they fit in the
+eight offered slots, the descriptor at the head of the descriptor queue comes
+next, followed by as much of its data as fits. At most one descriptor is
+offered per cycle, which keeps every offered slot a choice of three (owed
+data, the descriptor, or data one place back). When the packer takes the
+descriptor, the count becomes its follow count less the data taken with it.
+
+For example, with 3 slots owed and a descriptor of 16 at the head, the offer
+is 3 data slots, the descriptor and 4 of its data slots. If the packer takes
+all eight, 12 are owed in the next cycle and the next offer is 8 data slots.
+
+The thresholds trade descriptor overhead against latency. A stream of
+256-byte reads needs one descriptor slot per read, about 6% of the response
+stream, and the first beat of a lone burst waits four cycles for its
+descriptor.
 
 Flush sequence
 --------------
 
-On ``ls_flush`` the ID lists mark every entry dropped, the response queue and
-descriptors are emptied, the R pipeline drops the beats it holds, and the W
-side starts masking. The request side needs a few cycles more, because flits
+On ``ls_flush`` the ID lists mark every entry dropped, both response queues,
+the owed count and the descriptors being built are emptied, the R pipeline
+drops the beats it holds, and the W side starts masking and stops reading the
+buffer. The request side needs a few cycles more, because flits
 of the old link can still be in stages 1 to 3. A small state machine waits 3
 cycles, then marks every queued AW and AR old and registers how many queued
 AWs have complete data (a parallel compare of all 32 end counts with the
 written counter, counted). In the next cycle it truncates the AW queue to that
 prefix and moves the written counter, the claim counter and the buffer write
 position back to the end of the last kept AW, or to the end of the last issued
-AW when none is kept. Issue resumes 6 cycles after the pulse.
+AW when none is kept. Slots that the prefetch queue has already read past that
+point are dropped with them (fetched and landed move back). Issue resumes 6
+cycles after the pulse.
 
 Memories
 --------

@@ -70,6 +70,33 @@ which keeps the wide enables off the CRC path.
 The second-nak rule needs one more register: the distance ahead of the last
 ahead flit seen while a nak is outstanding (7 bits and a valid bit).
 
+Response runs
+-------------
+
+The response stream parse is a serial walk over up to 15 slots, too long for
+one cycle if done naively, so we split it by beat and add no cycle. While the
+first half waits in the input register for its CRC result, we decode the run
+map and parse slots 0 to 6 from the owed count. The classes of those seven
+slots, the mask of response-run slots and the owed count after slot 6 are
+parked with the head. When the second half completes the flit, slots 7 to 14
+are parsed from the parked count, which gives the classes and the count after
+the flit. The count register loads it only when the flit is accepted. The
+follow count of slot 7 lies in the second half, which is why slot 7 belongs to
+the second group.
+
+Each group of eight slots carries the running count one-hot, saturated at
+eight, because no slot of the group can reach zero from eight or more. A
+descriptor loads the one-hot of its follow count and any other response slot
+shifts it down, so each slot costs one AND-OR level. The exact count at the
+end of the group is picked from per-slot candidates (follow count less the
+response slots after it in the group), which are computed in parallel from
+the slot data, or is the start count less the group's response slots when the
+group holds no descriptor.
+
+An accepted flit can only come two or more cycles after the previous one, so
+the count used for the first group is always that of the last accepted flit,
+and a flush or link initialisation in between drops the parked half.
+
 CRC
 ---
 
@@ -128,6 +155,14 @@ drives the 992-bit half multiplexer, about 2,950 loads, and without a buffer
 tree its output alone takes 2.07 ns. The logic behind it is 1.9 ns, and a
 buffer tree from the placer (about 0.3 ns for this fan-out) closes it.
 
+rxcheck with the response parse was synthesized on its own with the ORFS
+synthesis step (``make -C syn`` flow, ``ABD_UNIT=abd_rxcheck``) and timed in
+OpenSTA at the slow corner, 3.0 ns, before placement, with ``rst_n``
+untimed. It maps to 25,317 cells (4,417 flops) and meets timing with a worst
+slack of +1,499 ps, on an input path from ``lr_beat_data`` into the first CRC
+stage. The paths into the owed count, through the second parse group, have
++1,828 ps.
+
 Latency
 -------
 
@@ -145,6 +180,17 @@ one cycle to the PHY port.
 
 Verification
 ------------
+
+The response stream parse has a testbench of its own, ``dv/unit/rxcheck``,
+with rxcheck alone and a Python model of the parse written from the flit
+format specification (``rsp_parse.py``). Flits are built around a response
+stream of R descriptors, their R data and B descriptors, with random run maps,
+and every accepted flit's classes and its delivery two cycles after its
+second beat are checked. The tests cover runs cut at every slot, a descriptor
+as the last slot of a flit, follow count 0, B descriptors between R groups,
+slot 14 reserved or holding a message inside a response run, a bad CRC in
+either half and duplicates inside a split run, a flush or link initialisation
+with data still owed, and a random soak at 16 and 8 lane pacing.
 
 The unit testbench (``dv/unit/replay``) puts two dies back to back. Each die is
 a replay unit and an rxcheck with their ack path (``abd_replay_side.v``), and

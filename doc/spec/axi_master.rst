@@ -78,33 +78,62 @@ unchanged, so SLVERR, DECERR and EXOKAY reach the far die as the slave gave
 them. A B response or R beat whose ID has no outstanding transaction violates
 AXI. It is taken and dropped, and the bound checker flags it.
 
-The response stream offers up to four slots a cycle on ``am_rsp_slots``
-(slot ``k`` in bits ``128*k+127:128*k``) with ``am_rsp_count`` and a bit per
-slot in ``am_rsp_rdata`` that marks R data slots. The packer takes the first
-``pk_rsp_take`` of them. ``am_rsp_count`` and the slots never depend on
-``pk_rsp_take`` in the same cycle. The stream carries three kinds of slot:
+The response stream offers up to eight slots a cycle on ``am_rsp_slots``
+(slot ``k`` in bits ``128*k+127:128*k``) with ``am_rsp_count`` (0 to 8) and a
+bit per slot in ``am_rsp_rdata`` that is set exactly for the offered R data
+slots. The packer takes the first ``pk_rsp_take`` of them. ``am_rsp_count``,
+the slots and the flags never depend on ``pk_rsp_take`` in the same cycle.
+The stream carries three kinds of slot, laid out as the flit format
+specification gives them (Control slots, Packed bursts):
 
 * B descriptor slots, 1 to 15 entries of (tag, BRESP);
-* R descriptor slots, 1 to 13 entries of (tag, RRESP, RLAST), one per R beat;
+* R descriptor slots, 1 to 12 entries of (tag, RRESP, RLAST), one per R beat,
+  with the follow count in bits 121:116 and bits 127:122 zero;
 * R data slots, 16 consecutive packed bytes of one read tag, the final slot of
   a burst padded with zeros.
 
-B entries are in the order the responses were accepted on ``m_axi_b*`` and R
-entries in the order the beats were accepted on ``m_axi_r*``, so within one
-tag the R entries are in beat order. R data slots of one tag are in
-packed-byte order. The R data slots of a beat follow the descriptor slot
-that holds its entry, and a descriptor's beats are followed, in entry order,
-by the slots each beat completes as the flit format defines them (R-data
-rule). RLAST in a descriptor entry is the RLAST of the AXI beat. The order of
-B descriptors relative to R slots, and of different tags, is free. How many
-entries share a descriptor slot depends on timing and is not part of this
-specification.
+The stream obeys these rules, which are what the far receiver's parse relies
+on:
 
-The unit holds ``m_axi_bready`` and ``m_axi_rready`` low only while its
-32-slot response queue is close to full, which happens only while the packer
-does not take the stream fast enough (for example when the response class has
-no credits). An R beat is taken only when the queue has room for it and for
-the beat before it, 6 slots each, plus one slot for a B descriptor.
+* The first slot after reset or a flush is a descriptor.
+* The follow count of an R descriptor is the number of R data slots that its
+  entries complete by the R-data rule of the flit format specification, 0 to
+  60. Exactly that many R data slots come right after it, in entry order, and
+  the slot after them is a descriptor. A B descriptor is never placed inside
+  the data of an R descriptor.
+* B entries are in the order the responses were accepted on ``m_axi_b*`` and
+  R entries in the order the beats were accepted on ``m_axi_r*``, so within
+  one tag the R entries are in beat order and its R data slots in packed-byte
+  order. RLAST in an entry is the RLAST of the AXI beat.
+
+The order of B descriptors relative to R groups and of different tags is
+free, and so is how many entries share a descriptor. The design seals an R
+descriptor once 16 data slots follow it, so reads of 256-byte bursts cost one
+descriptor slot per burst, and a descriptor waits at most a few cycles for
+its beats.
+
+Rates
+-----
+
+The unit accepts one R beat a cycle. ``m_axi_rready`` is low only while the
+response queues are close to full, which happens only while the packer takes
+the stream more slowly than it fills (for example when the response class has
+no credits). ``m_axi_bready`` is low only while 15 B entries wait for a
+descriptor. While the packer takes every slot offered, 256-byte reads of four
+64-byte beats arriving at one beat a cycle leave as 17 slots per burst (one
+descriptor, 16 data slots) at the same rate, so the unit sustains 64 bytes a
+cycle (21.3 GB/s at 333 MHz) of reads.
+
+The response class has 320 slots of receive buffer at the far slave side.
+Reads at 64 bytes a cycle use 4.25 slots a cycle, so a credit round trip of up
+to 75 cycles (the link's is about 55 to 70) keeps the stream going without a
+credit stall.
+
+Once every W data and strobe slot of an issued burst is in the W buffer, its
+beats are presented on ``m_axi_w*`` one a cycle while ``m_axi_wready`` is
+high, and the next issued burst follows without a gap when its slots are in
+the buffer too. Writes of 256-byte bursts therefore also sustain 64 bytes a
+cycle.
 
 Credits
 -------
@@ -129,7 +158,10 @@ side has then forgotten every tag, so the unit:
 1. drops every response of a transaction that arrived before the flush. Such
    responses are taken from ``m_axi_b*`` and ``m_axi_r*`` as usual and never
    reach the response stream. The response stream itself is emptied in the
-   flush cycle, including slots already offered but not taken;
+   flush cycle, including slots already offered but not taken and the R data
+   still owed to a descriptor that the packer has already taken, so the
+   stream restarts at a descriptor. ``am_rsp_count`` is 0 in the cycle after
+   the flush;
 2. finishes every write burst issued before the flush (its AW has left the
    queue, whether or not the AW handshake is done). Every beat of such a burst
    that is presented on ``m_axi_w*`` for the first time after the flush cycle

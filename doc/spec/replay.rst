@@ -128,9 +128,34 @@ The receive path never stalls. The slot classes on ``rx_flit_types`` follow
 the run map: slot ``s`` belongs to run 0 when ``s < b0``, else to run 1 when
 ``s < b1``, else to run 2 when ``s < N``, and is idle otherwise, with ``N`` as
 in the flit format specification. Slot 14, when outside the run map, is
-``DET`` if the det bit is set and ``IDLE`` if not. A control slot is classed
-by bits 3:0 when they hold 1 to 4, and is ``IDLE`` for any other value. A run
-map that breaks ``b0 <= b1 <= N`` is decoded by the same comparisons.
+``DET`` if the det bit is set and ``IDLE`` if not. A run map that breaks
+``b0 <= b1 <= N`` is decoded by the same comparisons.
+
+==================  =========================================================
+Run type            Slot class
+==================  =========================================================
+idle                ``IDLE``
+control             ``AW`` or ``AR`` when bits 3:0 hold 1 or 2, else ``IDLE``
+write               ``WDATA``
+response            by the response stream parse below
+stream 0 to 3       ``ST0`` to ``ST3``
+==================  =========================================================
+
+**Response stream parse.** The receiver keeps a 6-bit count of R data slots
+still owed by the last R descriptor. In slot order through every response
+run of an accepted flit, a slot that arrives while the count is zero is a
+descriptor: ``BDESC`` when its bits 3:0 hold 3, ``RDESC`` when they hold 4
+(the count becomes its bits 121:116) and ``IDLE`` otherwise (the count stays
+zero). A slot that arrives while the count is above zero is ``RDATA`` and
+lowers the count by one. Only accepted flits move the count, so a flit with a
+bad CRC, an ahead flit and a duplicate leave it as it was. The count is
+cleared exactly when the expected number ``E`` is reset, by ``rst_n``,
+``ls_flush`` and ``ls_link_init``. A retrain keeps it.
+
+For example, with a count of 0, a response run of slots 10 to 13 holding an R
+descriptor with a follow count of 5, then three slots, classes them
+``RDESC``, ``RDATA``, ``RDATA``, ``RDATA`` and leaves a count of 2, so the
+first two response-run slots of the next accepted flit are ``RDATA``.
 
 Acting on acks and naks
 -----------------------
@@ -169,7 +194,7 @@ and ``cfg_replay_limit`` replays have already started since ``A`` last moved,
 With the default limit a single error never asks for a retrain.
 
 ``rst_n``, ``ls_flush`` and ``ls_link_init`` clear all replay and receive
-state. The numbers start at 0, nothing is outstanding, the remembered and the
+state, the response count included. The numbers start at 0, nothing is outstanding, the remembered and the
 sent nak id are 0 and no nak is outstanding. On ``ls_flush`` the flit being
 sent is dropped except for a second beat that the lane is owed. On
 ``ls_link_init`` and in reset that beat is dropped too.

@@ -15,7 +15,10 @@ module abd_rxcheck_chk (
     input wire                  rx_det_valid,
     input wire                  rx_time_valid,
     input wire                  ev_crc_err,
-    input wire                  ev_nak_sent
+    input wire                  ev_nak_sent,
+    input wire                  accept,
+    input wire                  restart,
+    input wire [           5:0] owed_reg
 );
 
   reg restart_q;
@@ -62,6 +65,20 @@ module abd_rxcheck_chk (
       rx_my_nak
   ) && !rx_my_nak |-> rx_flit_valid);
 
+  // Response count: moved only by an accepted flit, cleared with the sequence
+  a_owed_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      accept
+  ) && !$past(
+      restart
+  ) |-> owed_reg == $past(
+      owed_reg
+  ));
+  a_owed_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(restart) |-> owed_reg == 6'd0);
+
+  c_owed_carried :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_flit_valid && owed_reg != 6'd0);
   c_nak :
   cover property (@(posedge clk) disable iff (!rst_n) ev_nak_sent && $past(rx_my_nak));
   c_crc_err :
