@@ -403,6 +403,9 @@ class Bench:
             if count and self.credit is not None:
                 if self.take_policy == "all":
                     take = count
+                elif self.take_policy == "bursty":
+                    # the packer stops for 150 cycles in every 400, as without credits
+                    take = 0 if self.cycle % 400 < 150 else self.rng.randint(0, count)
                 elif self.take_policy == "hold_after_rdesc":
                     # one slot a cycle until an R descriptor with data is taken
                     take = 0 if self.holding else 1
@@ -679,9 +682,10 @@ async def flush_random(dut):
     await drain(bench, limit=60000)
 
 
-@cocotb.test()
-async def reset_under_traffic(dut):
-    bench = await start(dut, 8, limit=100000)
+async def resets_in_traffic(dut, seed, fast):
+    bench = await start(dut, seed, limit=100000)
+    if fast:
+        line_rate(bench)
     for round_index in range(3):
         for _ in range(bench.rng.randint(200, 600)):
             write = bench.rng.getrandbits(1)
@@ -707,10 +711,24 @@ async def reset_under_traffic(dut):
         fresh = Bench(dut, seed)
         bench.__dict__.update(fresh.__dict__)
         bench.cycle = cycle
+        if fast:
+            line_rate(bench)
         dut.rst_n.value = 1
         bench.gap = 0
         bench.new_txn(1, 0x5000, 0, 6, INCR, 1, strobe="all")
+        bench.new_txn(0, 0x5000, 3, 6, INCR, 1)
     await drain(bench, limit=60000)
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    await resets_in_traffic(dut, 8, fast=False)
+
+
+@cocotb.test()
+async def reset_at_line_rate(dut):
+    """Reset while R and W move at one beat a cycle, a flit in the first cycle after."""
+    await resets_in_traffic(dut, 18, fast=True)
 
 
 @cocotb.test()
@@ -869,7 +887,7 @@ async def line_rate_backpressure(dut):
     """Line-rate traffic of every size and burst type with random stalls everywhere."""
     bench = await start(dut, 15, limit=150000)
     line_rate(bench)
-    bench.take_policy = "random"
+    bench.take_policy = "bursty"
     bench.ready_prob = {"aw": 0.85, "w": 0.85, "ar": 0.85}
     bench.resp_prob = 0.85
     issued = 0
