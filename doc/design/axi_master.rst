@@ -194,22 +194,24 @@ cycles after the pulse.
 Memories
 --------
 
-==========================  ===============  ==========  =====================
+==========================  ===============  ==========  =========================
 Memory                      Shape            Bits        Wrapper
-==========================  ===============  ==========  =====================
-W buffer                    16 x 20 x 128    40,960      ``abd_ram_1r1w``
+==========================  ===============  ==========  =========================
+W buffer                    16 x 20 x 128    40,960      ``abd_ram_sp``, per bank
 R partial slots             64 x 128         8,192       ``abd_ram_1r1w``
 AW queue                    2 x 16 x 129     4,128       flops, two banks
 AR queue                    2 x 16 x 107     3,424       flops, two banks
-Response queue              32 x 128         4,096       flops
+W prefetch queue            32 x 128         4,096       flops
+R data queue                32 x 128         4,096       flops
+Descriptor queue            8 x 128          1,024       flops
 R beat state                64 x 34          2,176       flops
 ID lists                    2 x 64 x 24      3,072       flops
-==========================  ===============  ==========  =====================
+==========================  ===============  ==========  =========================
 
-The W buffer banks are 20 x 128 register files. The ASAP7 fakeregfile shapes
-on hand are narrower, so synthesis needs either a 128-bit wide register file
-model or two 64-bit banks side by side. Synthesis has not been run on this
-unit yet.
+The W buffer banks are single-port RAMs, so a bank is either written or read
+in a cycle, which the write-wins schedule above guarantees. No RAM is read
+and written in one cycle except the R partial slots, which sit behind the
+1R1W wrapper.
 
 Timing
 ------
@@ -223,19 +225,31 @@ the 16-to-1 rotation into the W buffer banks. Each sits alone in its cycle.
 Measured results
 ----------------
 
-The figures below come from the ``throughput`` test in
-``dv/unit/axi_master/test_axi_master.py``: 128 writes, then 128 reads, each
-256 bytes as four 64-byte beats, with the AXI slave always ready, the packer
-taking every offered slot and a full flit every two cycles.
+The rates come from ``dv/unit/axi_master/test_axi_master.py``. The
+``throughput`` test runs 128 writes, then 128 reads, each 256 bytes as four
+64-byte beats, with the AXI slave always ready and answering one beat a
+cycle, the packer taking every offered slot and a flit every two cycles. The
+write figure is the span from the first W beat to the last, and the read
+figures the span from the first R beat taken to the last R beat taken (in)
+and from the first response slot taken to the last (out), each divided by 128.
 
 ========================================  =========  ======
 Figure                                    Target     Result
 ========================================  =========  ======
-cycles per 256-byte write                 8          5.20
-cycles per 256-byte read                  8          6.09
-B descriptor slots per write                         0.24
-R descriptor slots per read                          0.68
+cycles per 256-byte write                 4          4.00
+cycles per 256-byte read, R beats in      4          4.03
+cycles per 256-byte read, slots out       4          4.02
+R descriptor slots per 256-byte read                 1.00
+B descriptor slots per write                         0.21
+cycles with RVALID high and RREADY low    0          0
 ========================================  =========  ======
+
+The target of 4 cycles is 64 bytes a cycle, 21.3 GB/s at 333 MHz. The
+``line_rate_reads`` test reads 600 bursts of every size and burst type with
+the slave answering one beat a cycle and never sees ``m_axi_rready`` low.
+``line_rate_writes`` sends 64 bursts of one to four 64-byte beats and
+measures 161 beats in 161 cycles with full strobes, 161 in 162 with a strobe
+range and 149 in 151 with strobe slots.
 
 Tests
 -----
@@ -243,28 +257,47 @@ Tests
 The unit testbench is ``dv/unit/axi_master`` (``python -m pytest
 unit/axi_master`` from ``dv``). A Python model of the far slave side packs
 AW, AR and W slots from the flit format specification, tracks credits from
-``am_rcv_free``, and decodes the response stream. The AXI side is a Python
-slave that completes different IDs out of order and interleaves R beats, or
-cocotbext-axi ``AxiRam``. The bound checkers of all five checked modules run
-in every test.
+``am_rcv_free``, and parses the response stream by its follow counts, so a
+data slot out of place, a wrong follow count or a wrong ``am_rsp_rdata`` flag
+fails at once. The AXI side is a Python slave that completes different IDs
+out of order and interleaves R beats, or cocotbext-axi ``AxiRam``. The bound
+checkers of all five checked modules run in every test.
 
-=======================  ======================================================
-Test                     Covers
-=======================  ======================================================
-basic_full_lines         256-byte writes and reads, no backpressure
-every_size_and_burst     sizes 1 to 64 bytes, INCR, WRAP and FIXED, unaligned
-strobe_kinds             full, range, scattered and empty strobes
-random_traffic           2,000 random requests, six IDs, random backpressure
-                         on every channel, SLVERR, DECERR and EXOKAY
-same_id_stress           400 requests on two IDs
-flush_case_two           flush with an issued AW, a complete queued AW and an
-                         incomplete one
-flush_random             ten flushes at random points of random traffic
-reset_under_traffic      reset in mid-traffic, a flit in the first cycle after
-outstanding_limit        64 writes and 64 reads open, flush, new requests wait
-buffers_full             AR queue and W buffer filled to their credit limits
-axi_ram_slave            writes and reads through ``AxiRam``
-throughput               the measured results above
-=======================  ======================================================
+=================================  ================================================
+Test                               Covers
+=================================  ================================================
+basic_full_lines                   256-byte writes and reads, no backpressure
+every_size_and_burst               sizes 1 to 64 bytes, INCR, WRAP and FIXED,
+                                   unaligned
+strobe_kinds                       full, range, scattered and empty strobes
+random_traffic                     2,000 random requests, six IDs, random
+                                   backpressure on every channel, SLVERR, DECERR
+                                   and EXOKAY
+same_id_stress                     400 requests on two IDs
+flush_case_two                     flush with an issued AW, a complete queued AW
+                                   and an incomplete one
+flush_random                       ten flushes at random points of random traffic
+reset_under_traffic                reset in mid-traffic, a flit in the first cycle
+                                   after
+reset_at_line_rate                 the same with R and W at one beat a cycle
+outstanding_limit                  64 writes and 64 reads open, flush, new
+                                   requests wait
+buffers_full                       AR queue and W buffer filled to their credit
+                                   limits
+axi_ram_slave                      writes and reads through ``AxiRam``
+line_rate_reads                    600 reads of every size and burst type, R one
+                                   beat a cycle, no RREADY stall
+line_rate_writes                   W one beat a cycle from the buffer, three
+                                   strobe kinds
+line_rate_backpressure             1,500 requests at line rate, random stalls on
+                                   every channel, packer pauses of 150 cycles
+flush_between_descriptor_and_data  the packer holds an R descriptor without its
+                                   data at the flush, the stream restarts at a
+                                   descriptor
+flush_mid_burst                    six flushes with a W burst and an R burst half
+                                   through
+throughput                         the measured results above
+=================================  ================================================
 
-The unit has not run at the top level or through synthesis.
+The unit has not run at the top level yet, because the top-level tests need
+the packer and slave side of the same interface revision.
