@@ -76,10 +76,6 @@ module abd_axi_slave (
     output wire [      `ABD_CR_W-1:0] as_rcv_used
 );
 
-  wire [             2:0] w_count4;
-  wire [`ABD_WORD4_W-1:0] w_slots4;
-  wire [             3:0] w_strobe4;
-
   localparam integer TAGS = `ABD_TAGS;
   localparam integer TAG_W = `ABD_TAG_W;
   localparam integer MAX_BURST_BYTES = 256;
@@ -174,13 +170,15 @@ module abd_axi_slave (
   );
 
   // Response staging
-  wire                    desc_valid;
-  wire [ `ABD_SLOT_W-1:0] desc_slot;
-  wire                    desc_is_r;
-  wire                    desc_ready;
-  wire [             2:0] data_count;
-  wire [`ABD_WORD4_W-1:0] data_slots;
-  wire [             2:0] data_take;
+  wire                    bdesc_valid;
+  wire [ `ABD_SLOT_W-1:0] bdesc_slot;
+  wire                    bdesc_ready;
+  wire                    rdesc_valid;
+  wire [ `ABD_SLOT_W-1:0] rdesc_slot;
+  wire                    rdesc_ready;
+  wire [             3:0] data_count;
+  wire [`ABD_WORD8_W-1:0] data_slots;
+  wire [             3:0] data_take;
 
   abd_axi_slave_stage u_stage (
       .clk          (clk),
@@ -189,10 +187,12 @@ module abd_axi_slave (
       .rx_flit_valid(rx_flit_valid),
       .rx_flit_slots(rx_flit_slots),
       .rx_flit_types(rx_flit_types),
-      .desc_valid   (desc_valid),
-      .desc_slot    (desc_slot),
-      .desc_is_r    (desc_is_r),
-      .desc_ready   (desc_ready),
+      .bdesc_valid  (bdesc_valid),
+      .bdesc_slot   (bdesc_slot),
+      .bdesc_ready  (bdesc_ready),
+      .rdesc_valid  (rdesc_valid),
+      .rdesc_slot   (rdesc_slot),
+      .rdesc_ready  (rdesc_ready),
       .data_count   (data_count),
       .data_slots   (data_slots),
       .data_take    (data_take),
@@ -200,40 +200,52 @@ module abd_axi_slave (
       .rcv_used     (as_rcv_used)
   );
 
+  // B descriptor entries, one a cycle
+  reg  [                3:0] b_index_reg;
+  wire [                3:0] b_count = bdesc_slot[`ABD_DS_COUNT];
+  wire [`ABD_BD_ENTRY_W-1:0] b_entry = bdesc_slot[8+`ABD_BD_ENTRY_W*b_index_reg+:`ABD_BD_ENTRY_W];
+  wire                       b_final = (b_count == 4'd0) || (b_index_reg == b_count - 4'd1);
+  wire                       b_entry_valid = bdesc_valid && (b_count != 4'd0);
+  wire [          TAG_W-1:0] b_entry_tag = b_entry[5:0];
+  wire [                1:0] b_entry_resp = b_entry[7:6];
+
+  assign bdesc_ready = bdesc_valid && b_final;
+
+  always @(posedge clk) begin
+    if (!rst_n || ls_flush) begin
+      b_index_reg <= 4'd0;
+    end else if (bdesc_valid) begin
+      b_index_reg <= b_final ? 4'd0 : b_index_reg + 4'd1;
+    end
+  end
+
   // Read reorder
-  wire             b_entry_valid;
-  wire [TAG_W-1:0] b_entry_tag;
-  wire [      1:0] b_entry_resp;
 
   abd_axi_slave_reorder u_reorder (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (ls_flush),
-      .free_any     (r_free_any),
-      .alloc_tag    (r_tag),
-      .alloc_valid  (ar_fire),
-      .alloc_id     (s_axi_arid),
-      .alloc_addr   (s_axi_araddr[11:0]),
-      .alloc_len    (s_axi_arlen),
-      .alloc_size   (s_axi_arsize),
-      .alloc_burst  (s_axi_arburst),
-      .alloc_err    (ar_err),
-      .desc_valid   (desc_valid),
-      .desc_slot    (desc_slot),
-      .desc_is_r    (desc_is_r),
-      .desc_ready   (desc_ready),
-      .data_count   (data_count),
-      .data_slots   (data_slots),
-      .data_take    (data_take),
-      .b_entry_valid(b_entry_valid),
-      .b_entry_tag  (b_entry_tag),
-      .b_entry_resp (b_entry_resp),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (ls_flush),
+      .free_any    (r_free_any),
+      .alloc_tag   (r_tag),
+      .alloc_valid (ar_fire),
+      .alloc_id    (s_axi_arid),
+      .alloc_addr  (s_axi_araddr[11:0]),
+      .alloc_len   (s_axi_arlen),
+      .alloc_size  (s_axi_arsize),
+      .alloc_burst (s_axi_arburst),
+      .alloc_err   (ar_err),
+      .desc_valid  (rdesc_valid),
+      .desc_slot   (rdesc_slot),
+      .desc_ready  (rdesc_ready),
+      .data_count  (data_count),
+      .data_slots  (data_slots),
+      .data_take   (data_take),
+      .s_axi_rid   (s_axi_rid),
+      .s_axi_rdata (s_axi_rdata),
+      .s_axi_rresp (s_axi_rresp),
+      .s_axi_rlast (s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready)
   );
 
   // Write requests
@@ -288,17 +300,11 @@ module abd_axi_slave (
       .as_aw_valid (as_aw_valid),
       .as_aw_slot  (as_aw_slot),
       .pk_aw_ready (pk_aw_ready),
-      .as_w_count  (w_count4),
-      .as_w_slots  (w_slots4),
-      .as_w_strobe (w_strobe4),
-      .pk_w_take   (pk_w_take[2:0])
+      .as_w_count  (as_w_count),
+      .as_w_slots  (as_w_slots),
+      .as_w_strobe (as_w_strobe),
+      .pk_w_take   (pk_w_take)
   );
-
-  // Four-slot offer on the wide port
-  assign as_w_count  = {1'b0, w_count4};
-  assign as_w_slots  = {{(`ABD_WORD8_W - `ABD_WORD4_W) {1'b0}}, w_slots4};
-  assign as_w_strobe = {4'd0, w_strobe4};
-  wire unused_w_take = pk_w_take[3];
 
   // Write tags and B responses
   wire                     b_pick_valid;

@@ -1,10 +1,11 @@
 // Read reorder engine of the slave-side bridge.
-// Read tags are allocated here and kept in per-ID issue order. Descriptor
-// slots are unpacked one entry a cycle: B entries are passed on, R entries
-// advance the tag's packed byte count and queue the R data slots they
-// announce. R data slots are then written at their tag and packed slot index
-// into an 8-bank reorder RAM. When a tag has all its data and is the oldest of
-// its ID, its beats are read back, byte lanes are rebuilt and sent on AXI R.
+// Read tags are allocated here and kept in per-ID issue order. R descriptor
+// slots are unpacked one entry a cycle, and each entry advances the tag's
+// packed byte count and queues the R data slots it announces. R data slots are
+// then written at their tag and packed slot index into an 8-bank reorder RAM
+// with a read and a write port per bank. When a tag has all its data and is
+// the oldest of its ID, its beats are read back one a cycle, byte lanes are
+// rebuilt and sent on AXI R.
 `include "abd_defines.vh"
 module abd_axi_slave_reorder (
     input  wire                       clk,
@@ -20,19 +21,14 @@ module abd_axi_slave_reorder (
     input  wire [                2:0] alloc_size,
     input  wire [                1:0] alloc_burst,
     input  wire                       alloc_err,
-    // descriptor slots
+    // R descriptor slots
     input  wire                       desc_valid,
     input  wire [    `ABD_SLOT_W-1:0] desc_slot,
-    input  wire                       desc_is_r,
     output wire                       desc_ready,
     // R data slots
-    input  wire [                2:0] data_count,
-    input  wire [   `ABD_WORD4_W-1:0] data_slots,
-    output wire [                2:0] data_take,
-    // B entries
-    output wire                       b_entry_valid,
-    output wire [     `ABD_TAG_W-1:0] b_entry_tag,
-    output wire [                1:0] b_entry_resp,
+    input  wire [                3:0] data_count,
+    input  wire [   `ABD_WORD8_W-1:0] data_slots,
+    output wire [                3:0] data_take,
     // AXI read data
     output wire [  `ABD_AXI_ID_W-1:0] s_axi_rid,
     output wire [`ABD_AXI_DATA_W-1:0] s_axi_rdata,
@@ -47,7 +43,7 @@ module abd_axi_slave_reorder (
   localparam integer BANKS = 8;
   localparam integer BANK_AW = TAG_W + 1;
   localparam integer EXP_W = TAG_W + 4 + 3 + 1;
-  localparam integer EXP_DEPTH = 256;
+  localparam integer EXP_DEPTH = 16;
   localparam integer RESP_AW = TAG_W + 5;
   localparam integer RQ_W = `ABD_AXI_ID_W + `ABD_AXI_DATA_W + 2 + 1;
   localparam integer RQ_DEPTH = 4;
@@ -98,20 +94,16 @@ module abd_axi_slave_reorder (
   // Descriptor entries
   reg [3:0] entry_reg;
   wire [3:0] entry_count = desc_slot[`ABD_DS_COUNT];
-  wire [`ABD_BD_ENTRY_W-1:0] b_entry = desc_slot[8+`ABD_BD_ENTRY_W*entry_reg+:`ABD_BD_ENTRY_W];
   wire [`ABD_RD_ENTRY_W-1:0] r_entry = desc_slot[8+`ABD_RD_ENTRY_W*entry_reg+:`ABD_RD_ENTRY_W];
   wire [TAG_W-1:0] r_tag = r_entry[5:0];
   wire [1:0] r_resp = r_entry[7:6];
   wire r_last = r_entry[8];
   wire exp_ready;
-  wire entry_step = desc_valid && (!desc_is_r || exp_ready || (entry_count == 4'd0));
+  wire entry_step = desc_valid && (exp_ready || (entry_count == 4'd0));
   wire entry_final = (entry_count == 4'd0) || (entry_reg == entry_count - 4'd1);
-  wire r_step = entry_step && desc_is_r && (entry_count != 4'd0);
+  wire r_step = entry_step && (entry_count != 4'd0);
 
-  assign desc_ready    = entry_step && entry_final;
-  assign b_entry_valid = entry_step && !desc_is_r && (entry_count != 4'd0);
-  assign b_entry_tag   = b_entry[5:0];
-  assign b_entry_resp  = b_entry[7:6];
+  assign desc_ready = entry_step && entry_final;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -158,8 +150,9 @@ module abd_axi_slave_reorder (
     end
   end
 
-  // Announced R data slots. The head is held in flops so that the data
-  // writes do not wait on the 256-way read of the queue.
+  // Announced R data slots. Data follows its descriptor in the response
+  // stream, so the queue only has to cover one descriptor. The head is held
+  // in flops so that the data writes do not wait on the queue read.
   wire exp_pop;
   wire exp_fifo_valid;
   wire exp_fifo_pop;
@@ -168,13 +161,13 @@ module abd_axi_slave_reorder (
   reg [EXP_W-1:0] exp_head_reg;
   // The expect queue is paced by its ready alone
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] exp_count;
+  wire [4:0] exp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   abd_fifo #(
       .WIDTH(EXP_W),
       .DEPTH(EXP_DEPTH),
-      .AW   (8)
+      .AW   (4)
   ) u_expect (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -213,31 +206,30 @@ module abd_axi_slave_reorder (
   wire w_last = exp_head_reg[0];
   reg [2:0] w_done_reg;
   wire [2:0] w_left = w_slots - w_done_reg;
-  wire [2:0] w_try = (w_left < data_count) ? w_left : data_count;
+  wire [3:0] w_try = ({1'b0, w_left} < data_count) ? {1'b0, w_left} : data_count;
   wire [3:0] w_first = w_start + {1'b0, w_done_reg};
   reg [BANKS-1:0] w_mask;
   reg [BANKS-1:0] rd_need;
   wire [BANKS-1:0] rd_mask;
   always @(*) begin
     w_mask = {BANKS{1'b0}};
-    for (i = 0; i < 4; i = i + 1) begin
+    for (i = 0; i < 5; i = i + 1) begin
       if (i < w_try) begin
         w_mask[w_first[2:0]+i[2:0]] = 1'b1;
       end
     end
   end
-  // Writes win a bank over reads, so the R data path always drains
-  wire w_fire = exp_valid_reg && (w_try != 3'd0) && !flush;
-  wire w_end = w_fire && (w_try == w_left);
+  wire w_fire = exp_valid_reg && (w_try != 4'd0) && !flush;
+  wire w_end = w_fire && (w_try == {1'b0, w_left});
 
-  assign data_take = w_fire ? w_try : 3'd0;
+  assign data_take = w_fire ? w_try : 4'd0;
   assign exp_pop   = w_end;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       w_done_reg <= 3'd0;
     end else if (w_fire) begin
-      w_done_reg <= w_end ? 3'd0 : w_done_reg + w_try;
+      w_done_reg <= w_end ? 3'd0 : w_done_reg + w_try[2:0];
     end
   end
 
@@ -256,9 +248,7 @@ module abd_axi_slave_reorder (
   reg s2_valid_reg;
   wire [2:0] rq_count;
   wire rq_space = ({1'b0, rq_count} + {3'd0, s1_valid_reg} + {3'd0, s2_valid_reg}) < RQ_DEPTH[3:0];
-  wire resp_busy = resp_we && !out_err_reg && (out_beat_reg[2:0] == 3'd0);
-  wire issue = out_active_reg && rq_space && !resp_busy &&
-      ((rd_need & (w_fire ? w_mask : {BANKS{1'b0}})) == 0);
+  wire issue = out_active_reg && rq_space;
   wire issue_last = issue && (out_beat_reg == out_len_reg);
   // The next tag is picked while the last beat of the current one issues
   wire out_start = pick_valid && (!out_active_reg || issue_last);
@@ -352,20 +342,6 @@ module abd_axi_slave_reorder (
   end
 
   // Reorder RAM, bank = packed slot index mod 8
-  reg [BANKS-1:0] bank_ce;
-  reg [BANK_AW-1:0] bank_addr[0:BANKS-1];
-  reg [`ABD_SLOT_W-1:0] bank_wdata[0:BANKS-1];
-  wire [`ABD_SLOT_W-1:0] bank_rdata[0:BANKS-1];
-
-  function automatic [1:0] lane_of;
-    input [1:0] bank;
-    input [1:0] first;
-    begin
-      lane_of = bank - first;
-    end
-  endfunction
-
-  // Row of the packed slot held by a bank, counting up from a base slot
   function automatic row_of;
     input [2:0] bank;
     input [3:0] base;
@@ -374,48 +350,50 @@ module abd_axi_slave_reorder (
     end
   endfunction
 
+  // Data slot k goes to bank w_first + k
+  reg [`ABD_WORD8_W-1:0] w_rot;
   always @(*) begin
-    for (t = 0; t < BANKS; t = t + 1) begin
-      bank_ce[t] = rd_mask[t] || (w_fire && w_mask[t]);
-      bank_wdata[t] = data_slots[128*lane_of(t[1:0], w_first[1:0])+:128];
-      bank_addr[t] = rd_mask[t] ?
-          {out_tag_reg, row_of(t[2:0], o_slot)} : {w_tag, row_of(t[2:0], w_first)};
-    end
+    w_rot = data_slots;
+    if (w_first[0]) w_rot = {w_rot[895:0], w_rot[1023:896]};
+    if (w_first[1]) w_rot = {w_rot[767:0], w_rot[1023:768]};
+    if (w_first[2]) w_rot = {w_rot[511:0], w_rot[1023:512]};
   end
 
+  wire [`ABD_SLOT_W-1:0] bank_rdata[0:BANKS-1];
   genvar g;
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      abd_ram_sp #(
+      abd_ram_1r1w #(
           .DEPTH(TAGS * 2),
           .WIDTH(`ABD_SLOT_W),
           .AW   (BANK_AW)
       ) u_bank (
           .clk  (clk),
-          .ce   (bank_ce[g]),
-          .we   (!rd_mask[g]),
-          .addr (bank_addr[g]),
-          .wdata(bank_wdata[g]),
+          .we   (w_fire && w_mask[g]),
+          .waddr({w_tag, row_of(g[2:0], w_first)}),
+          .wdata(w_rot[128*g+:128]),
+          .re   (rd_mask[g]),
+          .raddr({out_tag_reg, row_of(g[2:0], o_slot)}),
           .rdata(bank_rdata[g])
       );
     end
   endgenerate
 
-  // Response RAM, single port. A descriptor write wins over a read, and the
-  // beat that needs the read waits a cycle.
+  // Response RAM, eight beats of RRESP to a row
   wire resp_re = issue && !out_err_reg && (out_beat_reg[2:0] == 3'd0);
   wire [15:0] resp_rdata;
 
-  abd_ram_sp #(
+  abd_ram_1r1w #(
       .DEPTH(TAGS * 32),
       .WIDTH(16),
       .AW   (RESP_AW)
   ) u_resp (
       .clk  (clk),
-      .ce   (resp_we || resp_re),
       .we   (resp_we),
-      .addr (resp_we ? {r_tag, r_beat[7:3]} : {out_tag_reg, out_beat_reg[7:3]}),
+      .waddr({r_tag, r_beat[7:3]}),
       .wdata(racc_next),
+      .re   (resp_re),
+      .raddr({out_tag_reg, out_beat_reg[7:3]}),
       .rdata(resp_rdata)
   );
 

@@ -1,9 +1,10 @@
 // Response staging buffer of the slave-side bridge.
 // Response slots (B descriptors, R descriptors and R data) of every accepted
 // flit are compacted and written in arrival order into a 320-slot ring of 16
-// register-file banks, so a whole flit lands in one cycle. The head of the
-// ring is split, still in order, into a small descriptor queue and a small R
-// data queue. A slot's credit is returned when it leaves the ring.
+// register-file banks, so a whole flit lands in one cycle. Up to eight slots a
+// cycle leave the head of the ring, with at most one descriptor among them,
+// into a B descriptor queue, an R descriptor queue and an R data queue. A
+// slot's credit is returned when it leaves the ring.
 `include "abd_defines.vh"
 module abd_axi_slave_stage (
     input  wire                      clk,
@@ -13,15 +14,18 @@ module abd_axi_slave_stage (
     input  wire                      rx_flit_valid,
     input  wire [  `ABD_SLOTS_W-1:0] rx_flit_slots,
     input  wire [  `ABD_SLOTS*4-1:0] rx_flit_types,
-    // descriptor slots
-    output wire                      desc_valid,
-    output wire [   `ABD_SLOT_W-1:0] desc_slot,
-    output wire                      desc_is_r,
-    input  wire                      desc_ready,
+    // B descriptor slots
+    output wire                      bdesc_valid,
+    output wire [   `ABD_SLOT_W-1:0] bdesc_slot,
+    input  wire                      bdesc_ready,
+    // R descriptor slots
+    output wire                      rdesc_valid,
+    output wire [   `ABD_SLOT_W-1:0] rdesc_slot,
+    input  wire                      rdesc_ready,
     // R data slots
-    output wire [               2:0] data_count,
-    output wire [  `ABD_WORD4_W-1:0] data_slots,
-    input  wire [               2:0] data_take,
+    output wire [               3:0] data_count,
+    output wire [  `ABD_WORD8_W-1:0] data_slots,
+    input  wire [               3:0] data_take,
     // credits
     output wire [`ABD_CR_FREE_W-1:0] rcv_free,
     output wire [     `ABD_CR_W-1:0] rcv_used
@@ -30,9 +34,9 @@ module abd_axi_slave_stage (
   localparam integer BANKS = 16;
   localparam integer ROWS = 20;
   localparam integer ROW_AW = 5;
-  localparam integer DISPATCH = 4;
-  localparam integer DESC_DEPTH = 4;
-  localparam integer DATA_DEPTH = 8;
+  localparam integer DISPATCH = 8;
+  localparam integer DESC_DEPTH = 2;
+  localparam integer DATA_DEPTH = 16;
   localparam [1:0] KIND_B = 2'd0;
   localparam [1:0] KIND_R = 2'd1;
   localparam [1:0] KIND_D = 2'd2;
@@ -104,58 +108,74 @@ module abd_axi_slave_stage (
   // Kind of every stored slot, kept in flops so dispatch can plan ahead
   reg [1:0] kind_reg[0:BANKS-1][0:ROWS-1];
 
-  // Dispatch: the next slots that fit in the two queues
-  reg [2:0] desc_count_reg;
-  reg [3:0] data_count_reg;
-  reg [DISPATCH-1:0] fly_desc_reg;
-  reg [2:0] fly_n_reg;
+  // Dispatch: the longest run of head slots that fits the queues, with at
+  // most one descriptor in it
+  reg [1:0] bq_count_reg;
+  reg [1:0] rq_count_reg;
+  reg [4:0] dq_count_reg;
+  reg fly_b_reg;
+  reg fly_r_reg;
+  reg [3:0] fly_d_n_reg;
+  reg fly_desc_reg;
+  reg [2:0] fly_desc_at_reg;
   reg [3:0] fly_bank_reg;
-  reg [DISPATCH-1:0] fly_is_r_reg;
-  reg [2:0] fly_desc_n_reg;
-  reg [2:0] fly_data_n_reg;
-  wire [3:0] desc_space = DESC_DEPTH[3:0] - {1'b0, desc_count_reg} - {1'b0, fly_desc_n_reg};
-  wire [4:0] data_space = DATA_DEPTH[4:0] - {1'b0, data_count_reg} - {2'b0, fly_data_n_reg};
+  wire bq_space = ({1'b0, bq_count_reg} + {1'b0, fly_b_reg}) < DESC_DEPTH[2:0];
+  wire rq_space = ({1'b0, rq_count_reg} + {1'b0, fly_r_reg}) < DESC_DEPTH[2:0];
+  wire [4:0] dq_space = DATA_DEPTH[4:0] - dq_count_reg - {1'b0, fly_d_n_reg};
 
   reg [3:0] head_bank[0:DISPATCH-1];
   reg [ROW_AW-1:0] head_row[0:DISPATCH-1];
   reg [1:0] head_kind[0:DISPATCH-1];
-  reg [2:0] rd_n;
-  reg [2:0] rd_desc_n;
-  reg [2:0] rd_data_n;
-  reg [DISPATCH-1:0] rd_is_desc;
-  reg [DISPATCH-1:0] rd_is_r;
-  reg fits;
+  reg [3:0] rd_n;
+  reg [3:0] rd_d_n;
+  reg rd_desc;
+  reg rd_b;
+  reg rd_r;
+  reg [2:0] rd_desc_at;
+  reg [DISPATCH-1:0] fits;
+  reg [3:0] descs_upto;
+  reg [3:0] data_upto;
   always @(*) begin
-    rd_n       = 3'd0;
-    rd_desc_n  = 3'd0;
-    rd_data_n  = 3'd0;
-    rd_is_desc = {DISPATCH{1'b0}};
-    rd_is_r    = {DISPATCH{1'b0}};
-    fits       = !flush;
+    descs_upto = 4'd0;
+    data_upto  = 4'd0;
     for (j = 0; j < DISPATCH; j = j + 1) begin
       head_bank[j] = hbank_reg + j[3:0];
       head_row[j]  = (head_bank[j] < hbank_reg) ? hrow_inc : hrow_reg;
       head_kind[j] = kind_reg[head_bank[j]][head_row[j]];
-      if (used_reg <= j[8:0]) begin
-        fits = 1'b0;
-      end
       if (head_kind[j] == KIND_D) begin
-        if ({2'd0, rd_data_n} + 5'd1 > data_space) begin
-          fits = 1'b0;
-        end
+        data_upto = data_upto + 4'd1;
       end else begin
-        if ({1'b0, rd_desc_n} + 4'd1 > desc_space) begin
-          fits = 1'b0;
-        end
+        descs_upto = descs_upto + 4'd1;
       end
-      if (fits) begin
-        rd_n = rd_n + 3'd1;
-        rd_is_desc[j] = (head_kind[j] != KIND_D);
-        rd_is_r[j] = (head_kind[j] == KIND_R);
+      fits[j] = !flush && (used_reg > j[8:0]) && (descs_upto <= 4'd1) &&
+          ({1'b0, data_upto} <= dq_space) &&
+          ((head_kind[j] != KIND_B) || bq_space) && ((head_kind[j] != KIND_R) || rq_space);
+    end
+  end
+
+  // The run ends at the first slot that does not fit
+  reg run;
+  always @(*) begin
+    rd_n       = 4'd0;
+    rd_d_n     = 4'd0;
+    rd_desc    = 1'b0;
+    rd_b       = 1'b0;
+    rd_r       = 1'b0;
+    rd_desc_at = 3'd0;
+    run        = 1'b1;
+    for (j = 0; j < DISPATCH; j = j + 1) begin
+      run  = run && fits[j];
+      rd_n = rd_n + {3'd0, run};
+    end
+    for (j = 0; j < DISPATCH; j = j + 1) begin
+      if (j < rd_n) begin
         if (head_kind[j] == KIND_D) begin
-          rd_data_n = rd_data_n + 3'd1;
+          rd_d_n = rd_d_n + 4'd1;
         end else begin
-          rd_desc_n = rd_desc_n + 3'd1;
+          rd_desc    = 1'b1;
+          rd_desc_at = j[2:0];
+          rd_b       = (head_kind[j] == KIND_B);
+          rd_r       = (head_kind[j] == KIND_R);
         end
       end
     end
@@ -206,17 +226,18 @@ module abd_axi_slave_stage (
 
   // Ring and in-flight state
   wire [4:0] wbank_sum = {1'b0, wbank_reg} + {1'b0, in_count};
-  wire [4:0] hbank_sum = {1'b0, hbank_reg} + {2'b0, rd_n};
+  wire [4:0] hbank_sum = {1'b0, hbank_reg} + {1'b0, rd_n};
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      wrow_reg       <= {ROW_AW{1'b0}};
-      wbank_reg      <= 4'd0;
-      hrow_reg       <= {ROW_AW{1'b0}};
-      hbank_reg      <= 4'd0;
-      used_reg       <= 9'd0;
-      fly_n_reg      <= 3'd0;
-      fly_desc_n_reg <= 3'd0;
-      fly_data_n_reg <= 3'd0;
+      wrow_reg     <= {ROW_AW{1'b0}};
+      wbank_reg    <= 4'd0;
+      hrow_reg     <= {ROW_AW{1'b0}};
+      hbank_reg    <= 4'd0;
+      used_reg     <= 9'd0;
+      fly_d_n_reg  <= 4'd0;
+      fly_desc_reg <= 1'b0;
+      fly_b_reg    <= 1'b0;
+      fly_r_reg    <= 1'b0;
     end else begin
       wbank_reg <= wbank_sum[3:0];
       if (wbank_sum[4]) begin
@@ -226,108 +247,139 @@ module abd_axi_slave_stage (
       if (hbank_sum[4]) begin
         hrow_reg <= hrow_inc;
       end
-      used_reg       <= used_reg + {5'd0, in_count} - {6'd0, rd_n};
-      fly_n_reg      <= rd_n;
-      fly_desc_n_reg <= rd_desc_n;
-      fly_data_n_reg <= rd_data_n;
+      used_reg     <= used_reg + {5'd0, in_count} - {5'd0, rd_n};
+      fly_d_n_reg  <= rd_d_n;
+      fly_desc_reg <= rd_desc;
+      fly_b_reg    <= rd_b;
+      fly_r_reg    <= rd_r;
     end
   end
 
   always @(posedge clk) begin
-    fly_bank_reg <= hbank_reg;
-    fly_desc_reg <= rd_is_desc;
-    fly_is_r_reg <= rd_is_r;
+    fly_bank_reg    <= hbank_reg;
+    fly_desc_at_reg <= rd_desc_at;
   end
 
-  assign rcv_free = rst_n ? {1'b0, rd_n} : {`ABD_CR_FREE_W{1'b0}};
+  assign rcv_free = rst_n ? rd_n : {`ABD_CR_FREE_W{1'b0}};
   assign rcv_used = {1'b0, used_reg};
 
-  // Slots read last cycle, split into the two queues in order
-  reg [`ABD_SLOT_W-1:0] fly_slot[0:DISPATCH-1];
-  reg [2:0] fly_desc_pos[0:DISPATCH-1];
-  reg [2:0] fly_data_pos[0:DISPATCH-1];
-  reg [2:0] desc_acc;
-  reg [2:0] data_acc;
+  // Slots read last cycle, rotated down to the first bank read
+  reg [BANKS*`ABD_SLOT_W-1:0] fly_rot;
   always @(*) begin
-    desc_acc = 3'd0;
-    data_acc = 3'd0;
+    for (j = 0; j < BANKS; j = j + 1) begin
+      fly_rot[128*j+:128] = bank_rdata[j];
+    end
+    if (fly_bank_reg[3]) fly_rot = {fly_rot[1023:0], fly_rot[2047:1024]};
+    if (fly_bank_reg[2]) fly_rot = {fly_rot[511:0], fly_rot[2047:512]};
+    if (fly_bank_reg[1]) fly_rot = {fly_rot[255:0], fly_rot[2047:256]};
+    if (fly_bank_reg[0]) fly_rot = {fly_rot[127:0], fly_rot[2047:128]};
+  end
+  wire [`ABD_WORD8_W-1:0] fly_slots = fly_rot[`ABD_WORD8_W-1:0];
+
+  // The descriptor leaves a hole that the data slots behind it close
+  wire [ `ABD_SLOT_W-1:0] fly_desc_slot = fly_slots[128*fly_desc_at_reg+:128];
+  reg  [`ABD_WORD8_W-1:0] fly_data;
+  always @(*) begin
     for (j = 0; j < DISPATCH; j = j + 1) begin
-      fly_slot[j]     = bank_rdata[fly_bank_reg+j[3:0]];
-      fly_desc_pos[j] = desc_acc;
-      fly_data_pos[j] = data_acc;
-      if (j < fly_n_reg) begin
-        if (fly_desc_reg[j]) begin
-          desc_acc = desc_acc + 3'd1;
-        end else begin
-          data_acc = data_acc + 3'd1;
+      if (fly_desc_reg && (j[2:0] >= fly_desc_at_reg)) begin
+        fly_data[128*j+:128] = (j < DISPATCH - 1) ? fly_slots[128*(j+1)+:128] : {`ABD_SLOT_W{1'b0}};
+      end else begin
+        fly_data[128*j+:128] = fly_slots[128*j+:128];
+      end
+    end
+  end
+
+  // Descriptor queues
+  reg [`ABD_SLOT_W-1:0] bq_mem_reg[0:DESC_DEPTH-1];
+  reg [`ABD_SLOT_W-1:0] rq_mem_reg[0:DESC_DEPTH-1];
+  reg bq_rd_reg;
+  reg bq_wr_reg;
+  reg rq_rd_reg;
+  reg rq_wr_reg;
+  wire bq_pop = bdesc_valid && bdesc_ready;
+  wire rq_pop = rdesc_valid && rdesc_ready;
+
+  assign bdesc_valid = rst_n && (bq_count_reg != 2'd0);
+  assign bdesc_slot  = bq_mem_reg[bq_rd_reg];
+  assign rdesc_valid = rst_n && (rq_count_reg != 2'd0);
+  assign rdesc_slot  = rq_mem_reg[rq_rd_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      bq_count_reg <= 2'd0;
+      bq_rd_reg    <= 1'b0;
+      bq_wr_reg    <= 1'b0;
+      rq_count_reg <= 2'd0;
+      rq_rd_reg    <= 1'b0;
+      rq_wr_reg    <= 1'b0;
+    end else begin
+      bq_count_reg <= bq_count_reg + {1'b0, fly_b_reg} - {1'b0, bq_pop};
+      bq_rd_reg    <= bq_rd_reg ^ bq_pop;
+      bq_wr_reg    <= bq_wr_reg ^ fly_b_reg;
+      rq_count_reg <= rq_count_reg + {1'b0, fly_r_reg} - {1'b0, rq_pop};
+      rq_rd_reg    <= rq_rd_reg ^ rq_pop;
+      rq_wr_reg    <= rq_wr_reg ^ fly_r_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fly_b_reg) begin
+      bq_mem_reg[bq_wr_reg] <= fly_desc_slot;
+    end
+    if (fly_r_reg) begin
+      rq_mem_reg[rq_wr_reg] <= fly_desc_slot;
+    end
+  end
+
+  // R data queue, written and offered through rotations
+  reg [`ABD_SLOT_W-1:0] dq_mem_reg[0:DATA_DEPTH-1];
+  reg [3:0] dq_rd_reg;
+  reg [3:0] dq_wr_reg;
+  reg [`ABD_WORD8_W-1:0] push_rot;
+  always @(*) begin
+    push_rot = fly_data;
+    if (dq_wr_reg[0]) push_rot = {push_rot[895:0], push_rot[1023:896]};
+    if (dq_wr_reg[1]) push_rot = {push_rot[767:0], push_rot[1023:768]};
+    if (dq_wr_reg[2]) push_rot = {push_rot[511:0], push_rot[1023:512]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      dq_count_reg <= 5'd0;
+      dq_rd_reg    <= 4'd0;
+      dq_wr_reg    <= 4'd0;
+    end else begin
+      dq_count_reg <= dq_count_reg + {1'b0, fly_d_n_reg} - {1'b0, data_take};
+      dq_rd_reg    <= dq_rd_reg + data_take;
+      dq_wr_reg    <= dq_wr_reg + fly_d_n_reg;
+    end
+  end
+
+  wire [3:0] push_index[0:DATA_DEPTH-1];
+  generate
+    for (g = 0; g < DATA_DEPTH; g = g + 1) begin : g_push
+      assign push_index[g] = g[3:0] - dq_wr_reg;
+
+      always @(posedge clk) begin
+        if (push_index[g] < fly_d_n_reg) begin
+          dq_mem_reg[g] <= push_rot[128*(g%8)+:128];
         end
       end
     end
-  end
-
-  // Descriptor queue
-  reg  [`ABD_SLOT_W-1:0] desc_mem_reg                        [0:DESC_DEPTH-1];
-  reg  [ DESC_DEPTH-1:0] desc_r_reg;
-  reg  [            1:0] desc_rd_reg;
-  reg  [            1:0] desc_wr_reg;
-  wire                   desc_pop = desc_valid && desc_ready;
-
-  assign desc_valid = rst_n && (desc_count_reg != 3'd0);
-  assign desc_slot  = desc_mem_reg[desc_rd_reg];
-  assign desc_is_r  = desc_r_reg[desc_rd_reg];
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      desc_count_reg <= 3'd0;
-      desc_rd_reg    <= 2'd0;
-      desc_wr_reg    <= 2'd0;
-    end else begin
-      desc_count_reg <= desc_count_reg + fly_desc_n_reg - {2'd0, desc_pop};
-      desc_rd_reg    <= desc_rd_reg + {1'b0, desc_pop};
-      desc_wr_reg    <= desc_wr_reg + fly_desc_n_reg[1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    for (j = 0; j < DISPATCH; j = j + 1) begin
-      if ((j < fly_n_reg) && fly_desc_reg[j]) begin
-        desc_mem_reg[desc_wr_reg+fly_desc_pos[j][1:0]] <= fly_slot[j];
-        desc_r_reg[desc_wr_reg+fly_desc_pos[j][1:0]]   <= fly_is_r_reg[j];
-      end
-    end
-  end
-
-  // R data queue
-  reg [`ABD_SLOT_W-1:0] data_mem_reg[0:DATA_DEPTH-1];
-  reg [2:0] data_rd_reg;
-  reg [2:0] data_wr_reg;
-  wire [2:0] data_offer = (data_count_reg > 4'd4) ? 3'd4 : data_count_reg[2:0];
-
-  assign data_count = rst_n ? data_offer : 3'd0;
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : g_data_offer
-      assign data_slots[128*g+:128] = data_mem_reg[data_rd_reg+g[2:0]];
-    end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      data_count_reg <= 4'd0;
-      data_rd_reg    <= 3'd0;
-      data_wr_reg    <= 3'd0;
-    end else begin
-      data_count_reg <= data_count_reg + {1'b0, fly_data_n_reg} - {1'b0, data_take};
-      data_rd_reg    <= data_rd_reg + data_take;
-      data_wr_reg    <= data_wr_reg + fly_data_n_reg;
+  reg [DATA_DEPTH*`ABD_SLOT_W-1:0] offer_rot;
+  always @(*) begin
+    for (j = 0; j < DATA_DEPTH; j = j + 1) begin
+      offer_rot[128*j+:128] = dq_mem_reg[j];
     end
+    if (dq_rd_reg[3]) offer_rot = {offer_rot[1023:0], offer_rot[2047:1024]};
+    if (dq_rd_reg[2]) offer_rot = {offer_rot[511:0], offer_rot[2047:512]};
+    if (dq_rd_reg[1]) offer_rot = {offer_rot[255:0], offer_rot[2047:256]};
+    if (dq_rd_reg[0]) offer_rot = {offer_rot[127:0], offer_rot[2047:128]};
   end
 
-  always @(posedge clk) begin
-    for (j = 0; j < DISPATCH; j = j + 1) begin
-      if ((j < fly_n_reg) && !fly_desc_reg[j]) begin
-        data_mem_reg[data_wr_reg+fly_data_pos[j]] <= fly_slot[j];
-      end
-    end
-  end
+  assign data_count = rst_n ? ((dq_count_reg > 5'd8) ? 4'd8 : dq_count_reg[3:0]) : 4'd0;
+  assign data_slots = offer_rot[`ABD_WORD8_W-1:0];
 
 endmodule

@@ -28,16 +28,17 @@ module abd_axi_slave_wbuf (
     output wire                       as_aw_valid,
     output wire [    `ABD_SLOT_W-1:0] as_aw_slot,
     input  wire                       pk_aw_ready,
-    output wire [                2:0] as_w_count,
-    output wire [   `ABD_WORD4_W-1:0] as_w_slots,
-    output wire [                3:0] as_w_strobe,
-    input  wire [                2:0] pk_w_take
+    output wire [                3:0] as_w_count,
+    output wire [   `ABD_WORD8_W-1:0] as_w_slots,
+    output wire [`ABD_WIDE_SLOTS-1:0] as_w_strobe,
+    input  wire [                3:0] pk_w_take
 );
 
   localparam integer BUFS = 4;
   localparam integer ROW_W = 1024;
   localparam integer ROW_BYTES = 128;
   localparam integer OUT_DEPTH = 16;
+  localparam integer OUT_ROOM = OUT_DEPTH - 8;
   localparam integer JOB_DEPTH = 8;
   localparam integer JOB_W = 1 + `ABD_TAG_W + 12 + 8 + 3 + 2 + 2;
   localparam integer CS_ADDR_LSB = 18;
@@ -222,6 +223,8 @@ module abd_axi_slave_wbuf (
   wire tail_write = tail_pending_reg;
   wire ram_write = row_write || tail_write;
   wire [2:0] ram_waddr = row_write ? {cur_buf_reg, row_reg} : tail_addr_reg;
+  wire [1:0] ram_wbuf = ram_waddr[2:1];
+  wire ram_wbank = ram_waddr[0];
   wire [ROW_W-1:0] ram_wdata = row_write ? combined[ROW_W-1:0] : acc_reg;
 
   // Burst totals at the last beat
@@ -313,40 +316,68 @@ module abd_axi_slave_wbuf (
   wire sneed = buf_sneed_reg[w_buf];
   wire [1:0] strobe_slots = two_rows ? 2'd2 : 2'd1;
   wire row_phase = (phase_reg == PHASE_ROW0) || (phase_reg == PHASE_ROW1);
-  wire            ram_read = w_send && row_phase && !ram_write && !rd_inflight_reg &&
-                             (out_count_reg <= 5'd8) && !flush;
+  wire read_bank = (phase_reg == PHASE_ROW1);
+
+  // Room for a whole row behind what is queued and in flight
+  wire [5:0] out_claimed = {1'b0, out_count_reg} + (rd_inflight_reg ? {2'd0, rd_push_reg} : 6'd0);
+  wire out_room = (out_claimed <= OUT_ROOM[5:0]);
+
+  // A row write wins its bank, and the read waits a cycle
+  wire read_blocked = ram_write && (ram_wbank == read_bank);
+  wire ram_read = w_send && row_phase && !read_blocked && out_room && !flush;
   wire row_last = (phase_reg == PHASE_ROW1) || !two_rows;
   wire [3:0] row_slots = (phase_reg == PHASE_ROW1) ? (nd[3:0] - 4'd8) : (two_rows ? 4'd8 : nd[3:0]);
-  wire            strb_push = w_send && (phase_reg == PHASE_STRB) && !rd_inflight_reg &&
-                              (out_count_reg <= 5'd14) && !flush;
+  wire strb_push = w_send && (phase_reg == PHASE_STRB) && !rd_inflight_reg && out_room && !flush;
   wire buf_done = (ram_read && row_last && !sneed) || strb_push;
   wire buf_free = buf_done || w_skip;
 
-  wire [ROW_W-1:0] ram_rdata;
+  // Row banks: bank 0 holds the first 128 bytes of every buffer, bank 1
+  // the second
+  wire [ROW_W-1:0] bank_rdata[0:1];
+  reg read_bank_reg;
 
-  abd_ram_sp #(
-      .DEPTH(8),
-      .WIDTH(ROW_W),
-      .AW   (3)
-  ) u_ram (
-      .clk  (clk),
-      .ce   (ram_write || ram_read),
-      .we   (ram_write),
-      .addr (ram_write ? ram_waddr : {w_buf, phase_reg[0]}),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
+  genvar r;
+  generate
+    for (r = 0; r < 2; r = r + 1) begin : g_bank
+      wire bank_we = ram_write && (ram_wbank == r);
+      wire bank_re = ram_read && (read_bank == r);
 
-  // Output slot queue
-  wire [2:0] take = pk_w_take;
-  wire [3:0] push_index       [0:OUT_DEPTH-1];
+      abd_ram_sp #(
+          .DEPTH(BUFS),
+          .WIDTH(ROW_W),
+          .AW   (2)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_we || bank_re),
+          .we   (bank_we),
+          .addr (bank_we ? ram_wbuf : w_buf),
+          .wdata(ram_wdata),
+          .rdata(bank_rdata[r])
+      );
+    end
+  endgenerate
+
+  // Queue push: a RAM row or the strobe slots, rotated to the write pointer
+  wire [3:0] push_count = rd_inflight_reg ? rd_push_reg : (strb_push ? {2'd0, strobe_slots} : 4'd0);
+  wire [ROW_W-1:0] push_src = rd_inflight_reg ? bank_rdata[read_bank_reg] :
+      {{(ROW_W - 256) {1'b0}}, buf_strb_reg[w_buf]};
+  reg [ROW_W-1:0] push_rot;
+  always @(*) begin
+    push_rot = push_src;
+    if (out_wr_reg[0]) push_rot = {push_rot[ROW_W-129:0], push_rot[ROW_W-1-:128]};
+    if (out_wr_reg[1]) push_rot = {push_rot[ROW_W-257:0], push_rot[ROW_W-1-:256]};
+    if (out_wr_reg[2]) push_rot = {push_rot[ROW_W-513:0], push_rot[ROW_W-1-:512]};
+  end
+
+  wire [3:0] take = pk_w_take;
+  wire [3:0] push_index[0:OUT_DEPTH-1];
   genvar q;
   generate
     for (q = 0; q < OUT_DEPTH; q = q + 1) begin : g_push_index
       assign push_index[q] = q[3:0] - out_wr_reg;
     end
   endgenerate
-  wire [3:0] push_count = rd_inflight_reg ? rd_push_reg : (strb_push ? {2'd0, strobe_slots} : 4'd0);
+
   integer i;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -356,13 +387,10 @@ module abd_axi_slave_wbuf (
       rd_inflight_reg <= 1'b0;
       phase_reg       <= PHASE_ROW0;
     end else begin
-      out_count_reg   <= out_count_reg + {1'b0, push_count} - {2'd0, take};
-      out_rd_reg      <= out_rd_reg + {1'b0, take};
+      out_count_reg   <= out_count_reg + {1'b0, push_count} - {1'b0, take};
+      out_rd_reg      <= out_rd_reg + take;
       out_wr_reg      <= out_wr_reg + push_count;
       rd_inflight_reg <= ram_read;
-      if (ram_read) begin
-        rd_push_reg <= row_slots;
-      end
       if (ram_read) begin
         if (!row_last) begin
           phase_reg <= PHASE_ROW1;
@@ -378,30 +406,53 @@ module abd_axi_slave_wbuf (
     end
   end
 
-  // Slot i of a push lands at write pointer plus i
+  always @(posedge clk) begin
+    if (ram_read) begin
+      rd_push_reg   <= row_slots;
+      read_bank_reg <= read_bank;
+    end
+  end
+
+  // Slot k of a push lands at write pointer plus k
   always @(posedge clk) begin
     for (i = 0; i < OUT_DEPTH; i = i + 1) begin
-      if (rd_inflight_reg && (push_index[i] < rd_push_reg)) begin
-        out_slot_reg[i] <= ram_rdata[128*push_index[i][2:0]+:128];
-        out_strb_reg[i] <= 1'b0;
-      end
-      if (strb_push && (push_index[i] < 4'd2)) begin
-        out_slot_reg[i] <= push_index[i][0] ? buf_strb_reg[w_buf][255:128] :
-                                             buf_strb_reg[w_buf][127:0];
-        out_strb_reg[i] <= 1'b1;
+      if (push_index[i] < push_count) begin
+        out_slot_reg[i] <= push_rot[128*(i%8)+:128];
+        out_strb_reg[i] <= !rd_inflight_reg;
       end
     end
   end
 
-  wire [2:0] offer = (out_count_reg > 5'd4) ? 3'd4 : out_count_reg[2:0];
-  assign as_w_count = rst_n ? offer : 3'd0;
-  genvar g;
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : g_offer
-      assign as_w_slots[128*g+:128] = out_slot_reg[out_rd_reg+g];
-      assign as_w_strobe[g]         = out_strb_reg[out_rd_reg+g];
+  // Offer: the queue rotated down to the read pointer
+  reg [OUT_DEPTH*`ABD_SLOT_W-1:0] offer_rot;
+  reg [OUT_DEPTH-1:0] offer_strb_rot;
+  always @(*) begin
+    for (i = 0; i < OUT_DEPTH; i = i + 1) begin
+      offer_rot[128*i+:128] = out_slot_reg[i];
     end
-  endgenerate
+    offer_strb_rot = out_strb_reg;
+    if (out_rd_reg[3]) begin
+      offer_rot      = {offer_rot[1023:0], offer_rot[2047:1024]};
+      offer_strb_rot = {offer_strb_rot[7:0], offer_strb_rot[15:8]};
+    end
+    if (out_rd_reg[2]) begin
+      offer_rot      = {offer_rot[511:0], offer_rot[2047:512]};
+      offer_strb_rot = {offer_strb_rot[3:0], offer_strb_rot[15:4]};
+    end
+    if (out_rd_reg[1]) begin
+      offer_rot      = {offer_rot[255:0], offer_rot[2047:256]};
+      offer_strb_rot = {offer_strb_rot[1:0], offer_strb_rot[15:2]};
+    end
+    if (out_rd_reg[0]) begin
+      offer_rot      = {offer_rot[127:0], offer_rot[2047:128]};
+      offer_strb_rot = {offer_strb_rot[0], offer_strb_rot[15:1]};
+    end
+  end
+
+  wire [3:0] offer = (out_count_reg > 5'd8) ? 4'd8 : out_count_reg[3:0];
+  assign as_w_count  = rst_n ? offer : 4'd0;
+  assign as_w_slots  = offer_rot[`ABD_WORD8_W-1:0];
+  assign as_w_strobe = offer_strb_rot[`ABD_WIDE_SLOTS-1:0];
 
   // Ring pointers and buffer state
   always @(posedge clk) begin

@@ -36,8 +36,9 @@ module abd_axi_slave_chk (
     // internal state
     input logic                       wbuf_last_beat,
     input logic [                2:0] wbuf_reserved,
-    input logic [                2:0] desc_count,
-    input logic [                3:0] data_count,
+    input logic [                1:0] bdesc_count,
+    input logic [                1:0] rdesc_count,
+    input logic [                4:0] data_count,
     input logic [                3:0] flit_slots,
     input logic                       rq_push,
     input logic                       rq_ready,
@@ -118,7 +119,8 @@ module abd_axi_slave_chk (
   assert property (@(posedge clk) disable iff (!rst_n) as_rcv_used <= `ABD_RSP_SLOTS)
   else $error("response staging holds more than its size");
 
-  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= 3'd4 && data_count <= 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bdesc_count <= 2'd2 && rdesc_count <= 2'd2 && data_count <= 5'd16)
   else $error("dispatch queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) rq_push |-> rq_ready)
@@ -182,8 +184,9 @@ bind abd_axi_slave abd_axi_slave_chk u_chk (
     .as_rcv_used   (as_rcv_used),
     .wbuf_last_beat(u_wbuf.last_beat),
     .wbuf_reserved (u_wbuf.reserved),
-    .desc_count    (u_stage.desc_count_reg),
-    .data_count    (u_stage.data_count_reg),
+    .bdesc_count   (u_stage.bq_count_reg),
+    .rdesc_count   (u_stage.rq_count_reg),
+    .data_count    (u_stage.dq_count_reg),
     .flit_slots    (u_stage.in_count),
     .rq_push       (u_reorder.s2_valid_reg),
     .rq_ready      (u_reorder.rq_ready),

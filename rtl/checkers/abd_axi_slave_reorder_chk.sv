@@ -7,8 +7,8 @@ module abd_axi_slave_reorder_chk (
     input logic                       alloc_valid,
     input logic [     `ABD_TAG_W-1:0] alloc_tag,
     input logic [      `ABD_TAGS-1:0] busy,
-    input logic [                2:0] data_count,
-    input logic [                2:0] data_take,
+    input logic [                3:0] data_count,
+    input logic [                3:0] data_take,
     input logic                       exp_push,
     input logic                       exp_ready,
     input logic                       w_fire,
@@ -55,12 +55,13 @@ module abd_axi_slave_reorder_chk (
   assert property (@(posedge clk) disable iff (!rst_n) data_take <= data_count)
   else $error("took more R data slots than offered");
 
-  // A bank serves one access a cycle
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> (w_mask & rd_mask) == 8'd0)
-  else $error("reorder RAM bank read and written in one cycle");
+  // A record writes at most five consecutive banks and a beat reads at most
+  // five
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> $countones(w_mask) <= 5)
+  else $error("R data record wider than five slots");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(resp_we && resp_re))
-  else $error("response RAM read and written in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(rd_mask) <= 5)
+  else $error("beat read wider than five slots");
 
   // Tags
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !busy[alloc_tag])

@@ -10,7 +10,7 @@ OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 
 CT_AW, CT_AR, CT_BDESC, CT_RDESC = 1, 2, 3, 4
 SC_IDLE, SC_BDESC, SC_RDESC, SC_WDATA, SC_RDATA, SC_ST0 = 0, 3, 4, 5, 6, 8
-B_MAX, R_MAX = 15, 13
+B_MAX, R_MAX = 15, 12
 RSP_SLOTS = 320
 
 
@@ -115,8 +115,10 @@ def b_desc(entries):
     return slot
 
 
-def r_desc(entries):
-    slot = CT_RDESC | (len(entries) << 4)
+def r_desc(entries, follow):
+    """R descriptor slot; follow is the number of R data slots right after it."""
+    assert len(entries) <= R_MAX and 0 <= follow <= 60
+    slot = CT_RDESC | (len(entries) << 4) | (follow << 116)
     for k, (tag, resp, last) in enumerate(entries):
         slot |= (tag | (resp << 6) | (last << 8)) << (8 + 9 * k)
     return slot

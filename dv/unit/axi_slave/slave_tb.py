@@ -57,7 +57,6 @@ class SlaveTb:
         self.flit_rate = flit_rate
         self.take_rate = take_rate
         self.inject = inject
-        self.data_lag = 0
         self.exec_rate = exec_rate
         self.cycle = 0
         self.errors = []
@@ -107,7 +106,6 @@ class SlaveTb:
         self.active_reads = []
         self.b_pending = []
         self.stream = deque()
-        self.data_hold = deque()
         self.outstanding = 0
 
     def link(self, up, failed, retrain):
@@ -417,11 +415,9 @@ class SlaveTb:
                 if last:
                     self.active_reads.remove(state)
                     data[-1][2].append(op)
-            self.stream.append((sm.SC_RDESC, sm.r_desc(entries), []))
-            self.data_hold.extend(data)
-        # R data may trail its descriptors by a random distance
-        while self.data_hold and (len(self.data_hold) > self.data_lag or rng.random() < 0.3):
-            self.stream.append(self.data_hold.popleft())
+            # The R data of a descriptor follows it at once in the stream
+            self.stream.append((sm.SC_RDESC, sm.r_desc(entries, len(data)), []))
+            self.stream.extend(data)
 
     def far_flit(self):
         dut, rng = self.dut, self.rng

@@ -70,7 +70,6 @@ async def random_traffic(dut):
         op.beats = random_beats(rng, op)
         mixed.append(op)
     rng.shuffle(mixed)
-    tb.data_lag = 120
     await run_ops(tb, mixed, 80000)
     tb.check_memory()
     tb.report()

@@ -27,7 +27,6 @@ class ReorderTb:
         self.active = []
         self.desc = deque()
         self.data = deque()
-        self.b_expect = deque()
         self.r_progress = {}
         self.issued = 0
         self.completed = 0
@@ -37,7 +36,7 @@ class ReorderTb:
         self.exp_peak = 0
         cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
         for name in ("alloc_valid", "alloc_id", "alloc_addr", "alloc_len", "alloc_size",
-                     "alloc_burst", "alloc_err", "desc_valid", "desc_slot", "desc_is_r",
+                     "alloc_burst", "alloc_err", "desc_valid", "desc_slot",
                      "data_count", "data_slots", "s_axi_rready", "flush"):
             getattr(dut, name).value = 0
 
@@ -122,6 +121,7 @@ class ReorderTb:
                 self.active.append(self.pending.pop(rng.choice(choices)))
         if self.active and len(self.desc) < 8 and rng.random() < 0.5:
             entries = []
+            follow = len(self.data)
             want = rng.randint(1, sm.R_MAX)
             while self.active and len(entries) < want:
                 rec = rng.choice(self.active)
@@ -134,22 +134,16 @@ class ReorderTb:
                 rec["n"] = n + 1
                 if last:
                     self.active.remove(rec)
-            self.desc.append((1, sm.r_desc(entries)))
-        if rng.random() < 0.05 and len(self.desc) < 8:
-            entries = [(rng.randrange(64), rng.randrange(4)) for _ in range(rng.randint(1, sm.B_MAX))]
-            self.b_expect.extend(entries)
-            self.desc.append((0, sm.b_desc(entries)))
+            self.desc.append(sm.r_desc(entries, len(self.data) - follow))
 
     def step_inputs(self):
         dut, rng = self.dut, self.rng
         if self.desc and rng.random() >= self.gap:
-            is_r, slot = self.desc[0]
             dut.desc_valid.value = 1
-            dut.desc_is_r.value = is_r
-            dut.desc_slot.value = slot
+            dut.desc_slot.value = self.desc[0]
         else:
             dut.desc_valid.value = 0
-        count = min(4, len(self.data), rng.randint(0, 4))
+        count = min(8, len(self.data), rng.randint(0, 8))
         if self.data_window and (self.cycle // self.data_window) % 2 == 0:
             count = 0
         dut.data_count.value = count
@@ -163,11 +157,6 @@ class ReorderTb:
         self.exp_peak = max(self.exp_peak, int(dut.exp_count.value))
         if int(dut.desc_valid.value) and int(dut.desc_ready.value):
             self.desc.popleft()
-        if int(dut.b_entry_valid.value):
-            want = self.b_expect.popleft() if self.b_expect else None
-            got = (int(dut.b_entry_tag.value), int(dut.b_entry_resp.value))
-            if got != want:
-                self.fail(f"B entry {got} want {want}")
         for _ in range(int(dut.data_take.value)):
             _, rec, final = self.data.popleft()
             if final:
@@ -228,7 +217,6 @@ class ReorderTb:
         self.active.clear()
         self.desc.clear()
         self.data.clear()
-        self.b_expect.clear()
         self.allocating = True
 
     def report(self):
@@ -272,8 +260,8 @@ async def reorder_one_id(dut):
 
 
 @cocotb.test()
-async def reorder_far_ahead(dut):
-    """R data held back for long stretches: descriptors run far ahead."""
+async def reorder_expect_full(dut):
+    """R data held back for long stretches until the expect queue is full."""
     tb = ReorderTb(dut, seed=8, ids=8, err_rate=0.0, bp=0.1)
     tb.data_window = 600
     tb.shape = (4, 15)
@@ -281,7 +269,7 @@ async def reorder_far_ahead(dut):
     await tb.run(6000)
     tb.data_window = None
     await drain(tb, 20000)
-    if tb.exp_peak < 256:
+    if tb.exp_peak < 16:
         tb.fail(f"expect queue peaked at {tb.exp_peak}, never filled")
     tb.report()
 
