@@ -17,12 +17,10 @@ module abd_stream_chk #(
     input logic                                   rx_flit_valid,
     input logic [`ABD_STREAMS*`ABD_CR_FREE_W-1:0] st_rcv_free,
     input logic [     `ABD_STREAMS*`ABD_CR_W-1:0] st_rcv_used,
-    // receive buffer internals, PW bits a class
-    input logic [            `ABD_STREAMS*PW-1:0] asm_ptr,
-    input logic [            `ABD_STREAMS*PW-1:0] commit_ptr,
+    // receive buffer internals, PW message pointer bits a class
+    input logic [        `ABD_STREAMS*(PW+2)-1:0] slot_ptr,
     input logic [            `ABD_STREAMS*PW-1:0] rd_ptr,
-    input logic [             `ABD_STREAMS*3-1:0] out_count,
-    input logic [               `ABD_STREAMS-1:0] inflight,
+    input logic [               `ABD_STREAMS-1:0] out_valid,
     input logic [             `ABD_STREAMS*2-1:0] done
 );
 
@@ -46,10 +44,9 @@ module abd_stream_chk #(
       wire  [   2:0] count = st_tx_count[3*c+:3];
       wire  [   2:0] take = pk_st_take[3*c+:3];
       wire  [PW-1:0] used = PW'(st_rcv_used[RW*c+:RW]);
-      wire  [PW-1:0] asm_at = asm_ptr[PW*c+:PW];
-      wire  [PW-1:0] commit_at = commit_ptr[PW*c+:PW];
+      wire  [PW+1:0] slot_at = slot_ptr[(PW+2)*c+:PW+2];
+      wire  [PW-1:0] asm_at = slot_at[PW+1:2];
       wire  [PW-1:0] read_at = rd_ptr[PW*c+:PW];
-      wire  [   2:0] staged = out_count[3*c+:3];
       wire           pop = m_stream_valid[c] && m_stream_ready[c];
 
       // Previous cycle
@@ -112,18 +109,18 @@ module abd_stream_chk #(
                        used == used_q + PW'(done_q) - PW'(pop_q));
       a_used_sum :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       used == (asm_at - read_at) + PW'(staged) + PW'(inflight[c]));
+                       used == (asm_at - read_at) + PW'(out_valid[c]));
 
-      // Buffer pointers and the prefetch FIFO
+      // Buffer pointers: complete and partial messages never pass the
+      // oldest one still held
       a_ram_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       PW'(commit_at - read_at) <= PW'(`ABD_STQ_MSGS));
-      a_commit_follows :
-      assert property (@(posedge clk) disable iff (!rst_n) PW'(asm_at - commit_at) <= PW'(2));
-      a_out_room :
-      assert property (@(posedge clk) disable iff (!rst_n) inflight[c] |-> staged < 3'd3);
-      a_out_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) staged + 3'(inflight[c]) <= 3'd3);
+                       PW'(asm_at - read_at) <= PW'(`ABD_STQ_MSGS));
+      a_slot_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (PW + 2)'(slot_at - {read_at, 2'b00}) <= (PW + 2)'(4 * `ABD_STQ_MSGS));
+      a_out_read :
+      assert property (@(posedge clk) disable iff (!rst_n) m_stream_valid[c] |-> out_valid[c]);
     end
   endgenerate
 
@@ -144,17 +141,11 @@ bind abd_stream abd_stream_chk u_abd_stream_chk (
     .rx_flit_valid(rx_flit_valid),
     .st_rcv_free(st_rcv_free),
     .st_rcv_used(st_rcv_used),
-    .asm_ptr({
-      g_class[3].u_rx.asm_ptr_reg,
-      g_class[2].u_rx.asm_ptr_reg,
-      g_class[1].u_rx.asm_ptr_reg,
-      g_class[0].u_rx.asm_ptr_reg
-    }),
-    .commit_ptr({
-      g_class[3].u_rx.commit_ptr_reg,
-      g_class[2].u_rx.commit_ptr_reg,
-      g_class[1].u_rx.commit_ptr_reg,
-      g_class[0].u_rx.commit_ptr_reg
+    .slot_ptr({
+      g_class[3].u_rx.slot_ptr_reg,
+      g_class[2].u_rx.slot_ptr_reg,
+      g_class[1].u_rx.slot_ptr_reg,
+      g_class[0].u_rx.slot_ptr_reg
     }),
     .rd_ptr({
       g_class[3].u_rx.rd_ptr_reg,
@@ -162,17 +153,11 @@ bind abd_stream abd_stream_chk u_abd_stream_chk (
       g_class[1].u_rx.rd_ptr_reg,
       g_class[0].u_rx.rd_ptr_reg
     }),
-    .out_count({
-      g_class[3].u_rx.out_count,
-      g_class[2].u_rx.out_count,
-      g_class[1].u_rx.out_count,
-      g_class[0].u_rx.out_count
-    }),
-    .inflight({
-      g_class[3].u_rx.inflight_reg,
-      g_class[2].u_rx.inflight_reg,
-      g_class[1].u_rx.inflight_reg,
-      g_class[0].u_rx.inflight_reg
+    .out_valid({
+      g_class[3].u_rx.out_valid_reg,
+      g_class[2].u_rx.out_valid_reg,
+      g_class[1].u_rx.out_valid_reg,
+      g_class[0].u_rx.out_valid_reg
     }),
     .done({g_class[3].u_rx.done, g_class[2].u_rx.done, g_class[1].u_rx.done, g_class[0].u_rx.done})
 );

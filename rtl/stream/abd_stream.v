@@ -1,9 +1,10 @@
 // Stream bridge: four credited message classes
 `include "abd_defines.vh"
-// Each class has a send FIFO that offers its head message to the packer and
-// a receive buffer that rebuilds messages from the slots of its class. A flit
-// is unpacked in two halves, slots 0 to 7 in the cycle it arrives and slots
-// 8 to 14 in the next, which relies on flits being at least two cycles apart.
+// Each class has a two-message send buffer that offers its head message to the
+// packer and a receive buffer that rebuilds messages from the slots of its
+// class. A flit is registered once and unpacked in two halves, slots 0 to 7 in
+// the next cycle and slots 8 to 14 in the one after, which relies on flits
+// being at least two cycles apart.
 module abd_stream (
     input  wire                                   clk,
     input  wire                                   rst_n,
@@ -31,48 +32,60 @@ module abd_stream (
 );
 
   localparam integer HALF_SLOTS = 8;
-  localparam integer UPPER_SLOTS = `ABD_SLOTS - HALF_SLOTS;
   localparam integer SW = `ABD_SLOT_W;
   localparam integer TW = 4;
-  localparam integer SEND_DEPTH = 4;
-  localparam integer SEND_AW = 2;
 
-  // Upper half of the flit
-  reg                      upper_valid_reg;
-  reg                      flush_hold_reg;
-  reg [UPPER_SLOTS*SW-1:0] upper_slots_reg;
-  reg [UPPER_SLOTS*TW-1:0] upper_types_reg;
+  // Registered flit
+  reg                     lower_valid_reg;
+  reg                     upper_valid_reg;
+  reg [ `ABD_SLOTS_W-1:0] flit_slots_reg;
+  reg [`ABD_SLOTS*TW-1:0] flit_types_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      lower_valid_reg <= 1'b0;
       upper_valid_reg <= 1'b0;
-      flush_hold_reg  <= 1'b0;
     end else begin
-      upper_valid_reg <= rx_flit_valid;
-      flush_hold_reg  <= rx_flit_valid && ls_flush;
+      lower_valid_reg <= rx_flit_valid;
+      upper_valid_reg <= lower_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (rx_flit_valid) begin
-      upper_slots_reg <= rx_flit_slots[`ABD_SLOTS_W-1:HALF_SLOTS*SW];
-      upper_types_reg <= rx_flit_types[`ABD_SLOTS*TW-1:HALF_SLOTS*TW];
+      flit_slots_reg <= rx_flit_slots;
+      flit_types_reg <= rx_flit_types;
     end
   end
 
   // Half being unpacked
-  wire                     half_valid = rx_flit_valid || upper_valid_reg;
+  wire                     half_valid = lower_valid_reg || upper_valid_reg;
   wire [HALF_SLOTS*SW-1:0] half_slots;
   wire [HALF_SLOTS*TW-1:0] half_types;
 
-  assign half_slots = upper_valid_reg ? {{SW{1'b0}}, upper_slots_reg} :
-      rx_flit_slots[HALF_SLOTS*SW-1:0];
-  assign half_types = upper_valid_reg ? {`ABD_SC_IDLE, upper_types_reg} :
-      rx_flit_types[HALF_SLOTS*TW-1:0];
+  assign half_slots = upper_valid_reg ? {{SW{1'b0}}, flit_slots_reg[`ABD_SLOTS_W-1:HALF_SLOTS*SW]} :
+      flit_slots_reg[HALF_SLOTS*SW-1:0];
+  assign half_types = upper_valid_reg ?
+      {`ABD_SC_IDLE, flit_types_reg[`ABD_SLOTS*TW-1:HALF_SLOTS*TW]} :
+      flit_types_reg[HALF_SLOTS*TW-1:0];
 
-  // A flush that meets a flit waits for its upper half, so that every slot
-  // delivered up to the flush is unpacked before the partial message drops.
-  wire clear_partial = (ls_flush && !rx_flit_valid) || flush_hold_reg;
+  // A flush waits for the last half of every flit delivered up to its cycle,
+  // so that those slots are unpacked before the partial message drops.
+  reg  [1:0] flush_wait_reg;
+  wire       clear_now = ls_flush && !rx_flit_valid && !lower_valid_reg;
+  wire       clear_partial = clear_now || (flush_wait_reg == 2'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_wait_reg <= 2'd0;
+    end else if (ls_flush && rx_flit_valid) begin
+      flush_wait_reg <= 2'd2;
+    end else if (ls_flush && lower_valid_reg) begin
+      flush_wait_reg <= 2'd1;
+    end else if (flush_wait_reg != 2'd0) begin
+      flush_wait_reg <= flush_wait_reg - 2'd1;
+    end
+  end
 
   genvar c;
   genvar s;
@@ -84,10 +97,7 @@ module abd_stream (
         assign half_mask[s] = half_valid && (half_types[TW*s+:TW] == `ABD_SC_ST0 + c);
       end
 
-      abd_stream_tx #(
-          .DEPTH(SEND_DEPTH),
-          .AW   (SEND_AW)
-      ) u_tx (
+      abd_stream_tx u_tx (
           .clk           (clk),
           .rst_n         (rst_n),
           .ls_flush      (ls_flush),

@@ -1,9 +1,10 @@
-// Stream receive assembly and message buffer for one class
+// Stream receive buffer for one class
 `include "abd_defines.vh"
-// Slots of the class arrive half a flit per cycle and join the up to three
-// slots left from before. Every complete message is written to one of two
-// RAM banks by message parity, so the two messages a cycle can finish never
-// meet on a port. The master port is fed from a three-entry prefetch FIFO.
+// Slots of the class arrive half a flit per cycle and are written straight
+// into eight slot banks, bank = slot number mod 8, so a message is four banks
+// of one row and up to eight slots a cycle never meet on a bank. A flush only
+// moves the slot pointer back to the message boundary. The read register of
+// the banks is the master port's output stage.
 module abd_stream_rx #(
     parameter integer HALF_SLOTS = 8
 ) (
@@ -22,208 +23,151 @@ module abd_stream_rx #(
     output wire [             `ABD_CR_W-1:0] st_rcv_used
 );
 
-  localparam integer MSG_SLOTS = 4;
-  localparam integer JOIN_SLOTS = HALF_SLOTS + MSG_SLOTS - 1;
-  localparam integer LEFT_SLOTS = MSG_SLOTS - 1;
+  localparam integer BANKS = 8;
   localparam integer SW = `ABD_SLOT_W;
-  localparam integer MW = `ABD_STREAM_W;
   localparam integer MSGS = `ABD_STQ_MSGS;
-  localparam integer BANK_DEPTH = MSGS / 2;
-  localparam integer BANK_AW = $clog2(BANK_DEPTH);
-  localparam integer PTR_W = BANK_AW + 2;
-  localparam integer OUT_DEPTH = 3;
-  localparam integer USED_W = PTR_W;
+  localparam integer ROWS = MSGS / 2;
+  localparam integer ROW_AW = $clog2(ROWS);
+  localparam integer MSG_PTR_W = ROW_AW + 2;
+  localparam integer SLOT_PTR_W = MSG_PTR_W + 2;
 
-  // Assembly state
-  reg     [              1:0] left_count_reg;
-  reg     [LEFT_SLOTS*SW-1:0] left_slots_reg;
-  reg     [        PTR_W-1:0] asm_ptr_reg;
-
-  // Bank write stage
-  reg                         bank0_we_reg;
-  reg                         bank1_we_reg;
-  reg     [      BANK_AW-1:0] bank0_addr_reg;
-  reg     [      BANK_AW-1:0] bank1_addr_reg;
-  reg     [           MW-1:0] bank0_data_reg;
-  reg     [           MW-1:0] bank1_data_reg;
-  reg     [        PTR_W-1:0] commit_ptr_reg;
-
-  // Read side
-  reg     [        PTR_W-1:0] rd_ptr_reg;
-  reg                         inflight_reg;
-  reg                         inflight_bank_reg;
-  reg     [       USED_W-1:0] used_reg;
-
-  wire    [           MW-1:0] bank0_rdata;
-  wire    [           MW-1:0] bank1_rdata;
-  wire    [              2:0] out_count;
-  wire                        out_valid;
-  wire                        out_ready;
-  wire                        pop;
-
-  // Join leftover and new slots
-  reg     [ 4*HALF_SLOTS-1:0] position;
-  reg     [              3:0] total;
-  reg     [JOIN_SLOTS*SW-1:0] joined;
+  // Compress the class's slots of the half to the bottom: each moves down by
+  // the number of other slots below it, one bit of that distance per stage.
+  reg     [              3:0] count;
+  reg     [              2:0] others;
+  reg     [ 3*HALF_SLOTS-1:0] gap;
+  reg     [HALF_SLOTS*SW-1:0] squeezed;
+  reg     [ 3*HALF_SLOTS-1:0] squeezed_gap;
+  reg     [   HALF_SLOTS-1:0] squeezed_mask;
   integer                     i;
-  integer                     j;
+  integer                     k;
 
   always @* begin
-    total = {2'd0, left_count_reg};
+    count  = 4'd0;
+    others = 3'd0;
     for (i = 0; i < HALF_SLOTS; i = i + 1) begin
-      position[4*i+:4] = total;
-      total = total + {3'd0, half_mask[i]};
+      gap[3*i+:3] = others;
+      count       = count + {3'd0, half_mask[i]};
+      others      = others + {2'd0, !half_mask[i]};
     end
   end
 
   always @* begin
-    joined = {(JOIN_SLOTS * SW) {1'b0}};
-    for (j = 0; j < LEFT_SLOTS; j = j + 1) begin
-      if (j < left_count_reg) begin
-        joined[SW*j+:SW] = left_slots_reg[SW*j+:SW];
-      end
-    end
-    // Slot i can only land at i + 3 or below, so higher pairs are left out
-    for (j = 0; j < JOIN_SLOTS; j = j + 1) begin
+    squeezed      = half_slots;
+    squeezed_gap  = gap;
+    squeezed_mask = half_mask;
+    for (k = 0; k < 3; k = k + 1) begin
       for (i = 0; i < HALF_SLOTS; i = i + 1) begin
-        if (j <= i + LEFT_SLOTS && half_mask[i] && position[4*i+:4] == j[3:0]) begin
-          joined[SW*j+:SW] = joined[SW*j+:SW] | half_slots[SW*i+:SW];
+        if (i + (1 << k) < HALF_SLOTS && squeezed_mask[i+(1<<k)] && squeezed_gap[3*(i+(1<<k))+k]) begin
+          squeezed[SW*i+:SW]   = squeezed[SW*(i+(1<<k))+:SW];
+          squeezed_gap[3*i+:3] = squeezed_gap[3*(i+(1<<k))+:3];
+          squeezed_mask[i]     = 1'b1;
+        end else if (squeezed_gap[3*i+k]) begin
+          squeezed_mask[i] = 1'b0;
         end
       end
     end
   end
 
-  wire [              1:0] done = total[3:2];
-  wire [         2*MW-1:0] done_msgs = joined[2*MW-1:0];
-  wire                     first_bank = asm_ptr_reg[0];
-  wire [      BANK_AW-1:0] first_addr = asm_ptr_reg[BANK_AW:1];
-  wire [      BANK_AW-1:0] second_addr = first_addr + {{(BANK_AW - 1) {1'b0}}, first_bank};
-  reg  [LEFT_SLOTS*SW-1:0] left_next;
+  // Rotate to the write pointer: squeezed slot k goes to bank ptr + k
+  reg  [SLOT_PTR_W-1:0] slot_ptr_reg;
+  wire [           2:0] wbank = slot_ptr_reg[2:0];
+  reg  [  BANKS*SW-1:0] rotated;
 
   always @* begin
-    case (done)
-      2'd0: left_next = joined[LEFT_SLOTS*SW-1:0];
-      2'd1: left_next = joined[MSG_SLOTS*SW+:LEFT_SLOTS*SW];
-      default: left_next = joined[2*MSG_SLOTS*SW+:LEFT_SLOTS*SW];
-    endcase
+    rotated = squeezed;
+    if (wbank[0]) rotated = {rotated[(BANKS-1)*SW-1:0], rotated[BANKS*SW-1-:SW]};
+    if (wbank[1]) rotated = {rotated[(BANKS-2)*SW-1:0], rotated[BANKS*SW-1-:2*SW]};
+    if (wbank[2]) rotated = {rotated[(BANKS-4)*SW-1:0], rotated[BANKS*SW-1-:4*SW]};
   end
 
-  // Assembly registers
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      left_count_reg <= 2'd0;
-      asm_ptr_reg    <= {PTR_W{1'b0}};
-      bank0_we_reg   <= 1'b0;
-      bank1_we_reg   <= 1'b0;
-      commit_ptr_reg <= {PTR_W{1'b0}};
-    end else begin
-      left_count_reg <= clear_partial ? 2'd0 : total[1:0];
-      asm_ptr_reg    <= asm_ptr_reg + {{(PTR_W - 2) {1'b0}}, done};
-      bank0_we_reg   <= (done == 2'd2) || (done == 2'd1 && !first_bank);
-      bank1_we_reg   <= (done == 2'd2) || (done == 2'd1 && first_bank);
-      commit_ptr_reg <= asm_ptr_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    left_slots_reg <= left_next;
-    if (first_bank) begin
-      bank0_addr_reg <= second_addr;
-      bank0_data_reg <= done_msgs[MW+:MW];
-      bank1_addr_reg <= first_addr;
-      bank1_data_reg <= done_msgs[0+:MW];
-    end else begin
-      bank0_addr_reg <= first_addr;
-      bank0_data_reg <= done_msgs[0+:MW];
-      bank1_addr_reg <= second_addr;
-      bank1_data_reg <= done_msgs[MW+:MW];
-    end
-  end
-
-  // Message banks
-  wire               issue;
-  wire               read_bank = rd_ptr_reg[0];
-  wire [BANK_AW-1:0] read_addr = rd_ptr_reg[BANK_AW:1];
-
-  abd_ram_1r1w #(
-      .DEPTH(BANK_DEPTH),
-      .WIDTH(MW),
-      .AW   (BANK_AW)
-  ) u_bank0 (
-      .clk  (clk),
-      .we   (bank0_we_reg),
-      .waddr(bank0_addr_reg),
-      .wdata(bank0_data_reg),
-      .re   (issue && !read_bank),
-      .raddr(read_addr),
-      .rdata(bank0_rdata)
-  );
-
-  abd_ram_1r1w #(
-      .DEPTH(BANK_DEPTH),
-      .WIDTH(MW),
-      .AW   (BANK_AW)
-  ) u_bank1 (
-      .clk  (clk),
-      .we   (bank1_we_reg),
-      .waddr(bank1_addr_reg),
-      .wdata(bank1_data_reg),
-      .re   (issue && read_bank),
-      .raddr(read_addr),
-      .rdata(bank1_rdata)
-  );
-
-  // Prefetch into the output FIFO. A read is issued only while the FIFO
-  // and the read in flight leave room, so the FIFO never refuses a push.
-  wire [PTR_W-1:0] stored = commit_ptr_reg - rd_ptr_reg;
-  wire [      2:0] claimed = out_count + {2'd0, inflight_reg};
-
-  assign issue = (stored != {PTR_W{1'b0}}) && (claimed < OUT_DEPTH[2:0]);
+  wire [SLOT_PTR_W-1:0] slot_ptr_sum = slot_ptr_reg + {{(SLOT_PTR_W - 4) {1'b0}}, count};
+  wire [ MSG_PTR_W-1:0] msg_ptr = slot_ptr_reg[SLOT_PTR_W-1:2];
+  wire [           1:0] done = slot_ptr_sum[3:2] - slot_ptr_reg[3:2];
+  wire [     BANKS-1:0] wrapped = (8'd1 << wbank) - 8'd1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_reg        <= {PTR_W{1'b0}};
-      inflight_reg      <= 1'b0;
-      inflight_bank_reg <= 1'b0;
+      slot_ptr_reg <= {SLOT_PTR_W{1'b0}};
+    end else if (clear_partial) begin
+      slot_ptr_reg <= {slot_ptr_sum[SLOT_PTR_W-1:2], 2'b00};
     end else begin
-      rd_ptr_reg        <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, issue};
-      inflight_reg      <= issue;
-      inflight_bank_reg <= read_bank;
+      slot_ptr_reg <= slot_ptr_sum;
     end
   end
 
-  abd_fifo #(
-      .WIDTH(MW),
-      .DEPTH(OUT_DEPTH),
-      .AW   (2)
-  ) u_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(inflight_reg),
-      .s_ready(out_ready),
-      .s_data (inflight_bank_reg ? bank1_rdata : bank0_rdata),
-      .m_valid(out_valid),
-      .m_ready(m_stream_ready),
-      .m_data (m_stream_data),
-      .count  (out_count)
-  );
+  // Read side
+  reg  [MSG_PTR_W-1:0] rd_ptr_reg;
+  reg                  out_valid_reg;
+  reg                  out_half_reg;
+  reg  [MSG_PTR_W-1:0] used_reg;
+  wire [MSG_PTR_W-1:0] stored = msg_ptr - rd_ptr_reg;
+  wire                 issue = (stored != {MSG_PTR_W{1'b0}}) && (!out_valid_reg || m_stream_ready);
+  wire                 read_half = rd_ptr_reg[0];
+  wire [   ROW_AW-1:0] read_row = rd_ptr_reg[ROW_AW:1];
+  wire [ BANKS*SW-1:0] bank_rdata;
+  wire                 pop;
 
-  assign m_stream_valid = rst_n && out_valid;
+  // Slot banks
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      wire [2:0] lane = b[2:0] - wbank;
+      wire [ROW_AW-1:0] row = slot_ptr_reg[ROW_AW+2:3] + {{(ROW_AW - 1) {1'b0}}, wrapped[b]};
+
+      abd_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(SW),
+          .AW   (ROW_AW)
+      ) u_bank (
+          .clk  (clk),
+          .we   ({1'b0, lane} < count),
+          .waddr(row),
+          .wdata(rotated[SW*b+:SW]),
+          .re   (issue && (read_half == ((b >= BANKS / 2) ? 1'b1 : 1'b0))),
+          .raddr(read_row),
+          .rdata(bank_rdata[SW*b+:SW])
+      );
+    end
+  endgenerate
+
+  // Output stage. A message whose last slot was written in one cycle can be
+  // read in the next, and the read register holds it until it is taken.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ptr_reg    <= {MSG_PTR_W{1'b0}};
+      out_valid_reg <= 1'b0;
+    end else begin
+      rd_ptr_reg <= rd_ptr_reg + {{(MSG_PTR_W - 1) {1'b0}}, issue};
+      if (issue) begin
+        out_valid_reg <= 1'b1;
+      end else if (m_stream_ready) begin
+        out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      out_half_reg <= read_half;
+    end
+  end
+
+  assign m_stream_valid = rst_n && out_valid_reg;
+  assign m_stream_data  = out_half_reg ? bank_rdata[BANKS*SW-1:BANKS*SW/2] :
+      bank_rdata[BANKS*SW/2-1:0];
   assign pop = m_stream_valid && m_stream_ready;
 
-  // Messages held, from assembly to the master port
+  // Messages held, from completion to the master port
   always @(posedge clk) begin
     if (!rst_n) begin
-      used_reg <= {USED_W{1'b0}};
+      used_reg <= {MSG_PTR_W{1'b0}};
     end else begin
-      used_reg <= used_reg + {{(USED_W - 2) {1'b0}}, done} - {{(USED_W - 1) {1'b0}}, pop};
+      used_reg <= used_reg + {{(MSG_PTR_W - 2) {1'b0}}, done} - {{(MSG_PTR_W - 1) {1'b0}}, pop};
     end
   end
 
   assign st_rcv_free = {{(`ABD_CR_FREE_W - 1) {1'b0}}, pop};
-  assign st_rcv_used = {{(`ABD_CR_W - USED_W) {1'b0}}, used_reg};
-
-  wire unused_ready = out_ready;
+  assign st_rcv_used = {{(`ABD_CR_W - MSG_PTR_W) {1'b0}}, used_reg};
 
 endmodule

@@ -1,9 +1,6 @@
-// Stream send FIFO and head-message offer for one class
+// Stream send buffer and head-message offer for one class
 `include "abd_defines.vh"
-module abd_stream_tx #(
-    parameter integer DEPTH = 4,
-    parameter integer AW    = 2
-) (
+module abd_stream_tx (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     ls_flush,
@@ -19,40 +16,47 @@ module abd_stream_tx #(
 
   localparam [2:0] MSG_SLOTS = 3'd4;
 
-  wire                     fifo_ready;
-  wire                     head_valid;
-  wire [`ABD_STREAM_W-1:0] head_data;
-  wire [             AW:0] fifo_count;
-  wire                     pop;
-  wire [              2:0] remaining;
-
+  // Head message and the one behind it
+  reg                      head_valid_reg;
+  reg                      next_valid_reg;
+  reg  [`ABD_STREAM_W-1:0] head_reg;
+  reg  [`ABD_STREAM_W-1:0] next_reg;
   reg  [              1:0] offset_reg;
 
-  abd_fifo #(
-      .WIDTH(`ABD_STREAM_W),
-      .DEPTH(DEPTH),
-      .AW   (AW)
-  ) u_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(s_stream_valid && rst_n),
-      .s_ready(fifo_ready),
-      .s_data (s_stream_data),
-      .m_valid(head_valid),
-      .m_ready(pop),
-      .m_data (head_data),
-      .count  (fifo_count)
-  );
-
-  // Head offer
-  assign remaining = head_valid ? MSG_SLOTS - {1'b0, offset_reg} : 3'd0;
-  assign st_tx_count = rst_n ? remaining : 3'd0;
-  assign st_tx_slots = head_data >> {offset_reg, 7'd0};
+  wire [              2:0] remaining = head_valid_reg ? MSG_SLOTS - {1'b0, offset_reg} : 3'd0;
+  wire                     push = s_stream_valid && s_stream_ready;
 
   // A take in the flush cycle is dropped by the packer, so the head is
   // offered again from its first slot.
-  assign pop = head_valid && !ls_flush && (pk_st_take == remaining);
+  wire                     pop = head_valid_reg && !ls_flush && (pk_st_take == remaining);
+
+  assign s_stream_ready = rst_n && !next_valid_reg;
+  assign st_tx_count    = rst_n ? remaining : 3'd0;
+  assign st_tx_slots    = head_reg >> {offset_reg, 7'd0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+      next_valid_reg <= 1'b0;
+    end else if (pop) begin
+      head_valid_reg <= next_valid_reg || push;
+      next_valid_reg <= 1'b0;
+    end else if (push) begin
+      head_valid_reg <= 1'b1;
+      next_valid_reg <= head_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop && next_valid_reg) begin
+      head_reg <= next_reg;
+    end else if (push && (pop || !head_valid_reg)) begin
+      head_reg <= s_stream_data;
+    end
+    if (push && head_valid_reg && !pop) begin
+      next_reg <= s_stream_data;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || ls_flush || pop) begin
@@ -61,9 +65,5 @@ module abd_stream_tx #(
       offset_reg <= offset_reg + pk_st_take[1:0];
     end
   end
-
-  assign s_stream_ready = rst_n && fifo_ready;
-
-  wire unused_count = &{1'b0, fifo_count};
 
 endmodule

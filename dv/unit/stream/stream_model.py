@@ -4,7 +4,7 @@ from collections import deque
 CLASSES = 4
 MSG_SLOTS = 4
 SLOT_BITS = 128
-BUFFER_MSGS = 32
+BUFFER_MSGS = 128
 SC_ST0 = 8
 
 
@@ -71,7 +71,7 @@ class ReceiveModel:
         self.partial.append(value)
         if len(self.partial) == MSG_SLOTS:
             self.complete.append(join_slots(self.partial))
-            self.count_from.append(cycle + (1 if slot_index < 8 else 2))
+            self.count_from.append(cycle + (2 if slot_index < 8 else 3))
             self.partial = []
 
     def flush(self):

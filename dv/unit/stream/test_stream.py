@@ -21,6 +21,7 @@ SC_IDLE = 0
 SC_DET = 12
 OTHER_TYPES = [1, 2, 3, 4, 5, 6]     # control, W data and R data slots
 WATCHDOG = 200000
+ROUND_TRIP = 90
 
 
 def field(value, width, index):
@@ -35,19 +36,44 @@ class FarSender:
         self.credits = [BUFFER_MSGS] * CLASSES
         self.current = [[] for _ in range(CLASSES)]
         self.enabled = [True] * CLASSES
+        # Credit round trip in cycles, and the far source's message rate
+        # (None: a message whenever credit allows)
+        self.credit_delay = 0
+        self.returns = []
+        self.source_rate = None
+        self.ready_msgs = [0] * CLASSES
 
     def has_slot(self, c):
-        return self.enabled[c] and (self.current[c] or self.credits[c] > 0)
+        if not self.enabled[c]:
+            return False
+        if self.current[c]:
+            return True
+        ready = self.source_rate is None or self.ready_msgs[c] > 0
+        return ready and self.credits[c] > 0
 
     def next_slot(self, c):
         if not self.current[c]:
             self.credits[c] -= 1
+            if self.source_rate is not None:
+                self.ready_msgs[c] -= 1
             self.current[c] = message_slots(self.rng.getrandbits(MSG_BITS))
         return self.current[c].pop(0)
+
+    def credit_back(self, c, cycle):
+        self.returns.append((cycle + self.credit_delay, c))
+
+    def tick(self, cycle):
+        """Credits whose round trip has ended, and the source's new messages."""
+        while self.returns and self.returns[0][0] <= cycle:
+            self.credits[self.returns.pop(0)[1]] += 1
+        if self.source_rate is not None:
+            for c in range(CLASSES):
+                self.ready_msgs[c] = min(self.ready_msgs[c] + self.source_rate, 4)
 
     def restart(self, held):
         """Link loss: partly sent messages are abandoned and credits come back for free entries."""
         self.current = [[] for _ in range(CLASSES)]
+        self.returns = []
         self.credits = [BUFFER_MSGS - held[c] for c in range(CLASSES)]
 
     def build_flit(self, single=None):
@@ -168,6 +194,7 @@ class Bench:
         d.pk_st_take.value = take_all
 
         # receive flit bus
+        self.far.tick(t)
         flit = None
         if not in_reset and t - self.last_flit >= self.flit_gap and self.forced_flit is not None:
             flit = self.forced_flit
@@ -243,7 +270,7 @@ class Bench:
             if pop:
                 error = self.recv[c].deliver(field(m_data, MSG_BITS, c))
                 assert error is None, f"cycle {t} class {c}: {error}"
-                self.far.credits[c] += 1
+                self.far.credit_back(c, t)
                 self.delivered[c] += 1
 
         if flit is not None:
@@ -409,6 +436,30 @@ async def receive_full_rate(dut):
     await bench.drain()
 
 
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def credit_round_trip_rate(dut):
+    """Each class alone at one message a cycle through a 90-cycle credit round trip."""
+    bench = Bench(dut, 21)
+    bench.send_rate = [0.0] * CLASSES
+    bench.flit_rate = 1.0
+    bench.ready_rate = [1.0] * CLASSES
+    bench.far.credit_delay = ROUND_TRIP
+    bench.far.source_rate = 1
+    await bench.start()
+    rates = []
+    for c in range(CLASSES):
+        bench.single = c
+        await bench.run(300)
+        before = bench.delivered[c]
+        await bench.run(600)
+        rates.append((bench.delivered[c] - before) / 600)
+    dut._log.info("receive rate per class with a %d-cycle credit round trip: %s, max used %s",
+                  ROUND_TRIP, rates, bench.max_used)
+    assert min(rates) >= 0.99, f"receive rates {rates}"
+    bench.far.credit_delay = 0
+    await bench.drain()
+
+
 @cocotb.test(timeout_time=1, timeout_unit="ms")
 async def latency(dut):
     """Idle-path latency at both sides, as the specification states it."""
@@ -418,7 +469,7 @@ async def latency(dut):
     bench.ready_rate = [1.0] * CLASSES
     await bench.start()
     await bench.run(10)
-    for first_slot, want in ((0, 4), (4, 4), (7, 5), (11, 5)):
+    for first_slot, want in ((0, 3), (4, 3), (7, 4), (11, 4)):
         slots = [bench.rng.getrandbits(SLOT_BITS) for _ in range(SLOTS)]
         types = [SC_IDLE] * SLOTS
         for s in range(first_slot, first_slot + MSG_SLOTS):
