@@ -333,7 +333,9 @@ module abd_axi_slave (
       .pick_id      (b_pick_id),
       .release_valid(b_load),
       .release_tag  (b_pick_tag),
-      .busy         (w_busy)
+      .busy         (w_busy),
+      .serve_valid  (1'b0),
+      .serve_tag    ({TAG_W{1'b0}})
   );
 
   always @(posedge clk) begin

@@ -60,6 +60,8 @@ module abd_axi_slave_reorder (
   wire    [`ABD_AXI_ID_W-1:0] pick_id;
   wire                        release_valid;
   wire    [        TAG_W-1:0] release_tag;
+  reg                         out_active_reg;
+  reg     [        TAG_W-1:0] out_tag_reg;
 
   abd_axi_slave_tags #(
       .TAGS (TAGS),
@@ -78,7 +80,9 @@ module abd_axi_slave_reorder (
       .pick_id      (pick_id),
       .release_valid(release_valid),
       .release_tag  (release_tag),
-      .busy         (busy)
+      .busy         (busy),
+      .serve_valid  (out_active_reg),
+      .serve_tag    (out_tag_reg)
   );
 
   // Per-tag burst state
@@ -234,8 +238,6 @@ module abd_axi_slave_reorder (
   end
 
   // Output engine
-  reg out_active_reg;
-  reg [TAG_W-1:0] out_tag_reg;
   reg [`ABD_AXI_ID_W-1:0] out_id_reg;
   reg [11:0] out_addr_reg;
   reg [7:0] out_len_reg;

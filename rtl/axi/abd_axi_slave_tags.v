@@ -23,20 +23,24 @@ module abd_axi_slave_tags #(
     // release after the response has left
     input  wire             release_valid,
     input  wire [TAG_W-1:0] release_tag,
-    output wire [ TAGS-1:0] busy
+    output wire [ TAGS-1:0] busy,
+    // tag whose response is leaving, so that its successor can follow
+    input  wire             serve_valid,
+    input  wire [TAG_W-1:0] serve_tag
 );
 
   reg  [ TAGS-1:0] valid_reg;
   reg  [ TAGS-1:0] head_reg;
   reg  [ TAGS-1:0] tail_reg;
   reg  [ TAGS-1:0] next_valid_reg;
-  reg  [TAG_W-1:0] next_reg                               [0:TAGS-1];
-  reg  [ ID_W-1:0] id_reg                                 [0:TAGS-1];
+  reg  [TAG_W-1:0] next_reg                                            [0:TAGS-1];
+  reg  [ ID_W-1:0] id_reg                                              [0:TAGS-1];
   reg  [TAG_W-1:0] last_pick_reg;
 
   wire [ TAGS-1:0] free_vec = ~valid_reg;
   wire [ TAGS-1:0] release_vec;
-  wire [ TAGS-1:0] eligible = valid_reg & head_reg & done;
+  wire [ TAGS-1:0] follower;
+  wire [ TAGS-1:0] eligible = valid_reg & (head_reg | follower) & done;
   wire [ TAGS-1:0] upper_mask;
   wire [ TAGS-1:0] eligible_upper = eligible & upper_mask;
   reg  [ TAGS-1:0] pred_vec;
@@ -66,6 +70,12 @@ module abd_axi_slave_tags #(
   assign pick_id    = id_reg[pick_tag];
   assign busy       = valid_reg;
 
+  // The successor of the tag being served may be picked for the cycle in
+  // which that tag's last beat leaves, so one ID loses no cycle between
+  // bursts.
+  wire serve_next_valid = serve_valid && next_valid_reg[serve_tag];
+  wire [TAG_W-1:0] serve_next = next_reg[serve_tag];
+
   // Round robin: tags above the last one served go first
   assign upper_mask = ({TAGS{1'b1}} << last_pick_reg) << 1;
 
@@ -73,6 +83,7 @@ module abd_axi_slave_tags #(
   generate
     for (g = 0; g < TAGS; g = g + 1) begin : g_vec
       assign release_vec[g] = release_valid && (release_tag == g);
+      assign follower[g]    = serve_next_valid && (serve_next == g);
     end
   endgenerate
 

@@ -13,6 +13,8 @@ from cocotbext.axi.axi_channels import (AxiAWSource, AxiWSource, AxiBSink,
 import slave_model as sm
 
 CLOCK_NS = 3
+# A response is received once its last slot is this many cycles behind a flush
+RECEIVE_WINDOW = 130
 SLOTS = 15
 
 
@@ -39,14 +41,16 @@ class Op:
         self.resps = None
         self.expect = None
         self.sent = False
+        self.sent_cycle = None
+        self.maybe = False
         self.done = False
         self.killed = False
         self.accepted = False
 
 
-def pause_gen(rng, busy):
+def pause_gen(rng, busy, hold=None):
     while True:
-        yield rng.random() < busy
+        yield (hold is not None and hold[0]) or rng.random() < busy
 
 
 class SlaveTb:
@@ -79,6 +83,22 @@ class SlaveTb:
         self.max_tags = 0
         self.sent_aw = deque()
         self.sent_ar = deque()
+        # Rate knobs: full W take, one flit every flit_gap cycles with every
+        # slot used, far reads that start latency cycles after the AR and
+        # return beat_rate beats a cycle in descriptors of up to 12 entries
+        self.full_take = False
+        self.flit_gap = 1
+        self.full_flits = False
+        self.last_flit = -100
+        self.latency = 0
+        self.beat_rate = None
+        self.group = []
+        self.r_hold = [False]
+        self.trace = None
+        self.w_trace = None
+        self.w_slots_max = 0
+        self.one_flit = None
+        self.forced_kinds = []
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         bus = AxiBus.from_prefix(dut, "s_axi")
         self.aw = AxiAWSource(bus.write.aw, dut.clk, dut.rst_n, False)
@@ -87,7 +107,7 @@ class SlaveTb:
         self.ar = AxiARSource(bus.read.ar, dut.clk, dut.rst_n, False)
         self.r = AxiRSink(bus.read.r, dut.clk, dut.rst_n, False)
         self.b.set_pause_generator(pause_gen(random.Random(seed + 1), bp))
-        self.r.set_pause_generator(pause_gen(random.Random(seed + 2), bp))
+        self.r.set_pause_generator(pause_gen(random.Random(seed + 2), bp, self.r_hold))
         self.link(up=1, failed=0, retrain=0)
         dut.ls_flush.value = 0
         dut.pk_aw_ready.value = 0
@@ -145,6 +165,10 @@ class SlaveTb:
             await FallingEdge(dut.clk)
             await ReadOnly()
             if int(dut.rst_n.value):
+                if self.trace is not None:
+                    self.trace.append((int(dut.s_axi_rvalid.value), int(dut.s_axi_rready.value)))
+                if self.w_trace is not None:
+                    self.w_trace.append(int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value))
                 if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
                     self.sent_aw.popleft().accepted = True
                 if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
@@ -198,6 +222,8 @@ class SlaveTb:
                 continue
             op = queue.popleft()
             want = sm.SLVERR if (op.local_err or op.killed) else op.resp
+            if op.maybe and resp == sm.SLVERR:
+                want = sm.SLVERR
             if want is None:
                 self.fail(f"B id {ident} before the far side answered")
             elif resp != want:
@@ -217,6 +243,8 @@ class SlaveTb:
             n = self.r_progress.get(ident, 0)
             data, resp, last = int(r.rdata), int(r.rresp), int(r.rlast)
             err = op.local_err or op.killed
+            if op.maybe and n == 0 and int(r.rresp) == sm.SLVERR and int(r.rdata) == 0:
+                op.killed = err = True
             if not err and op.expect is None:
                 self.fail(f"R id {ident} before the far side answered")
                 err = True
@@ -281,7 +309,11 @@ class SlaveTb:
         if ready:
             self.take_ar(int(dut.as_ar_slot.value))
         count = int(dut.as_w_count.value)
-        take = rng.randint(0, count) if rng.random() < self.take_rate else 0
+        self.w_slots_max = max(self.w_slots_max, count)
+        if self.full_take:
+            take = count
+        else:
+            take = rng.randint(0, count) if rng.random() < self.take_rate else 0
         dut.pk_w_take.value = take
         if take:
             slots = int(dut.as_w_slots.value)
@@ -324,6 +356,7 @@ class SlaveTb:
             self.fail(f"AR slot type {fields['type']}")
         op = self.match(self.to_far_r, fields, "AR")
         if op is not None:
+            op.start_at = self.cycle + self.latency
             self.far_reads.append(op)
 
     def take_w(self, slot, strobe):
@@ -384,7 +417,8 @@ class SlaveTb:
             heads = {}
             for k, op in enumerate(self.far_reads):
                 heads.setdefault(op.id, k)
-            choices = [k for i, k in heads.items() if i not in busy]
+            choices = [k for i, k in heads.items()
+                       if i not in busy and self.far_reads[k].start_at <= self.cycle]
             if choices:
                 op = self.far_reads.pop(rng.choice(choices))
                 beats, packed, layout = sm.read_beats(self.mem, op.addr, op.len, op.size, op.burst)
@@ -392,8 +426,39 @@ class SlaveTb:
                 op.resps = [self.pick_resp() for _ in beats]
                 self.active_reads.append({"op": op, "n": 0, "packed": packed, "layout": layout})
 
+    def far_respond_paced(self):
+        """One beat a cycle, sent in descriptors of up to 12 beats with their data."""
+        rng = self.rng
+        beat = None
+        if self.active_reads and len(self.stream) < 64:
+            state = self.active_reads[0]
+            op, n = state["op"], state["n"]
+            last = int(n == op.len)
+            data = [(sm.SC_RDATA, sm.slot_bytes(state["packed"], k), [])
+                    for k in sm.slots_of_beat(state["layout"], n)]
+            state["n"] = n + 1
+            if last:
+                self.active_reads.remove(state)
+                data[-1][2].append(op)
+            beat = ((op.tag, op.resps[n], last), data)
+            self.group.append(beat)
+        if self.group and (beat is None or len(self.group) == sm.R_MAX):
+            entries = [e for e, _ in self.group]
+            data = [d for _, ds in self.group for d in ds]
+            self.stream.append((sm.SC_RDESC, sm.r_desc(entries, len(data)), []))
+            self.stream.extend(data)
+            self.group = []
+        if self.b_pending and rng.random() < 0.5:
+            count = min(sm.B_MAX, len(self.b_pending))
+            ops = self.b_pending[:count]
+            del self.b_pending[:count]
+            self.stream.append((sm.SC_BDESC, sm.b_desc([(op.tag, op.resp) for op in ops]), ops))
+
     def far_respond(self):
         rng = self.rng
+        if self.beat_rate:
+            self.far_respond_paced()
+            return
         if len(self.stream) > 48:
             return
         if self.b_pending and rng.random() < 0.5:
@@ -430,12 +495,20 @@ class SlaveTb:
         self.outstanding -= int(dut.as_rcv_free.value)
         if self.outstanding < 0:
             self.fail("more credits returned than slots sent")
-        send = (not self.hold_flits) and rng.random() < self.flit_rate
+        send = (not self.hold_flits) and rng.random() < self.flit_rate and \
+            self.cycle - self.last_flit >= self.flit_gap
+        if self.one_flit is not None:
+            send = True
         dut.rx_flit_valid.value = int(send)
         if not send:
             return
+        self.last_flit = self.cycle
         room = sm.RSP_SLOTS - self.outstanding
-        count = min(len(self.stream), room, rng.randint(0, SLOTS))
+        count = min(len(self.stream), room, SLOTS if self.full_flits else rng.randint(0, SLOTS))
+        if self.one_flit is not None:
+            count = min(len(self.stream), room, self.one_flit)
+            self.one_flit = None
+            self.forced_kinds = [self.stream[k][0] for k in range(count)]
         places = sorted(rng.sample(range(SLOTS), count))
         slots, types = 0, 0
         for p in range(SLOTS):
@@ -444,6 +517,7 @@ class SlaveTb:
                 kind, value, ops = self.stream.popleft()
                 for op in ops:
                     op.sent = True
+                    op.sent_cycle = self.cycle
             else:
                 kind = rng.choice([sm.SC_IDLE, sm.SC_WDATA, sm.SC_ST0, 1, 2])
                 value = rng.getrandbits(128)
@@ -453,22 +527,26 @@ class SlaveTb:
         dut.rx_flit_slots.value = slots
         dut.rx_flit_types.value = types
 
-    async def flush(self, down_cycles=20):
-        """Stop responses, let staging drain, then lose the link."""
+    async def flush(self, down_cycles=20, drain=True):
+        """Stop responses, let staging drain unless told not to, then lose the link."""
         self.hold_flits = True
-        for _ in range(20000):
-            await RisingEdge(self.dut.clk)
-            if int(self.dut.as_rcv_used.value) == 0:
-                break
-        # A response is received at most 128 cycles after its last slot
-        # has left the staging buffer.
-        for _ in range(130):
-            await RisingEdge(self.dut.clk)
+        if drain:
+            for _ in range(20000):
+                await RisingEdge(self.dut.clk)
+                if int(self.dut.as_rcv_used.value) == 0:
+                    break
+            # A response is received at most 128 cycles after its last slot
+            # has left the staging buffer.
+            for _ in range(130):
+                await RisingEdge(self.dut.clk)
         await FallingEdge(self.dut.clk)
         for queue in list(self.host_w.values()) + list(self.host_r.values()):
             for op in queue:
                 if op.accepted and not op.local_err and not op.sent:
                     op.killed = True
+                elif op.sent and self.cycle - op.sent_cycle < RECEIVE_WINDOW:
+                    # Received or ended by the flush, the bridge may do either
+                    op.maybe = True
         self.dut.ls_flush.value = 1
         self.link(up=0, failed=0, retrain=0)
         self.dut.pk_aw_ready.value = 0

@@ -1,13 +1,18 @@
 """Slave-side bridge against a far-side model and a reference memory."""
 import os
 import random
+from collections import deque
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 import abd_runner
 import slave_model as sm
 from slave_tb import SlaveTb, Op, random_beats, random_op
+
+# Far-side read latency that, with the bridge and flit transit, makes the
+# 540 ns (180-cycle) round trip of the requirement
+LATENCY = 156
 
 
 async def run_ops(tb, ops, limit, gap=0.0):
@@ -264,6 +269,61 @@ async def flush_outstanding(dut):
 
 
 @cocotb.test()
+async def flush_mid_response(dut):
+    """Link loss right after a flit that carries a descriptor and part of its data."""
+    tb = SlaveTb(dut, seed=75, flit_rate=1.0, take_rate=1.0, bp=0.2, exec_rate=1.0)
+    tb.flit_gap = 2
+    tb.beat_rate = 1
+    await tb.reset()
+    tb.start()
+    rng = tb.rng
+    cut = 0
+    for round_ in range(4):
+        early = [Op("r", 7, 0x8000 + 0x100 * round_, 3, 6, sm.INCR)]
+        await run_ops(tb, early, 3000)
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+        tb.hold_flits = True
+        ops = [Op("r", k % 3, 0x100 * k + 0x1000 * round_, 3, 6, sm.INCR) for k in range(3)]
+        for k in range(2):
+            op = Op("w", k, 0x40 * k + 0x1000 * round_ + 0x800, rng.randint(0, 3), 6, sm.INCR)
+            op.beats = random_beats(rng, op)
+            ops.append(op)
+        for op in ops:
+            await tb.issue(op)
+        for _ in range(400):
+            await RisingEdge(dut.clk)
+            if len(tb.stream) >= 30 and not tb.far_reads and not tb.active_reads:
+                break
+        # descriptor first, then part of its data, cut after a few slots
+        tb.one_flit = [15, 9, 3, 1][round_]
+        await FallingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        await tb.flush(drain=False)
+        kinds = tb.forced_kinds
+        if sm.SC_RDESC in kinds and kinds[-1] == sm.SC_RDATA:
+            cut += 1
+        killed = sum(op.killed for op in ops)
+        dut._log.info("round %d: flit of %d slots, %d of %d requests lost with the link",
+                      round_, [15, 9, 3, 1][round_], killed, len(ops))
+        if not all(op.killed for op in ops if op.kind == "r"):
+            tb.fail(f"round {round_}: a read completed without all its data")
+        await tb.wait_idle(5000)
+    if cut < 2:
+        tb.fail(f"only {cut} flushes fell between a descriptor and the rest of its data")
+    after = []
+    for k in range(24):
+        op = random_op(rng, rng.choice("wr"), rng.randrange(5), 0x1000 * (40 + k))
+        if op.kind == "w":
+            op.beats = random_beats(rng, op)
+        after.append(op)
+    tb.ref = {}
+    await run_ops(tb, after, 20000)
+    tb.check_memory()
+    tb.report()
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     """Reset in mid-traffic, quiet ports in reset, and a request right after."""
     tb = SlaveTb(dut, seed=81, flit_rate=0.5)
@@ -295,30 +355,136 @@ async def reset_in_traffic(dut):
     op = Op("w", 1, 0x9000, 3, 6, sm.INCR)
     op.beats = random_beats(rng, op, "full")
     read = Op("r", 1, 0x9000, 3, 6, sm.INCR)
-    dut.s_axi_arvalid.value = 0
+    first_read = Op("r", 2, 0xA000, 0, 6, sm.INCR)
+    # The AR is driven by hand so that it is valid in the first cycle
+    tb.host_r.setdefault(first_read.id, deque()).append(first_read)
+    tb.to_far_r.setdefault(first_read.id, deque()).append(first_read)
+    tb.issued += 1
+    tb.sent_ar.append(first_read)
+    for name, value in (("arid", first_read.id), ("araddr", first_read.addr),
+                        ("arlen", first_read.len), ("arsize", first_read.size),
+                        ("arburst", first_read.burst), ("arlock", 0), ("arcache", 0),
+                        ("arprot", 0), ("arqos", 0), ("arregion", 0), ("arvalid", 1)):
+        getattr(dut, "s_axi_" + name).value = value
     await tb.issue(op)
     await RisingEdge(dut.clk)
     if not int(dut.s_axi_awready.value):
         tb.fail("AW not ready in the first cycle after reset")
+    if not int(dut.s_axi_arready.value):
+        tb.fail("AR not taken in the first cycle after reset")
+    await FallingEdge(dut.clk)
+    dut.s_axi_arvalid.value = 0
     await tb.wait_idle(5000)
     await run_ops(tb, [read], 5000)
     tb.check_memory()
     tb.report()
 
 
+async def wait_complete(tb, limit):
+    """Wait until every outstanding read tag holds all its data."""
+    reorder = tb.dut.u_reorder
+    for _ in range(limit):
+        await RisingEdge(tb.dut.clk)
+        busy = int(reorder.busy.value)
+        if busy and (int(reorder.complete_reg.value) & busy) == busy:
+            return True
+    tb.fail("read data never complete")
+    return False
+
+
+def check_gapless(tb, beats, what):
+    """R beats leave on consecutive cycles once the host is ready."""
+    trace = tb.trace
+    first = next(k for k, (valid, _) in enumerate(trace) if valid)
+    span = trace[first:first + beats]
+    gaps = sum(1 for valid, _ in span if not valid)
+    tb.dut._log.info("%s: %d beats, %d idle cycles", what, beats, gaps)
+    if gaps:
+        tb.fail(f"{what}: {gaps} cycles without RVALID in {beats} beats")
+
+
 @cocotb.test()
-async def read_bandwidth(dut):
-    """256-byte reads back to back: one every 8 cycles or better."""
-    tb = SlaveTb(dut, seed=91, flit_rate=1.0, take_rate=1.0, bp=0.0, exec_rate=1.0)
+async def read_port_rate(dut):
+    """Stored reads leave at one beat a cycle: one ID, eight IDs, narrow and single beats."""
+    tb = SlaveTb(dut, seed=93, flit_rate=1.0, take_rate=1.0, bp=0.0, exec_rate=1.0)
     await tb.reset()
     tb.start()
-    reads = [Op("r", k % 8, 0x100 * k, 3, 6, sm.INCR) for k in range(200)]
-    await run_ops(tb, reads, 20000)
-    done = tb.read_done_cycles[50:150]
+    cases = [
+        ("64 reads of 256 bytes, one ID", [Op("r", 5, 0x100 * k, 3, 6, sm.INCR) for k in range(64)]),
+        ("64 reads of 256 bytes, eight IDs", [Op("r", k % 8, 0x100 * k + 0x40, 3, 6, sm.INCR)
+                                               for k in range(64)]),
+        ("16 narrow reads of 64 beats, two IDs", [Op("r", k % 2, 0x100 * k + 4, 63, 2, sm.INCR)
+                                                  for k in range(16)]),
+        ("64 single-beat reads, one ID", [Op("r", 3, 0x40 * k + 8, 0, 3, sm.INCR) for k in range(64)]),
+        ("32 WRAP and FIXED reads, four IDs", [Op("r", k % 4, 0x100 * k + 0x20, 7, 4,
+                                                  sm.WRAP if k % 2 else sm.FIXED) for k in range(32)]),
+    ]
+    for what, reads in cases:
+        tb.r_hold[0] = True
+        for op in reads:
+            await tb.issue(op)
+        await wait_complete(tb, 20000)
+        beats = sum(op.len + 1 for op in reads)
+        tb.trace = []
+        tb.r_hold[0] = False
+        await tb.wait_idle(20000)
+        check_gapless(tb, beats, what)
+        tb.trace = None
+    tb.report()
+
+
+@cocotb.test()
+async def read_bandwidth(dut):
+    """256-byte reads through a 540 ns round trip with 64 outstanding: one every 4 cycles."""
+    tb = SlaveTb(dut, seed=91, flit_rate=1.0, take_rate=1.0, bp=0.0, exec_rate=1.0)
+    tb.flit_gap = 2
+    tb.full_flits = True
+    tb.beat_rate = 1
+    tb.latency = LATENCY
+    await tb.reset()
+    tb.start()
+    probe = Op("r", 0, 0x0, 3, 6, sm.INCR)
+    await tb.issue(probe)
+    await tb.wait_idle(2000)
+    start = tb.cycle
+    await run_ops(tb, [Op("r", 0, 0x0, 3, 6, sm.INCR)], 2000)
+    dut._log.info("unloaded round trip, AR to last R beat: %d cycles", tb.cycle - start)
+    reads = [Op("r", k % 8, 0x100 * (k % 64), 3, 6, sm.INCR) for k in range(400)]
+    await run_ops(tb, reads, 40000)
+    done = tb.read_done_cycles[-300:-50]
     per_read = (done[-1] - done[0]) / (len(done) - 1)
-    dut._log.info("cycles per 256-byte read: %.2f", per_read)
-    if per_read > 8.0:
-        tb.fail(f"read bandwidth {per_read:.2f} cycles per 256-byte read, limit 8")
+    dut._log.info("cycles per 256-byte read: %.3f (%.1f GB/s at 333 MHz)", per_read,
+                  256 / per_read / 3.0)
+    if per_read > 4.0 + 0.02:
+        tb.fail(f"read bandwidth {per_read:.3f} cycles per 256-byte read, limit 4")
+    tb.report()
+
+
+@cocotb.test()
+async def write_bandwidth(dut):
+    """256-byte writes at one W beat a cycle, up to eight W slots a cycle to the packer."""
+    tb = SlaveTb(dut, seed=95, flit_rate=0.5, take_rate=1.0, bp=0.0, exec_rate=1.0)
+    tb.full_take = True
+    await tb.reset()
+    tb.start()
+    rng = tb.rng
+    ops = []
+    for k in range(300):
+        op = Op("w", k % 8, 0x100 * k, 3, 6, sm.INCR)
+        op.beats = random_beats(rng, op, "full")
+        ops.append(op)
+    tb.w_trace = []
+    await run_ops(tb, ops, 40000)
+    beats = [k for k, fired in enumerate(tb.w_trace) if fired]
+    window = beats[200:1000]
+    per_write = 4 * (window[-1] - window[0]) / (len(window) - 1)
+    dut._log.info("cycles per 256-byte write: %.3f, widest W offer %d slots",
+                  per_write, tb.w_slots_max)
+    if per_write > 4.0 + 0.02:
+        tb.fail(f"write bandwidth {per_write:.3f} cycles per 256-byte write, limit 4")
+    if tb.w_slots_max != 8:
+        tb.fail(f"W offer never reached eight slots ({tb.w_slots_max})")
+    tb.check_memory()
     tb.report()
 
 

@@ -102,7 +102,7 @@ class ReorderTb:
         packed = bytes(rng.getrandbits(8) for _ in range(total))
         rec = {"tag": tag, "id": ident, "len": length, "layout": layout, "packed": packed,
                "err": err, "resps": [rng.choice([0, 0, 0, 1, 2, 3]) for _ in layout],
-               "n": 0, "killed": False, "delivered": False}
+               "n": 0, "killed": False, "delivered": False, "at": self.cycle}
         self.per_id.setdefault(ident, deque()).append(rec)
         self.tags[tag] = rec
         self.issued += 1
@@ -116,7 +116,10 @@ class ReorderTb:
             heads = {}
             for k, rec in enumerate(self.pending):
                 heads.setdefault(rec["id"], k)
-            choices = [k for i, k in heads.items() if i not in busy]
+            # The far side sees an AR a cycle after its tag was given at the
+            # earliest
+            choices = [k for i, k in heads.items()
+                       if i not in busy and self.pending[k]["at"] < self.cycle]
             if choices:
                 self.active.append(self.pending.pop(rng.choice(choices)))
         if self.active and len(self.desc) < 8 and rng.random() < 0.5:
