@@ -23,8 +23,8 @@ FORMAT_RDATA_RUNS = "rdata_runs"
 # Run type 3 is the whole response stream, parsed with the FOLLOW count of each R descriptor
 FORMAT_RESPONSE_RUNS = "response_runs"
 
-# The format the design on main sends
-FORMAT = FORMAT_RDATA_RUNS
+# The format the design sends
+FORMAT = FORMAT_RESPONSE_RUNS
 
 FOLLOW_MAX = 60
 REPLAY_WINDOW = 64
