@@ -80,6 +80,7 @@ class FlitResult:
         self.room = SLOTS
         self.per_source = [0] * SOURCES
         self.runs = 0
+        self.run_list = []      # (run type, first slot, end) of every run that holds slots
         self.det = False
 
 
@@ -99,6 +100,7 @@ def decode_seq_flit(data, seq_index, exp, deadline):
     res.runs = sum(1 for (lo, hi), t in zip(bounds, hdr.types) if hi > lo and t != RUN_IDLE)
     aw_count = ar_count = 0
     used = [(lo, hi, t) for (lo, hi), t in zip(bounds, hdr.types) if hi > lo]
+    res.run_list = [(t, lo, hi) for lo, hi, t in used if t != RUN_IDLE]
     for (_, _, t0), (_, _, t1) in zip(used, used[1:]):
         assert t0 != t1 or t0 == RUN_IDLE, f"adjacent runs of one type {t0}"
     for (lo, hi), rtype in zip(bounds, hdr.types):
@@ -116,9 +118,6 @@ def decode_seq_flit(data, seq_index, exp, deadline):
                     padding = True
                     continue
                 if ctype == CT_AW:
-                    import os
-                    if os.environ.get("PKDBG"):
-                        print("DBG flit", seq_index, "slot", s, "tag", (slot >> 4) & 0xFFFFF, "exp", [(x >> 4) & 0xFFFFF for x in exp.aw], "b", hdr.b0, hdr.b1, hdr.types)
                     assert ar_count == 0, f"AW after AR in slot {s}"
                     assert exp.aw, f"unexpected AW in slot {s}"
                     assert slot == exp.aw.popleft(), f"AW order or content, slot {s}"

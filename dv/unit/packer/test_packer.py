@@ -8,8 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import abd_runner
-from packer_model import (BUFFER_SIZE, CLASSES, KIND_SEQ, KIND_TIME, SLOT_MASK, SLOT_W, SOURCES,
-                          CreditModel, Expected, decode_seq_flit)
+from packer_model import (BUFFER_SIZE, CLASSES, KIND_SEQ, KIND_TIME, RUN_RSP, RUN_WRITE, SLOT_MASK, SLOT_W,
+                          SOURCES, CreditModel, Expected, decode_seq_flit)
 
 HERE = os.path.dirname(__file__)
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
@@ -309,33 +309,6 @@ class PackerEnv:
         dut.cr_ret_count.value = self.cr_ret[2]
 
         await ReadOnly()
-        if os.environ.get("PKDBG2") and int(os.environ.get("PKLO", 60)) < self.cycle < int(os.environ.get("PKHI", 100)):
-            u = dut.u_plan
-            print("DBG2", self.cycle, "dec", int(u.decide.value), "open", int(u.open_now.value),
-                  "close", int(u.close.value), "pend", int(u.pending_reg.value), "src", int(u.source.value),
-                  "len", int(u.length.value), "room", int(u.room_now.value), "pos", int(u.pos_now.value),
-                  "av", hex(int(u.avail.value)), "carry4", (int(u.carry_reg.value) >> 36) & 0x1FF, "debt", bin(int(u.in_debt.value)), "cont", int(u.continuing.value), "ext", int(u.extending.value), "grant", int(u.grant_source_reg.value), int(u.deficit_reg.value), "valid", int(dut.pk_flit_valid.value), "rdy", int(ready))
-        if os.environ.get("PKDBG4") and int(dut.u_out.det_placed.value):
-            o = dut.u_out
-            i = int(o.det_target.value)
-            print("DBG5", self.cycle, "tgt", i, "pl", int(o.payload_reg[i].value), "next", int(o.payload_next[i].value),
-                  "tent", int(o.tent_reg[i].value), "flag", int(o.tent_flag_reg[i].value), "st", int(o.state_reg[i].value),
-                  "recv", int(o.rec_valid.value), "build", int(o.build_index_reg.value), "cp", int(o.copy_payload.value))
-        if os.environ.get("PKDBG4") and int(dut.u_out.seq_handover.value):
-            o = dut.u_out
-            i = int(o.offer_index_reg.value)
-            print("DBG4", self.cycle, "pl", int(o.payload_reg[i].value), "tent", int(o.tent_reg[i].value),
-                  "flag", int(o.tent_flag_reg[i].value), "ins", int(o.insert_now.value), "det", int(o.det_reg[i].value),
-                  "ev", int(dut.ev_payload_slots.value))
-        if os.environ.get("PKDBG3"):
-            u = dut.u_plan
-            o = dut.u_out
-            print("DBG3", self.cycle, "claim", int(u.det_claim.value), "wait", int(dut.det_wait_reg.value),
-                  "home", int(u.det_home.value), "open", int(u.open_reg.value), "r14", int(u.room14_reg.value),
-                  "dec", int(u.decide.value), "close", int(u.close.value), "pos", int(u.pos_now.value),
-                  "placed", int(o.det_placed.value), "tgt", int(o.det_target.value), "st",
-                  int(o.state_reg[0].value), int(o.state_reg[1].value), "ho", int(o.seq_handover.value),
-                  "recv", int(u.rec_valid_reg.value), int(u.rec_room14_reg.value), int(u.rec_last_reg.value))
         self._sample(active, full, ready, flush)
 
     def _sample(self, active, full, ready, flush):
@@ -405,7 +378,7 @@ class PackerEnv:
                 assert use_valid, "credit use not reported"
                 assert use_list == res.use, f"credit use {use_list} expected {res.use}"
                 self.credits.spend(use_list)
-                assert payload == res.payload, f"payload slots {payload} expected {res.payload} {res.per_source} det {res.det} room {res.room}"
+                assert payload == res.payload, f"payload slots {payload} expected {res.payload}"
                 if self.cr_ret[0]:
                     assert ret_take and hdr.cr_class == self.cr_ret[1] and hdr.cr_count == self.cr_ret[2], \
                         "credit return field"
@@ -418,8 +391,6 @@ class PackerEnv:
                 for s in range(SOURCES):
                     self.per_source[s] += res.per_source[s]
                 self.flits.append(res)
-                if os.environ.get("PKDBG"):
-                    print("DBG", self.cycle, res.filled, res.room, res.runs, res.per_source)
 
         if flush:
             self._flush_model()
@@ -508,7 +479,8 @@ async def full_flits(dut):
     await env.run(drain=False)
     steady = env.flits[20:-5]
     short = [(i, r.filled, r.room, r.per_source) for i, r in enumerate(steady) if r.filled != r.room]
-    dut._log.info("flits %d, short %d, cycles %d", len(env.flits), len(short), env.cycle)
+    dut._log.info("full flits: %d flits in %d cycles, %d of %d steady flits full", len(env.flits), env.cycle,
+                  len(steady) - len(short), len(steady))
     assert not short, f"partly filled flits: {short[:10]}"
     assert len(env.flits) >= 0.48 * cfg.cycles
 
@@ -530,6 +502,8 @@ async def weights_honoured(dut):
         dut._log.info("source %d share %.3f want %.3f", s, share, want)
         assert abs(share - want) <= 0.2 * want, f"source {s} share {share:.3f} want {want:.3f}"
     fill = sum(r.filled for r in env.flits[20:]) / sum(r.room for r in env.flits[20:])
+    error = max(abs(env.per_source[s] / total - weights[s] / wsum) for s in range(1, SOURCES))
+    dut._log.info("weights: slots filled %.4f, largest share error %.4f", fill, error)
     assert fill > 0.97
 
 
@@ -552,6 +526,43 @@ async def weights_short_response_groups(dut):
     fill = sum(r.filled for r in env.flits[20:]) / sum(r.room for r in env.flits[20:])
     dut._log.info("short groups: fill %.3f", fill)
     assert fill > 0.97
+
+
+@cocotb.test()
+async def runs_across_reserved_slot(dut):
+    """W and response runs stop at a reserved slot 14 and go on in the next flit."""
+    sat = [False] * SOURCES
+    sat[1] = sat[2] = sat[3] = True
+    cfg = Config(cycles=1500, rate=[0.0] * SOURCES, saturate=sat, offer=[1.0] * SOURCES,
+                 weights=[1, 4, 4, 1, 1, 1, 1], credits=[1000] * CLASSES, return_rate=1.0,
+                 ready_pattern=[1, 0], rsp_data=(4, 40))
+    env = await start(dut, cfg, 27)
+    await env.run(drain=False)
+    crossings = {RUN_WRITE: 0, RUN_RSP: 0}
+    for this, after in zip(env.flits, env.flits[1:]):
+        if this.room != 14 or this.det or not this.run_list or not after.run_list:
+            continue
+        last_type, _, last_end = this.run_list[-1]
+        if last_end == 14 and last_type in crossings and after.run_list[0][0] == last_type:
+            crossings[last_type] += 1
+    dut._log.info("runs across reserved flits: write %d, response %d", crossings[RUN_WRITE], crossings[RUN_RSP])
+    assert crossings[RUN_WRITE] > 5 and crossings[RUN_RSP] > 5
+
+
+@cocotb.test()
+async def flush_inside_response_group(dut):
+    """A flush while the response stream is between a descriptor and its data: it restarts at a descriptor."""
+    sat = [False] * SOURCES
+    sat[2] = True
+    cfg = Config(cycles=60, rate=[0.0] * SOURCES, saturate=sat, offer=[1.0] * SOURCES,
+                 credits=[1000] * CLASSES, return_rate=1.0, ready_pattern=[1, 0], rsp_data=(30, 40))
+    env = await start(dut, cfg, 28)
+    for _ in range(4):
+        await env.run(drain=False)
+        assert env.exp.rem > 0, "flush not inside a response group"
+        await env.flush_link()
+    env.cfg.saturate = [False] * SOURCES
+    await env.drain()
 
 
 @cocotb.test()
@@ -582,7 +593,7 @@ async def slot14_reserved_and_taken(dut):
     await env.run()
     det_flits = [i for i, r in enumerate(env.flits) if r.det]
     assert any(i % 4 for i in det_flits), "a message never took slot 14 of an unreserved flit"
-    dut._log.info("det messages %d, latency max %d", len(det_flits), max(env.det_latency))
+    dut._log.info("16 lanes: det messages %d, wait max %d cycles", len(det_flits), max(env.det_latency))
     assert max(env.det_latency) <= 8
 
 
