@@ -22,9 +22,8 @@ Source  Port            Slot                   Run type      Credit class    Cha
 ======  ==============  =====================  ============  ==============  ===========================
 0       ``as_aw_*``     AW control slot        control       request AW      one unit per message
 0       ``as_ar_*``     AR control slot        control       request AR      one unit per message
-1       ``as_w_*``      W data or strobe slot  W data        data            one unit per slot
-2       ``am_rsp_*``    B or R descriptor      control       response        one unit per slot
-2       ``am_rsp_*``    R data slot            R data        response        one unit per slot
+1       ``as_w_*``      W data or strobe slot  write         data            one unit per slot
+2       ``am_rsp_*``    descriptor or R data   response      response        one unit per slot
 3 to 6  ``st_tx_*``     stream slot            stream 0..3   stream 0..3     one unit per message
 --      ``dt_*``        deterministic message  slot 14       none            --
 ======  ==============  =====================  ============  ==============  ===========================
@@ -32,10 +31,12 @@ Source  Port            Slot                   Run type      Credit class    Cha
 The source number is the arbitration source and selects the weight nibble in
 ``cfg_arb_weight`` (source ``i`` in bits ``4i+3:4i``). The AW and AR ports
 form one source. ``pk_aw_ready`` and ``pk_ar_ready`` may depend on the
-matching valid in the same cycle. On ``am_rsp_*``, bit ``i`` of
-``am_rsp_rdata`` marks slot ``i`` of the offer as R data, and a clear bit
-marks a B or R descriptor. On ``as_w_*``, bit ``i`` of ``as_w_strobe`` marks
-a strobe slot. A stream message is four consecutive slots of its class.
+matching valid in the same cycle. The W and response ports offer up to eight
+slots a cycle and the stream ports four. On ``am_rsp_*``, bit ``i`` of
+``am_rsp_rdata`` marks slot ``i`` of the offer as R data, and on ``as_w_*``,
+bit ``i`` of ``as_w_strobe`` marks a strobe slot. The packer uses these flags
+only to count payload slots. A stream message is four consecutive slots of
+its class. ``ls_tx_width8`` tells the packer that the link runs on 8 lanes.
 
 Sequenced flits
 ---------------
@@ -55,7 +56,7 @@ class         ``cr_ret_class`` in the hand-over cycle if ``cr_ret_valid``, else 
 count         ``cr_ret_count`` in the hand-over cycle if ``cr_ret_valid``, else 0
 det           1 when slot 14 holds a deterministic message
 late          0, the replay unit sets it
-launch        ``dt_release`` of the message in slot 14, else 0
+release       ``dt_release`` of the message in slot 14, else 0
 b0, b1        run boundaries
 type 0..2     run types
 ============  ===================================================================
@@ -64,11 +65,9 @@ The slots are laid out as follows. ``N`` is 14 when slot 14 is reserved or
 holds a deterministic message and 15 otherwise.
 
 * The placed slots fill slots ``0`` to ``F-1`` without gaps, ``F <= N``.
-* They form one to three runs. A run holds the slots of one source and one
-  run type. The control run of source 0 holds its AW messages first and then
-  its AR messages. A response run ends where the slot type changes, and the
-  next run may continue the response stream with the other type, so the
-  response source can fill up to three consecutive runs.
+* They form one to three runs. A run holds consecutive slots of one source,
+  and two adjacent runs always have different sources. A flit has at most one
+  control run, which holds its AW messages first and then its AR messages.
 * Runs are written as ``b0``, ``b1`` and three types. A run that is not used
   has type idle and its end is ``N``. A flit without slots has ``b0 = b1 =
   N`` and all types idle.
@@ -79,80 +78,102 @@ holds a deterministic message and 15 otherwise.
 * Every slot outside the runs, every padding slot and a reserved slot 14
   without a message are all zero.
 * A flit holds at most 2 AW and at most 2 AR messages.
-* A stream message, a write burst and the response stream may stop at a flit
-  boundary, and a stream message may also stop at a run boundary. The
-  receiver joins the slots of each stream class into messages of four in
-  arrival order.
+* A stream message, a write burst and the response stream may stop at any
+  slot at a run or flit boundary and go on in the next run of their type.
 
 Example: a flit with sequence number 8 (slot 14 reserved), AW, AR, 7 slots of
-W data and 5 slots of stream 2 has ``b0 = 2``, ``b1 = 9``, types control, W
-data and stream 2, and slot 14 all zero.
+W data and 5 slots of stream 2 has ``b0 = 2``, ``b1 = 9``, types control,
+write and stream 2, and slot 14 all zero.
 
 Slot 14
 -------
 
-The packer counts the sequenced flits it hands over, from 0 after every
+The packer counts the sequenced flits it builds, from 0 after every
 ``ls_link_init``, and the replay unit numbers them in the same way. Slot 14
 is reserved in every flit whose count is a multiple of four. ``pk_dt_ready``
 is high while no deterministic message waits in the packer, so at most one
-message waits at a time. A waiting message goes into slot 14 of the next
-sequenced flit the packer builds, reserved or not, ahead of all other
-traffic. Its flit carries ``dt_deadline`` on ``pk_flit_deadline``, which is
-zero for every other flit. With the replay unit ready, the message is handed
-over 3 cycles after the cycle in which ``dt_valid`` and ``pk_dt_ready`` were
-both high, and under full load at most 5 cycles after ``dt_valid`` rises at
-16 lanes and 8 cycles at 8 lanes (see Measured results).
+message waits at a time. An accepted message goes into slot 14 of the oldest
+flit not yet handed over whose slot 14 is free, in the cycle it is accepted
+if there is one, and otherwise the packer opens a flit with slot 14 left free
+or gives it the flit being built. A flit that is already offered may take the
+message, and then its det, release, ``b0`` and ``b1`` fields and slot 14
+change while it is offered (``b0`` or ``b1`` of 15 becomes 14).
+
+At 8 lanes the last slot of a full flit is held back until the flit is handed
+over, so a message that comes in the meantime takes its place. The slot then
+stays with its source and is the first one of that source in a later flit.
+
+The flit that carries a message carries ``dt_deadline`` on
+``pk_flit_deadline``, which is zero for every other flit. With the replay
+unit taking a flit every second cycle at 16 lanes, a message is handed over
+at most 8 cycles after the cycle in which ``dt_valid`` and ``pk_dt_ready``
+were both high, and at 8 lanes, with a flit every fourth cycle, at most 4
+cycles after it.
 
 Arbitration
 -----------
 
-The packer gives slots to the sources by deficit round robin. A source is
-eligible when it has a slot it may place, that is a buffered slot with the
-credit it needs and, for source 0, fewer than two AW or AR messages in the
-flit so far. A source that gets the grant may place up to ``4 * w`` slots,
-where ``w`` is its weight, before the grant passes on in round-robin order
-(source numbers ascending, wrapping from 6 to 0). A grant runs on across flit
-boundaries. A run may place more than its grant when the runs after it could
-not fill the flit, and the excess is deducted from that source's next grants.
-A source whose debt is one quantum or more sits out its turn while another
-source can go, and is credited one quantum for the turn it missed. A source
-that has no slot to place or keeps the grant misses no turn, so its debt
-stays until it is repaid in this way. Debt beyond 64 slots is forgiven. A
-source of weight 0 is eligible only while no source of nonzero weight is, and
-it then gets four slots a grant. The exact interleaving of sources is not
-specified. While every source has slots and credit, each source of nonzero
-weight gets a share of the placed slots within 20% of its weight divided by
-the sum of the weights.
+The packer decides one run of the flit being built per cycle and gives it to
+a source by deficit round robin. A source is eligible when it has a slot it
+may place, that is a buffered slot with the credit it needs and, for source
+0, no control run in the flit yet. A new grant gives a source ``4 * w``
+slots of deficit, ``w`` being its weight, plus what it carries from earlier
+grants. The grants go round in source order (ascending, wrapping from 6 to
+0).
 
-A flit is built when the packer has something to send and one of these
-holds: the flit would be full, a deterministic message waits, or something
-has waited for one cycle already. So a flit is full whenever two sources
-offer slots at their port rate with credit, except where the response source
-changes type often enough to use up the three runs.
+* The first run of a flit belongs to the source whose grant carries on from
+  the last flit, if it still has deficit and slots, and otherwise to the next
+  eligible source. It places no more than its deficit while another source
+  could fill the rest of the flit, and otherwise as much as it can.
+* Every later run fills the flit as far as its source can, even beyond the
+  deficit. Sources that can fill the rest go first. A third run must fill the
+  flit unless it is a control run, and a source that comes round again in the
+  same flit goes on with what is left of its deficit.
+* A grant that ends at the end of a flit with deficit left goes on in the next
+  flit. Otherwise a negative deficit is carried as debt, at most 64 slots, and
+  a positive one is dropped.
+* A source whose debt is one quantum or more sits out its turn while another
+  source can go, and every such source that the round passes is credited one
+  quantum. When every weighted source with slots is in debt and there are
+  several, they all sit out the round and are credited one quantum each.
+* A source of weight 0 is eligible only while no source of nonzero weight is,
+  and then gets four slots a grant.
+
+The exact interleaving of sources is not specified. While every source has
+slots and credit, each source of nonzero weight gets a share of the placed
+slots within 20% of its weight divided by the sum of the weights.
+
+A flit is closed when it is full, when it has three runs, or when nothing more
+can be placed and no other flit waits ahead of it. At 16 lanes the packer
+builds a flit while one other waits for hand-over, and at 8 lanes only when
+none does. So flits are full whenever two sources offer slots at their port
+rate with credit.
 
 Credits
 -------
 
 The packer never places a slot without credit. The units it may use are
-``cr_avail`` less the units of the flits it has built but not yet handed
-over. A message class (AW, AR, stream) is charged one unit when the first
-slot of a message is placed, and the rest of that message needs no credit. In
-the cycle a sequenced flit is handed over, ``pk_cr_use_valid`` is high and
-``pk_cr_use`` holds the units of each class in it (five bits a class, class
-``c`` in bits ``5c+4:5c``), and ``pk_cr_ret_take`` is high when the flit
-carries the offered credit return. ``ev_payload_slots`` gives, in the same
-cycle, the number of its slots that hold AW or AR messages, W data that is
-not strobe, R data, stream slots or a deterministic message. All three are
+``cr_avail`` of the previous cycle less the units of the flits it has planned
+and not yet handed over. A message class (AW, AR, stream) is charged one unit
+when the first slot of a message is placed, and the rest of that message needs
+no credit. In the cycle a sequenced flit is handed over, ``pk_cr_use_valid``
+is high and ``pk_cr_use`` holds the units of each class in it (five bits a
+class, class ``c`` in bits ``5c+4:5c``), and ``pk_cr_ret_take`` is high when
+the flit carries the offered credit return. ``ev_payload_slots`` gives, in the
+same cycle, the number of its slots that hold AW or AR messages, W data that
+is not strobe, R data, stream slots or a deterministic message. All three are
 zero in every other cycle and for time flits.
 
 Hand-over and flow control
 --------------------------
 
 A flit is offered on ``pk_flit_valid`` and handed over in a cycle where
-``rp_flit_ready`` is also high. Once offered, a flit stays offered with the
-same content until it is handed over, except that its credit return field
-follows ``cr_ret_*``. The packer drops ``pk_flit_valid`` while ``ls_active``
-is low, and while ``rp_full`` is high unless the flit is a time flit.
+``rp_flit_ready`` is also high. The packer makes no assumption about when
+``rp_flit_ready`` is high. Once offered, a flit stays offered with the same
+content until it is handed over, except for its credit return field, which
+follows ``cr_ret_*``, and a deterministic message that it may take (see Slot
+14). The packer drops ``pk_flit_valid`` while ``ls_active`` is low, and while
+``rp_full`` is high unless the flit is a time flit.
 
 When ``tm_tx_req`` is high the packer sends one time flit ahead of any
 sequenced flit not yet offered. The time flit has a header of kind 2 with
@@ -160,10 +181,10 @@ every other field zero, ``tm_tx_payload`` bits 127:0 in slot 0 and bits
 255:128 in slot 1, and all other slots zero. It may be offered while
 ``rp_full`` is high. ``pk_tm_ack`` is high in the cycle it is handed over,
 and the next time flit is sent only for a request that is still high after
-that cycle. A time flit may wait behind one sequenced flit already built for
-hand-over, also while ``rp_full`` holds that flit back.
+that cycle. A time flit may wait behind one sequenced flit already offered,
+also while ``rp_full`` holds that flit back.
 
-When a credit return waits (``cr_ret_valid``) and no slot can be placed, the
+When a credit return waits (``cr_ret_valid``) and no flit is on its way, the
 packer builds a sequenced flit without slots once the return has waited a
 cycle, and it goes on doing so while returns wait. The packer never sends
 null flits.
@@ -171,14 +192,16 @@ null flits.
 Link events
 -----------
 
-``ls_link_init`` restarts the sequenced-flit count at 0. ``ls_flush`` empties
-the input buffers and drops every flit built and not yet handed over, with
-the deterministic message waiting in the packer and the arbitration state.
-Everything that was taken and not handed over is lost. After ``ls_flush``
-the packer treats the next slot of every stream class as the first slot of a
-message, so a stream source must then start at a message boundary, and the W
-and response sources must start at a burst and descriptor boundary. A reset
-has the effect of ``ls_flush`` and also restarts the count.
+``ls_link_init`` restarts the sequenced-flit count at 0, and no flit is
+planned in that cycle. ``ls_flush`` empties the input buffers and drops every
+flit built and not yet handed over, with the deterministic message waiting in
+the packer and the arbitration state. Everything that was taken and not
+handed over is lost. After ``ls_flush`` the packer treats the next slot of
+every stream class as the first slot of a message, so a stream source must
+then start at a message boundary, the W source at a burst boundary and the
+response source at a descriptor. A reset has the effect of ``ls_flush`` and
+also restarts the count. ``ls_active`` low stops the planning a cycle later
+and keeps every flit, so a retrain loses nothing.
 
 Credit unit
 -----------
@@ -200,7 +223,7 @@ request AW     master-side AW queue        32
 request AR     master-side AR queue        32
 data           master-side W buffer        320
 response       slave-side response stage   320
-stream 0..3    stream receive buffer       32 each
+stream 0..3    stream receive buffer       128 each
 =============  ==========================  ========
 
 The receive side keeps the units waiting to be returned per class. Every
@@ -221,32 +244,23 @@ the cycle after a take, after ``ls_link_init`` or after ``ls_flush``. Units
 freed in cycle ``n-1`` or later are offered later, so the offer never names
 more units than wait.
 
-Known limits
-------------
-
-A response stream that changes between descriptors and R data every few
-slots can use up the three runs of a flit, so such flits are not always full
-(97.7% of slots filled in the test ``weights_short_response_groups``). A
-deterministic message still waits for the flit being built when it arrives,
-so under load at 8 lanes it leaves the packer up to 8 cycles after it is
-offered.
-
 Measured results
 ----------------
 
-All figures are from the packer unit testbench (``test_packer.py``) on
-Verilator, with the replay unit model ready once every two cycles (16 lanes)
-or four cycles (8 lanes).
+The figures below come from the packer unit testbench (``test_packer.py``) on
+Verilator, with the replay unit model ready every second cycle (16 lanes) or
+every fourth cycle (8 lanes), and from an ORFS synthesis of the unit.
 
-===================================================  ==========  =================================
-Measure                                              Result      Test
-===================================================  ==========  =================================
-offer to hand-over, one W slot, idle packer          5 cycles    ``latency``
-``dt_valid`` to hand-over, idle packer               3 cycles    ``latency``
-``dt_valid`` to hand-over, full load, 16 lanes       5 cycles    ``slot14_reserved_and_taken``
-``dt_valid`` to hand-over, full load, 8 lanes        8 cycles    ``eight_lanes``
-flits full, two saturated sources, 16 lanes          748 of 748  ``full_flits``
-slots filled, all seven sources saturated            over 97%    ``weights_honoured``
-largest share error, weights 1,3,2,1,2,4,3           0.002       ``weights_honoured``
-the same, response type changing every 1 to 9 slots  0.014       ``weights_short_response_groups``
-===================================================  ==========  =================================
+===================================================  ===========  ==============  =================================
+Measure                                              Target       Result          Test or target
+===================================================  ===========  ==============  =================================
+one W slot, offer to hand-over, idle packer          none         3 cycles        ``latency``
+``dt_valid`` to hand-over, idle packer               none         3 cycles        ``latency``
+``dt_valid`` to hand-over, full load, 16 lanes       8 cycles     7 cycles        ``slot14_reserved_and_taken``
+``dt_valid`` to hand-over, full load, 8 lanes        4 cycles     3 cycles        ``eight_lanes``
+flits full, two saturated sources, 16 lanes          all          723 of 723      ``full_flits``
+flits handed over in 1,500 cycles, same test         750          748             ``full_flits``
+slots filled, all seven sources saturated            over 97%     100.0%          ``weights_honoured``
+largest share error, weights 1,3,2,1,2,4,3           0.2 of share 0.012           ``weights_honoured``
+cells, slow corner, 3.0 ns                           none         see below       ``make -C syn`` synth, unit
+===================================================  ===========  ==============  =================================

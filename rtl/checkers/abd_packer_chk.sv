@@ -41,7 +41,9 @@ module abd_packer_chk (
     input logic [                          2:0] ar_count,
     input logic                                 close,
     input logic                                 det_wait_reg,
-    input logic [             `ABD_CONTENT_W-1:0] pk_flit_data
+    input logic [                      8*7-1:0] held_reg,
+    input logic [    `ABD_CC_NUM*`ABD_CR_W-1:0] credit_reg,
+    input logic [           `ABD_CONTENT_W-1:0] pk_flit_data
 );
 
   localparam int RW = `ABD_CR_W;
@@ -99,20 +101,27 @@ module abd_packer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pending_reg <= 2'd2);
   a_det_ready :
   assert property (@(posedge clk) disable iff (!rst_n) det_wait_reg |-> !pk_dt_ready);
-  // An offered sequenced flit keeps its content; only the credit return and
-  // a deterministic message in slot 14 (with its header fields) may change
+
+  // An offered sequenced flit keeps its content, except the credit return and
+  // a deterministic message that goes into slot 14 with its header fields
   localparam logic [`ABD_CONTENT_W-1:0] STABLE_MASK = ~({{`ABD_SLOT_W{1'b1}},
       {(`ABD_CONTENT_W - `ABD_SLOT_W) {1'b0}}} | 64'h003F_FFFF_FFF0_0000);
   a_offer_stable :
   assert property (@(posedge clk) disable iff (!rst_n || ls_flush) pk_flit_valid && !rp_flit_ready &&
                    pk_flit_kind == `ABD_KIND_SEQ ##1 pk_flit_valid |->
                    pk_flit_kind == `ABD_KIND_SEQ && ((pk_flit_data & STABLE_MASK) ==
-                   ($past(pk_flit_data) & STABLE_MASK)));
+                   ($past(
+      pk_flit_data
+  ) & STABLE_MASK)));
 
-  // Credits: a flit handed over never uses more than cr_avail
+  // Credits: the units planned and not handed over never exceed the credit
+  // the planner works from, and a flit handed over never uses more than cr_avail
   genvar c;
   generate
     for (c = 0; c < `ABD_CC_NUM; c = c + 1) begin : g_class
+      a_held :
+      assert property (@(posedge clk) disable iff (!rst_n || ls_flush)
+                       RW'(held_reg[7*c+:7]) <= credit_reg[RW*c+:RW]);
       a_use :
       assert property (@(posedge clk) disable iff (!rst_n) pk_cr_use_valid |->
                        RW'(pk_cr_use[UW*c+:UW]) <= cr_avail[RW*c+:RW]);
@@ -123,7 +132,9 @@ module abd_packer_chk (
   cover property (@(posedge clk) decide && runs_next == 2'd3 && pos_next == room_now);
   c_slot14_late :
   cover property (@(posedge clk) pk_flit_valid && !rp_flit_ready ##1 pk_flit_valid &&
-                  pk_flit_data[`ABD_H_DETP] && !$past(pk_flit_data[`ABD_H_DETP]));
+                  pk_flit_data[`ABD_H_DETP] && !$past(
+      pk_flit_data[`ABD_H_DETP]
+  ));
 
 endmodule
 
@@ -167,5 +178,7 @@ bind abd_packer abd_packer_chk u_abd_packer_chk (
     .ar_count       (u_plan.ar_count),
     .close          (u_plan.close),
     .det_wait_reg   (det_wait_reg),
+    .held_reg       (u_plan.held_reg),
+    .credit_reg     (credit_reg),
     .pk_flit_data   (pk_flit_data)
 );

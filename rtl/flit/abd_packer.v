@@ -24,12 +24,12 @@ module abd_packer (
     // W data and strobe slots
     input  wire [                          3:0] as_w_count,
     input  wire [             `ABD_WORD8_W-1:0] as_w_slots,
-    input  wire [      `ABD_WIDE_SLOTS-1:0] as_w_strobe,
+    input  wire [          `ABD_WIDE_SLOTS-1:0] as_w_strobe,
     output wire [                          3:0] pk_w_take,
     // response stream from the master-side bridge
     input  wire [                          3:0] am_rsp_count,
     input  wire [             `ABD_WORD8_W-1:0] am_rsp_slots,
-    input  wire [      `ABD_WIDE_SLOTS-1:0] am_rsp_rdata,
+    input  wire [          `ABD_WIDE_SLOTS-1:0] am_rsp_rdata,
     output wire [                          3:0] pk_rsp_take,
     // stream classes
     input  wire [           `ABD_STREAMS*3-1:0] st_tx_count,
@@ -38,7 +38,7 @@ module abd_packer (
     // deterministic message for slot 14
     input  wire                                 dt_valid,
     input  wire [               `ABD_DET_W-1:0] dt_msg,
-    input  wire [            `ABD_RELEASE_W-1:0] dt_release,
+    input  wire [           `ABD_RELEASE_W-1:0] dt_release,
     input  wire [          `ABD_DEADLINE_W-1:0] dt_deadline,
     output wire                                 pk_dt_ready,
     // time flit request
@@ -78,18 +78,18 @@ module abd_packer (
   localparam integer SW = `ABD_SLOT_W;
   localparam integer UW = `ABD_CR_USE_W;
 
-  wire enable = rst_n && ls_active;
+  wire                            enable = rst_n && ls_active;
 
   // Planner side, registered so that the planning loop starts from flops
-  reg                      active_reg;
-  reg                      width8_reg;
-  reg  [      SOURCES*8-1:0] quantum_reg;
-  reg  [        SOURCES-1:0] weighted_reg;
-  reg  [BUFFERS*`ABD_CR_W-1:0] credit_reg;
-  reg  [     BUFFERS*UW-1:0] handed_use_reg;
-  reg                      credit_wait_reg;
+  reg                             active_reg;
+  reg                             width8_reg;
+  reg     [        SOURCES*8-1:0] quantum_reg;
+  reg     [          SOURCES-1:0] weighted_reg;
+  reg     [BUFFERS*`ABD_CR_W-1:0] credit_reg;
+  reg     [       BUFFERS*UW-1:0] handed_use_reg;
+  reg                             credit_wait_reg;
 
-  integer w;
+  integer                         w;
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg   <= 1'b0;
@@ -120,23 +120,23 @@ module abd_packer (
   end
 
   // Input buffers
-  wire [ BUFFERS*5-1:0] consume;
-  wire [ BUFFERS*5-1:0] release_count;
-  wire [ BUFFERS*5-1:0] data_count;
-  wire [ BUFFERS*4-1:0] rd_ptr;
-  wire [           3:0] aw_take;
-  wire [           3:0] ar_take;
+  wire [    BUFFERS*5-1:0] consume;
+  wire [    BUFFERS*5-1:0] release_count;
+  wire [    BUFFERS*5-1:0] data_count;
+  wire [    BUFFERS*4-1:0] rd_ptr;
+  wire [              3:0] aw_take;
+  wire [              3:0] ar_take;
   wire [CTRL_DEPTH*SW-1:0] aw_entries;
   wire [CTRL_DEPTH*SW-1:0] ar_entries;
-  wire [  DEPTH*SW-1:0] w_entries;
-  wire [  DEPTH*SW-1:0] rsp_entries;
-  wire [4*DEPTH*SW-1:0] st_entries;
-  wire [     DEPTH-1:0] w_flags;
-  wire [     DEPTH-1:0] rsp_flags;
-  wire [CTRL_DEPTH-1:0] aw_flags_unused;
-  wire [CTRL_DEPTH-1:0] ar_flags_unused;
-  wire [   4*DEPTH-1:0] st_flags_unused;
-  wire [   4*4-1:0] st_take_wide;
+  wire [     DEPTH*SW-1:0] w_entries;
+  wire [     DEPTH*SW-1:0] rsp_entries;
+  wire [   4*DEPTH*SW-1:0] st_entries;
+  wire [        DEPTH-1:0] w_flags;
+  wire [        DEPTH-1:0] rsp_flags;
+  wire [   CTRL_DEPTH-1:0] aw_flags_unused;
+  wire [   CTRL_DEPTH-1:0] ar_flags_unused;
+  wire [      4*DEPTH-1:0] st_flags_unused;
+  wire [          4*4-1:0] st_take_wide;
 
   abd_packer_buf #(
       .DEPTH(CTRL_DEPTH),
@@ -286,30 +286,30 @@ module abd_packer (
   end
 
   // Planner
-  wire                           seq_handover;
-  wire                           rec_valid;
-  wire                           rec_first;
-  wire                           rec_last;
-  wire [                    2:0] rec_source;
-  wire [                    3:0] rec_start;
-  wire [                    3:0] rec_length;
-  wire [                    3:0] rec_rd_ptr;
-  wire [                    2:0] rec_aw_count;
-  wire [                    1:0] rec_aw_rd_ptr;
-  wire [                    1:0] rec_ar_rd_ptr;
-  wire                           rec_room14;
-  wire                           rec_spare14;
-  wire                           rec_tent;
-  wire                           tent_take;
-  wire                           tent_done;
-  wire [                    2:0] tent_class;
-  wire                           tent_unit;
-  wire                           copy_last_payload;
-  wire [                    3:0] rec_fill;
-  wire [                    1:0] rec_runs;
-  wire [                  2*4-1:0] rec_run_start;
-  wire [                  3*3-1:0] rec_run_type;
-  wire [         BUFFERS*UW-1:0] rec_use;
+  wire                  seq_handover;
+  wire                  rec_valid;
+  wire                  rec_first;
+  wire                  rec_last;
+  wire [           2:0] rec_source;
+  wire [           3:0] rec_start;
+  wire [           3:0] rec_length;
+  wire [           3:0] rec_rd_ptr;
+  wire [           2:0] rec_aw_count;
+  wire [           1:0] rec_aw_rd_ptr;
+  wire [           1:0] rec_ar_rd_ptr;
+  wire                  rec_room14;
+  wire                  rec_spare14;
+  wire                  rec_tent;
+  wire                  tent_take;
+  wire                  tent_done;
+  wire [           2:0] tent_class;
+  wire                  tent_unit;
+  wire                  copy_last_payload;
+  wire [           3:0] rec_fill;
+  wire [           1:0] rec_runs;
+  wire [       2*4-1:0] rec_run_start;
+  wire [       3*3-1:0] rec_run_type;
+  wire [BUFFERS*UW-1:0] rec_use;
 
   abd_packer_plan u_plan (
       .clk              (clk),
@@ -406,52 +406,52 @@ module abd_packer (
 
   // Flit registers and hand-over
   abd_packer_out u_out (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .flush           (ls_flush),
-      .enable          (enable),
-      .rec_valid       (rec_valid),
-      .rec_first       (rec_first),
-      .rec_last        (rec_last),
-      .rec_room14      (rec_room14),
-      .rec_spare14     (rec_spare14),
-      .rec_tent        (rec_tent),
-      .rec_fill        (rec_fill),
-      .rec_runs        (rec_runs),
-      .rec_run_start   (rec_run_start),
-      .rec_run_type    (rec_run_type),
-      .rec_use         (rec_use),
-      .copy_slots      (copy_slots),
-      .copy_mask       (copy_mask),
-      .copy_payload    (copy_payload),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (ls_flush),
+      .enable           (enable),
+      .rec_valid        (rec_valid),
+      .rec_first        (rec_first),
+      .rec_last         (rec_last),
+      .rec_room14       (rec_room14),
+      .rec_spare14      (rec_spare14),
+      .rec_tent         (rec_tent),
+      .rec_fill         (rec_fill),
+      .rec_runs         (rec_runs),
+      .rec_run_start    (rec_run_start),
+      .rec_run_type     (rec_run_type),
+      .rec_use          (rec_use),
+      .copy_slots       (copy_slots),
+      .copy_mask        (copy_mask),
+      .copy_payload     (copy_payload),
       .copy_last_payload(copy_last_payload),
-      .tent_class      (tent_class),
-      .tent_unit       (tent_unit),
-      .tent_take       (tent_take),
-      .tent_done       (tent_done),
-      .det_valid       (det_wait_reg || det_accept),
-      .det_msg         (det_wait_reg ? det_msg_reg : dt_msg),
-      .det_release     (det_wait_reg ? det_release_reg : dt_release),
-      .det_deadline    (det_wait_reg ? det_deadline_reg : dt_deadline),
-      .det_placed      (det_placed),
-      .det_home        (det_home),
-      .tm_tx_req       (tm_tx_req),
-      .tm_tx_payload   (tm_tx_payload),
-      .pk_tm_ack       (pk_tm_ack),
-      .cr_ret_valid    (cr_ret_valid),
-      .cr_ret_class    (cr_ret_class),
-      .cr_ret_count    (cr_ret_count),
-      .pk_cr_ret_take  (pk_cr_ret_take),
-      .pk_cr_use_valid (pk_cr_use_valid),
-      .pk_cr_use       (pk_cr_use),
-      .pk_flit_valid   (pk_flit_valid),
-      .pk_flit_kind    (pk_flit_kind),
-      .pk_flit_data    (pk_flit_data),
-      .pk_flit_deadline(pk_flit_deadline),
-      .rp_flit_ready   (rp_flit_ready),
-      .rp_full         (rp_full),
-      .seq_handover    (seq_handover),
-      .ev_payload_slots(ev_payload_slots)
+      .tent_class       (tent_class),
+      .tent_unit        (tent_unit),
+      .tent_take        (tent_take),
+      .tent_done        (tent_done),
+      .det_valid        (det_wait_reg || det_accept),
+      .det_msg          (det_wait_reg ? det_msg_reg : dt_msg),
+      .det_release      (det_wait_reg ? det_release_reg : dt_release),
+      .det_deadline     (det_wait_reg ? det_deadline_reg : dt_deadline),
+      .det_placed       (det_placed),
+      .det_home         (det_home),
+      .tm_tx_req        (tm_tx_req),
+      .tm_tx_payload    (tm_tx_payload),
+      .pk_tm_ack        (pk_tm_ack),
+      .cr_ret_valid     (cr_ret_valid),
+      .cr_ret_class     (cr_ret_class),
+      .cr_ret_count     (cr_ret_count),
+      .pk_cr_ret_take   (pk_cr_ret_take),
+      .pk_cr_use_valid  (pk_cr_use_valid),
+      .pk_cr_use        (pk_cr_use),
+      .pk_flit_valid    (pk_flit_valid),
+      .pk_flit_kind     (pk_flit_kind),
+      .pk_flit_data     (pk_flit_data),
+      .pk_flit_deadline (pk_flit_deadline),
+      .rp_flit_ready    (rp_flit_ready),
+      .rp_full          (rp_full),
+      .seq_handover     (seq_handover),
+      .ev_payload_slots (ev_payload_slots)
   );
 
 endmodule

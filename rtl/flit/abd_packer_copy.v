@@ -23,7 +23,7 @@ module abd_packer_copy (
     input  wire [4*16*`ABD_SLOT_W-1:0] st_entries,
     // slots at their flit positions
     output wire [    `ABD_SLOTS_W-1:0] slots,
-    output reg  [    `ABD_SLOTS-1:0] mask,
+    output reg  [      `ABD_SLOTS-1:0] mask,
     output reg  [                 3:0] payload_count,
     output wire                        last_payload
 );
@@ -72,16 +72,16 @@ module abd_packer_copy (
   end
 
   // Rotate in four binary steps
-  wire [         3:0] rotate = ((source == 3'd0) ? 4'd0 : rd_ptr) - start;
-  wire [DEPTH*EW-1:0] stage1 = rotate[0] ? {chosen[0+:EW], chosen[DEPTH*EW-1:EW]} : chosen;
-  wire [DEPTH*EW-1:0] stage2 = rotate[1] ? {stage1[0+:2*EW], stage1[DEPTH*EW-1:2*EW]} : stage1;
-  wire [DEPTH*EW-1:0] stage3 = rotate[2] ? {stage2[0+:4*EW], stage2[DEPTH*EW-1:4*EW]} : stage2;
-  wire [DEPTH*EW-1:0] aligned = rotate[3] ? {stage3[0+:8*EW], stage3[DEPTH*EW-1:8*EW]} : stage3;
+  wire    [         3:0] rotate = ((source == 3'd0) ? 4'd0 : rd_ptr) - start;
+  wire    [DEPTH*EW-1:0] stage1 = rotate[0] ? {chosen[0+:EW], chosen[DEPTH*EW-1:EW]} : chosen;
+  wire    [DEPTH*EW-1:0] stage2 = rotate[1] ? {stage1[0+:2*EW], stage1[DEPTH*EW-1:2*EW]} : stage1;
+  wire    [DEPTH*EW-1:0] stage3 = rotate[2] ? {stage2[0+:4*EW], stage2[DEPTH*EW-1:4*EW]} : stage2;
+  wire    [DEPTH*EW-1:0] aligned = rotate[3] ? {stage3[0+:8*EW], stage3[DEPTH*EW-1:8*EW]} : stage3;
 
   // Positions of the run and its payload slots
-  wire    [4:0] finish = {1'b0, start} + {1'b0, length};
-  integer       p;
-  reg     [4:0] position;
+  wire    [         4:0] finish = {1'b0, start} + {1'b0, length};
+  integer                p;
+  reg     [         4:0] position;
   always @* begin
     payload_count = 4'd0;
     for (p = 0; p < `ABD_SLOTS; p = p + 1) begin

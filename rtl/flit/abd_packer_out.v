@@ -21,8 +21,8 @@ module abd_packer_out (
     input  wire                                 rec_tent,
     input  wire [                          3:0] rec_fill,
     input  wire [                          1:0] rec_runs,
-    input  wire [                        2*4-1:0] rec_run_start,
-    input  wire [                        3*3-1:0] rec_run_type,
+    input  wire [                      2*4-1:0] rec_run_start,
+    input  wire [                      3*3-1:0] rec_run_type,
     input  wire [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] rec_use,
     input  wire [             `ABD_SLOTS_W-1:0] copy_slots,
     input  wire [               `ABD_SLOTS-1:0] copy_mask,
@@ -69,40 +69,40 @@ module abd_packer_out (
   localparam [1:0] ST_READY = 2'd2;
 
   // Sequenced flit registers
-  reg  [              1:0] state_reg       [0:1];
-  reg  [ `ABD_SLOTS_W-1:0] slots_reg       [0:1];
-  reg  [              3:0] bound0_reg      [0:1];
-  reg  [              3:0] bound1_reg      [0:1];
-  reg  [            3*3-1:0] types_reg       [0:1];
-  reg                      room14_reg      [0:1];
-  reg                      spare14_reg     [0:1];
-  reg                      tent_reg        [0:1];
-  reg                      tent_flag_reg   [0:1];
-  reg                      det_reg         [0:1];
-  reg  [`ABD_RELEASE_W-1:0] release_reg     [0:1];
-  reg  [`ABD_DEADLINE_W-1:0] deadline_reg    [0:1];
-  reg  [           CW-1:0] use_reg         [0:1];
-  reg  [              3:0] payload_reg     [0:1];
-  reg                      build_index_reg;
-  reg                      offer_index_reg;
+  reg  [                    1:0] state_reg                                            [0:1];
+  reg  [       `ABD_SLOTS_W-1:0] slots_reg                                            [0:1];
+  reg  [                    3:0] bound0_reg                                           [0:1];
+  reg  [                    3:0] bound1_reg                                           [0:1];
+  reg  [                3*3-1:0] types_reg                                            [0:1];
+  reg                            room14_reg                                           [0:1];
+  reg                            spare14_reg                                          [0:1];
+  reg                            tent_reg                                             [0:1];
+  reg                            tent_flag_reg                                        [0:1];
+  reg                            det_reg                                              [0:1];
+  reg  [     `ABD_RELEASE_W-1:0] release_reg                                          [0:1];
+  reg  [    `ABD_DEADLINE_W-1:0] deadline_reg                                         [0:1];
+  reg  [                 CW-1:0] use_reg                                              [0:1];
+  reg  [                    3:0] payload_reg                                          [0:1];
+  reg                            build_index_reg;
+  reg                            offer_index_reg;
 
   // Time flit register
-  reg                      time_valid_reg;
+  reg                            time_valid_reg;
   reg  [`ABD_TIME_PAYLOAD_W-1:0] time_payload_reg;
-  reg                      seq_offered_reg;
+  reg                            seq_offered_reg;
 
   // Offer: a time flit goes first unless a sequenced flit is already offered
-  wire                     seq_ready = (state_reg[offer_index_reg] == ST_READY);
-  wire                     offer_time = time_valid_reg && !seq_offered_reg;
-  wire                     offer_seq = !offer_time && seq_ready && !rp_full;
-  wire                     handover = pk_flit_valid && rp_flit_ready;
+  wire                           seq_ready = (state_reg[offer_index_reg] == ST_READY);
+  wire                           offer_time = time_valid_reg && !seq_offered_reg;
+  wire                           offer_seq = !offer_time && seq_ready && !rp_full;
+  wire                           handover = pk_flit_valid && rp_flit_ready;
   assign pk_flit_valid = enable && (offer_time || offer_seq);
   assign seq_handover  = handover && !offer_time;
 
   // Slot 14 of the oldest flit that was opened with it left out, which may be
   // a flit already offered. The first run of such a flit can bring it in.
   reg [1:0] slot_free;
-  integer   i;
+  integer i;
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
       slot_free[i] = !det_reg[i] && ((room14_reg[i] && state_reg[i] != ST_FREE) ||
@@ -145,9 +145,9 @@ module abd_packer_out (
   wire       map_room14 = rec_room14 || (!rec_first && det_reg[build_index_reg]) ||
       (det_placed && det_target == build_index_reg);
   wire [3:0] room = map_room14 ? 4'd14 : 4'd15;
-  reg  [3:0] map_bound0;
-  reg  [3:0] map_bound1;
-  reg  [8:0] map_types;
+  reg [3:0] map_bound0;
+  reg [3:0] map_bound1;
+  reg [8:0] map_types;
   always @* begin
     map_bound0 = room;
     map_bound1 = room;
@@ -267,24 +267,24 @@ module abd_packer_out (
   // Header of the offered flit, with the credit return filled in on the way
   // out. A message that goes into the offered flit in this cycle is shown at
   // once, because the flit may be handed over in the same cycle.
-  wire               index = offer_index_reg;
-  wire               insert_now = det_placed && (det_target == index) && !offer_time;
-  wire               det_out = det_reg[index] || insert_now;
-  reg [`ABD_HDR_W-1:0] header;
+  wire                  index = offer_index_reg;
+  wire                  insert_now = det_placed && (det_target == index) && !offer_time;
+  wire                  det_out = det_reg[index] || insert_now;
+  reg  [`ABD_HDR_W-1:0] header;
   always @* begin
     header = {`ABD_HDR_W{1'b0}};
     if (offer_time) begin
       header[`ABD_H_KIND] = `ABD_KIND_TIME;
     end else begin
-      header[`ABD_H_KIND]    = `ABD_KIND_SEQ;
-      header[`ABD_H_DETP]    = det_out;
+      header[`ABD_H_KIND] = `ABD_KIND_SEQ;
+      header[`ABD_H_DETP] = det_out;
       header[`ABD_H_RELEASE] = insert_now ? det_release : det_reg[index] ? release_reg[index] :
           {`ABD_RELEASE_W{1'b0}};
-      header[`ABD_H_RB0]     = insert_now ? bound14_0 : bound0_reg[index];
-      header[`ABD_H_RB1]     = insert_now ? bound14_1 : bound1_reg[index];
-      header[`ABD_H_RT0]     = types_reg[index][0+:3];
-      header[`ABD_H_RT1]     = types_reg[index][3+:3];
-      header[`ABD_H_RT2]     = types_reg[index][6+:3];
+      header[`ABD_H_RB0] = insert_now ? bound14_0 : bound0_reg[index];
+      header[`ABD_H_RB1] = insert_now ? bound14_1 : bound1_reg[index];
+      header[`ABD_H_RT0] = types_reg[index][0+:3];
+      header[`ABD_H_RT1] = types_reg[index][3+:3];
+      header[`ABD_H_RT2] = types_reg[index][6+:3];
       if (cr_ret_valid) begin
         header[`ABD_H_CRCLS] = cr_ret_class;
         header[`ABD_H_CRCNT] = cr_ret_count;
@@ -297,11 +297,11 @@ module abd_packer_out (
   wire [`ABD_SLOTS_W-1:0] out_slots = offer_time ?
       {{(`ABD_SLOTS_W - `ABD_TIME_PAYLOAD_W) {1'b0}}, time_payload_reg} : seq_slots;
 
-  assign pk_flit_kind     = offer_time ? `ABD_KIND_TIME : `ABD_KIND_SEQ;
-  assign pk_flit_data     = {out_slots, header};
+  assign pk_flit_kind = offer_time ? `ABD_KIND_TIME : `ABD_KIND_SEQ;
+  assign pk_flit_data = {out_slots, header};
   assign pk_flit_deadline = insert_now ? det_deadline : (!offer_time && det_reg[index]) ?
       deadline_reg[index] : {`ABD_DEADLINE_W{1'b0}};
-  assign pk_tm_ack        = handover && offer_time;
+  assign pk_tm_ack = handover && offer_time;
   // A tentative slot that no message took is charged as it leaves
   assign tent_take = seq_handover && tent_reg[index] && !insert_now;
   assign tent_done = tent_take || (det_placed && tent_reg[det_target]);
@@ -315,9 +315,9 @@ module abd_packer_out (
     end
   end
 
-  assign pk_cr_use_valid  = seq_handover;
-  assign pk_cr_use        = seq_handover ? use_out : {CW{1'b0}};
-  assign pk_cr_ret_take   = seq_handover && cr_ret_valid;
+  assign pk_cr_use_valid = seq_handover;
+  assign pk_cr_use = seq_handover ? use_out : {CW{1'b0}};
+  assign pk_cr_ret_take = seq_handover && cr_ret_valid;
   assign ev_payload_slots = seq_handover ? payload_reg[index] + {3'd0, insert_now} -
       {3'd0, insert_now && tent_reg[index] && tent_flag_reg[index]} : 4'd0;
 

@@ -15,8 +15,8 @@ module abd_packer_plan (
     input  wire                                 active,
     input  wire                                 width8,
     // arbitration weights, registered
-    input  wire [                       7*8-1:0] quantum,
-    input  wire [                         7-1:0] weighted,
+    input  wire [                      7*8-1:0] quantum,
+    input  wire [                        7-1:0] weighted,
     // send credits, registered copy of cr_avail, and the units handed over last cycle
     input  wire [    `ABD_CC_NUM*`ABD_CR_W-1:0] credit,
     input  wire [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] handed_use,
@@ -50,8 +50,8 @@ module abd_packer_plan (
     output reg                                  rec_tent_reg,
     output reg  [                          3:0] rec_fill_reg,
     output reg  [                          1:0] rec_runs_reg,
-    output reg  [                        2*4-1:0] rec_run_start_reg,
-    output reg  [                        3*3-1:0] rec_run_type_reg,
+    output reg  [                      2*4-1:0] rec_run_start_reg,
+    output reg  [                      3*3-1:0] rec_run_type_reg,
     output reg  [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] rec_use_reg
 );
 
@@ -72,40 +72,40 @@ module abd_packer_plan (
   localparam signed [8:0] DEBT_FLOOR = -9'sd64;
 
   // Flit being built
-  reg                 open_reg;
-  reg  [         3:0] pos_reg;
-  reg                 room14_reg;
-  reg  [         1:0] runs_reg;
-  reg  [         1:0] decisions_reg;
-  reg  [         2:0] last_run_source_reg;
-  reg                 ctrl_done_reg;
-  reg  [       2*4-1:0] run_start_reg;
-  reg  [       3*3-1:0] run_type_reg;
-  reg  [CLASSES*UW-1:0] flit_use_reg;
-  reg  [         1:0] seq_reg;
-  reg  [         1:0] pending_reg;
+  reg                         open_reg;
+  reg        [           3:0] pos_reg;
+  reg                         room14_reg;
+  reg        [           1:0] runs_reg;
+  reg        [           1:0] decisions_reg;
+  reg        [           2:0] last_run_source_reg;
+  reg                         ctrl_done_reg;
+  reg        [       2*4-1:0] run_start_reg;
+  reg        [       3*3-1:0] run_type_reg;
+  reg        [CLASSES*UW-1:0] flit_use_reg;
+  reg        [           1:0] seq_reg;
+  reg        [           1:0] pending_reg;
 
   // Arbitration state
-  reg                 grant_valid_reg;
-  reg  [         2:0] grant_source_reg;
-  reg  signed [   8:0] deficit_reg;
-  reg  [         2:0] pointer_reg;
-  reg  [SOURCES*9-1:0] carry_reg;
-  reg  [         7:0] st_index_reg;
+  reg                         grant_valid_reg;
+  reg        [           2:0] grant_source_reg;
+  reg signed [           8:0] deficit_reg;
+  reg        [           2:0] pointer_reg;
+  reg        [ SOURCES*9-1:0] carry_reg;
+  reg        [           7:0] st_index_reg;
 
   // Credits held by flits planned and not yet handed over
-  reg  [CLASSES*HW-1:0] held_reg;
+  reg        [CLASSES*HW-1:0] held_reg;
 
   // Availability a cycle ahead, and the run that it does not yet count
-  reg  [SOURCES*4-1:0] avail_reg;
-  reg  [         1:0] aw_avail_reg;
-  reg  [SOURCES*4-1:0] correction_reg;
-  reg  [         1:0] aw_correction_reg;
+  reg        [ SOURCES*4-1:0] avail_reg;
+  reg        [           1:0] aw_avail_reg;
+  reg        [ SOURCES*4-1:0] correction_reg;
+  reg        [           1:0] aw_correction_reg;
 
   // Credit headroom, saturated at one flit
-  reg     [CLASSES*4-1:0] headroom;
-  reg     [       RW-1:0] room_wide;
-  integer                 c;
+  reg        [ CLASSES*4-1:0] headroom;
+  reg        [        RW-1:0] room_wide;
+  integer                     c;
   always @* begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       room_wide = credit[RW*c+:RW] - {{(RW - HW) {1'b0}}, held_reg[HW*c+:HW]};
@@ -170,34 +170,34 @@ module abd_packer_plan (
   end
 
   // Flit context of this cycle; a new flit opens with the cycle's first run
-  wire       reserved = (seq_reg == 2'd0);
-  wire       first = !open_reg;
+  wire reserved = (seq_reg == 2'd0);
+  wire first = !open_reg;
   // A waiting message takes slot 14 of the flit being built or opens one with
   // it left out, unless a flit that will take it is already on its way
-  wire       det_claim = det_wait && !det_home &&
-      !(rec_valid_reg && (rec_room14_reg || rec_spare14_reg));
-  wire       room14_now = open_reg ? (room14_reg || det_claim) : (reserved || det_claim);
+  wire det_claim = det_wait && !det_home && !(rec_valid_reg && (rec_room14_reg || rec_spare14_reg));
+  wire room14_now = open_reg ? (room14_reg || det_claim) : (reserved || det_claim);
 
   // At 8 lanes the slot at position 14 of a full flit is tentative. Its source
   // keeps it until the flit is handed over, so that a message that comes
   // before then can take its place, and flits leave full when none does.
-  wire       spare14_now = width8 && !room14_now;
+  wire spare14_now = width8 && !room14_now;
   wire [3:0] room_now = room14_now ? 4'd14 : 4'd15;
   wire [3:0] pos_now = open_reg ? pos_reg : 4'd0;
   wire [1:0] runs_now = open_reg ? runs_reg : 2'd0;
   wire [3:0] room_left = room_now - pos_now;
-  wire       ctrl_done_now = open_reg && ctrl_done_reg;
+  wire ctrl_done_now = open_reg && ctrl_done_reg;
   wire [1:0] pending_limit = width8 ? 2'd0 : 2'd1;
 
   // Grant start values
-  reg signed [8:0] start_value [0:SOURCES-1];
+  reg signed [8:0] start_value[0:SOURCES-1];
   reg signed [9:0] second_value;
   reg [SOURCES-1:0] in_debt;
   reg [SOURCES-1:0] clear_next;
   always @* begin
     for (s = 0; s < SOURCES; s = s + 1) begin
       start_value[s] = $signed({1'b0, quantum[8*s+:8]}) + $signed(carry_reg[9*s+:9]);
-      second_value = $signed({1'b0, quantum[8*s+:8], 1'b0}) + $signed({carry_reg[9*s+8], carry_reg[9*s+:9]});
+      second_value = $signed({1'b0, quantum[8*s+:8], 1'b0}) +
+          $signed({carry_reg[9*s+8], carry_reg[9*s+:9]});
       in_debt[s] = (start_value[s] < 9'sd1);
       clear_next[s] = (second_value > 10'sd0);
     end
@@ -230,26 +230,26 @@ module abd_packer_plan (
   // all sit out a round and get a quantum each. A source alone misses no
   // turn and gets nothing. Later runs of a flit skip this, because there the
   // others are often empty for a cycle only and the run fills the flit anyway.
-  wire               several = ((set_debt & (set_debt - 7'd1)) != 7'd0);
-  wire               skip_round = !open_reg && (set_clear == 7'd0) && several;
+  wire several = ((set_debt & (set_debt - 7'd1)) != 7'd0);
+  wire skip_round = !open_reg && (set_clear == 7'd0) && several;
   // In a round that every source sits out, the first one clear after it goes
   wire [SOURCES-1:0] set_round = (skip_round && (set_debt & clear_next) != 7'd0) ?
       (set_debt & clear_next) : set_debt;
   wire [SOURCES-1:0] turn = (set_clear != 7'd0) ? set_clear : (set_debt != 7'd0) ? set_round :
       set_zero;
   wire [SOURCES-1:0] allowed = (set_debt != 7'd0) ? set_debt : set_zero;
-  wire               any_candidate = (turn != 7'd0);
+  wire any_candidate = (turn != 7'd0);
 
   // After the first run of a flit, sources that can fill the rest go first
   wire [SOURCES-1:0] turn_fill = turn & can_fill;
   wire [SOURCES-1:0] candidates = (open_reg && turn_fill != 7'd0) ? turn_fill : turn;
 
-  reg     [        2:0] pick;
-  reg     [        2:0] distance      [0:SOURCES-1];
-  reg     [        2:0] pick_distance;
-  reg     [SOURCES-1:0] passed;
-  reg                   found;
-  integer               k;
+  reg [2:0] pick;
+  reg [2:0] distance[0:SOURCES-1];
+  reg [2:0] pick_distance;
+  reg [SOURCES-1:0] passed;
+  reg found;
+  integer k;
   always @* begin
     for (s = 0; s < SOURCES; s = s + 1) begin
       distance[s] = (s[2:0] > pointer_reg) ? s[2:0] - pointer_reg - 3'd1 :
@@ -277,20 +277,21 @@ module abd_packer_plan (
   // Within a flit the last run goes on rather than a third run opening, and
   // a source that comes round again in the same flit goes on with what is
   // left of its deficit rather than a new quantum.
-  wire               continuing = first && grant_valid_reg && eligible[grant_source_reg] &&
-      (deficit_reg > 9'sd0);
+  wire continuing = first && grant_valid_reg && eligible[grant_source_reg] && (deficit_reg > 9'sd0);
   wire               extending = open_reg && eligible[last_run_source_reg] &&
       (runs_now == 2'd2 || pick == last_run_source_reg);
-  wire [        2:0] source = continuing ? grant_source_reg : extending ? last_run_source_reg : pick;
-  wire signed [8:0] pick_start = start_value[pick] +
-      (skip_round ? $signed({1'b0, quantum[8*pick+:8]}) : 9'sd0);
-  wire signed [8:0] deficit = continuing ? deficit_reg :
-      extending ? $signed(carry_reg[9*last_run_source_reg+:9]) : pick_start;
+  wire [2:0] source = continuing ? grant_source_reg : extending ? last_run_source_reg : pick;
+  wire signed [8:0] pick_start = start_value[pick] + (skip_round ? $signed(
+      {1'b0, quantum[8*pick+:8]}
+  ) : 9'sd0);
+  wire signed [8:0] deficit = continuing ? deficit_reg : extending ? $signed(
+      carry_reg[9*last_run_source_reg+:9]
+  ) : pick_start;
   wire [1:0] stream = source[1:0] + 2'd1;
 
   // Something to send and room in the flit registers
-  reg                tent_wait_reg;
-  reg  [        2:0] tent_source_reg;
+  reg tent_wait_reg;
+  reg [2:0] tent_source_reg;
   wire               can_open = active && !link_init && (pending_reg <= pending_limit) && !tent_wait_reg &&
       (any_candidate || det_claim || (credit_wait && pending_reg == 2'd0));
   wire open_now = !open_reg && can_open;
@@ -298,12 +299,12 @@ module abd_packer_plan (
 
   // Run length. The deficit bounds the first run of a flit while some other
   // source could fill what that leaves, and later runs fill.
-  wire       fill_mode = open_reg;
+  wire fill_mode = open_reg;
   wire [3:0] deficit_limit = (deficit < 9'sd1) ? 4'd1 : (deficit > 9'sd15) ? 4'd15 : deficit[3:0];
   wire [3:0] source_avail = avail[4*source+:4];
   wire [3:0] rest = (deficit_limit < room_left) ? room_left - deficit_limit : 4'd0;
-  reg        others_fill;
-  reg        others;
+  reg others_fill;
+  reg others;
   always @* begin
     others_fill = 1'b0;
     others = 1'b0;
@@ -320,7 +321,7 @@ module abd_packer_plan (
   // A control run never ends at position 14 of a flit whose slot 14 may go to
   // a message, because its two buffers cannot take a slot back
   wire [3:0] source_room = (spare14_now && source == SRC_CTRL) ? room_left - 4'd1 : room_left;
-  reg [3:0] length;
+  reg  [3:0] length;
   always @* begin
     length = (source_avail < source_room) ? source_avail : source_room;
     if (!fill_mode && others_fill && deficit_limit < length) begin
@@ -328,33 +329,33 @@ module abd_packer_plan (
     end
   end
 
-  wire       tent_now = decide && spare14_now && (source != SRC_CTRL) && (pos_now + length == 4'd15);
+  wire tent_now = decide && spare14_now && (source != SRC_CTRL) && (pos_now + length == 4'd15);
   wire [3:0] used = length - {3'd0, tent_now};
 
   wire [1:0] aw_count = ({2'b00, aw_avail} < length) ? aw_avail : length[1:0];
   wire [2:0] ar_count = length[2:0] - {1'b0, aw_count};
   wire [3:0] pos_next = pos_now + length;
-  wire       new_run = first || (source != last_run_source_reg);
+  wire new_run = first || (source != last_run_source_reg);
   wire [1:0] runs_next = runs_now + {1'b0, new_run};
   wire [1:0] decisions_next = (open_reg ? decisions_reg : 2'd0) + 2'd1;
-  wire       flit_end = (pos_next == room_now);
+  wire flit_end = (pos_next == room_now);
   wire [1:0] ahead = pending_reg - {1'b0, open_reg};
-  wire       lone = !others && (source_avail == length) && (ahead == 2'd0 || seq_handover);
-  wire       close_after = flit_end || (decisions_next == 2'd3) || (runs_next == 2'd3) || lone;
+  wire lone = !others && (source_avail == length) && (ahead == 2'd0 || seq_handover);
+  wire close_after = flit_end || (decisions_next == 2'd3) || (runs_next == 2'd3) || lone;
 
   // An open flit with nothing to place closes once it is the only one pending
   // or the one ahead leaves, so it keeps collecting slots while it waits.
   wire       idle_close = active && open_reg && !decide &&
       (ahead == 2'd0 || seq_handover || room_left == 4'd0);
-  wire       empty_flit = open_now && !any_candidate;
-  wire       close = (decide && close_after) || idle_close || empty_flit;
+  wire empty_flit = open_now && !any_candidate;
+  wire close = (decide && close_after) || idle_close || empty_flit;
 
   // Credit units of this run
   reg [CLASSES*UW-1:0] use_now;
-  reg [           4:0] first_start;
-  reg [           4:0] starts;
-  integer              source_class;
-  integer              tent_buffer;
+  reg [4:0] first_start;
+  reg [4:0] starts;
+  integer source_class;
+  integer tent_buffer;
   always @* begin
     source_class = {29'd0, source} + 1;
     tent_buffer = {29'd0, tent_source_reg} + 1;
@@ -381,7 +382,7 @@ module abd_packer_plan (
       end
     end
     if (tent_take) begin
-      consume[5*tent_buffer+:5] = 5'd1;
+      consume[5*tent_buffer+:5]   = 5'd1;
       use_now[UW*tent_buffer+:UW] = {4'd0, tent_unit};
     end
   end
@@ -494,9 +495,9 @@ module abd_packer_plan (
         end
       end
       if (flit_end && deficit_left > 9'sd0) begin
-        grant_valid_reg  <= 1'b1;
-        grant_source_reg <= source;
-        deficit_reg      <= deficit_left;
+        grant_valid_reg        <= 1'b1;
+        grant_source_reg       <= source;
+        deficit_reg            <= deficit_left;
         carry_reg[9*source+:9] <= 9'd0;
       end else begin
         grant_valid_reg <= 1'b0;
