@@ -12,7 +12,7 @@ HERE = os.path.dirname(__file__)
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 
 CLASSES = 8
-SIZE = [32, 32, 320, 320, 32, 32, 32, 32]
+SIZE = [32, 32, 320, 320, 128, 128, 128, 128]
 RETURN_MAX = 31
 
 
@@ -178,7 +178,8 @@ async def most_waiting_offer(dut):
     """The class with the most units waiting is offered, at most 31, withheld the cycle after a take."""
     env = Env(dut, 22)
     await env.reset()
-    await env.step(link_init=True, used=[0] * CLASSES)
+    # Occupied buffers at link-up bring every class within reach of the largest
+    await env.step(link_init=True, used=[0, 0, 300, 300, 100, 100, 100, 100])
     for _ in range(3000):
         await env.step(free_rate=0.4, take_rate=0.6)
     assert env.offered == set(range(CLASSES))
