@@ -120,19 +120,26 @@ before placement with ``syn/sta.tcl`` at 3.0 ns on data pins only, with the
 600 ps port budgets of ``syn/abd.sdc``. There is no placement, clock tree or
 routing behind these figures.
 
-==========================================  ============  ===========================
+==========================================  ============  ==================================
 Figure                                      Value         Note
-==========================================  ============  ===========================
-cells after mapping                         138,765       170,190 before the redesign
-flops                                       18,511
-worst setup slack at 3.0 ns                 +108 ps       path 2.83 ns, 61 cells deep
+==========================================  ============  ==================================
+cells after mapping                         137,821       170,190 before the redesign
+flops                                       18,524
+worst setup slack at 3.0 ns                 -621 ps       path 3.57 ns, 74 cells deep
+the same, before the slot 14 changes        +108 ps       138,765 cells, path 2.83 ns
 worst path before the redesign              4.57 ns       after initial placement
-==========================================  ============  ===========================
+==========================================  ============  ==================================
 
-The worst path runs from ``det_wait_reg`` through the room of a new flit, the
-candidate choice and the run length into ``flit_use_reg``. About two thirds of
-the cells are the flop arrays with their load enables, the copy stage's select
-and rotation and the write ports of the two flit registers.
+The packer does not meet 3.0 ns as it stands. The worst path runs from
+``det_reg`` of a flit register through ``det_home`` and ``det_claim`` into the
+room of the flit being built, and from there through the candidate choice and
+the run length into ``flit_use_reg``. The planner met timing with 108 ps to
+spare before a waiting message could claim the flit being built and before the
+fill preferences and the tentative slot came in, so the claim has to move a
+cycle earlier (registered from the flit registers' state) to close it again.
+About two thirds of the cells are the flop arrays with their load enables, the
+copy stage's select and rotation and the write ports of the two flit
+registers.
 
 Verification
 ------------

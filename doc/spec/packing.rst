@@ -261,6 +261,20 @@ one W slot, offer to hand-over, idle packer          none         3 cycles      
 flits full, two saturated sources, 16 lanes          all          723 of 723      ``full_flits``
 flits handed over in 1,500 cycles, same test         750          748             ``full_flits``
 slots filled, all seven sources saturated            over 97%     100.0%          ``weights_honoured``
-largest share error, weights 1,3,2,1,2,4,3           0.2 of share 0.012           ``weights_honoured``
-cells, slow corner, 3.0 ns                           none         see below       ``make -C syn`` synth, unit
+share error, weights 1,3,2,1,2,4,3, largest          20% of share 0.012           ``weights_honoured``
 ===================================================  ===========  ==============  =================================
+
+The synthesis figures (cells, worst path) are in the packer design page.
+
+Known limits
+------------
+
+A flit whose runs need three planning cycles is ready one cycle after the
+replay unit's next slot at 16 lanes, so it costs one flit time. With sources
+at port rate this is rare (748 of 750 flit times used in ``full_flits``).
+After a source has paid off its debt it can fill two flits of the others in
+quick succession, because later runs fill the flit regardless of deficit.
+``test_packer_debt.py`` checks this against one quantum and one flit over
+the source's share and fails by 2.3 slots. The packer misses 3.0 ns at the
+slow corner by 621 ps in its own synthesis (see the packer design page).
+
