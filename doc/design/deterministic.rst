@@ -181,6 +181,13 @@ det_late_paths       retrain hold, late bit with a wrapped field, release time
                      past on arrival, three due at once, one due out of order
 ===================  ==========================================================
 
+At the top level ``dv/top/test_top_classes.py::test_top_deterministic``,
+``test_top_det_load_8``, ``test_top_det_corner`` and
+``test_top_det_commit[det_commit_ppm]`` of ``dv/top/test_top_det.py`` pass.
+The other two cases of ``test_top_det_commit`` fail because their model still
+closes the port for ``L1 - L2`` cycles after a lowering instead of applying
+the release floor. The remaining top-level tests were not rerun.
+
 The checkers assert the rate limit, the hold of an offer, the range of
 ``48 L``, the release floor between the messages the packer takes, that the
 RAM is never read and written in one cycle, that the buffer never overflows,

@@ -129,10 +129,10 @@ latency on every sink, the port budgets of ``syn/abd.sdc``, data pins only).
 =====================  =========  ===========  ==================================
 Unit                   Cells      Worst slack  Worst path
 =====================  =========  ===========  ==================================
-``abd_replay``         60,712     +373.6 ps    ``cfg_replay_timeout`` through the
-                                               timer, the replay start and the
-                                               CRC correction into
-                                               ``rp_beat_data``
+``abd_replay``         58,675     +417.8 ps    ``rx_ack_seq`` through the nak
+                                               test, the replay start, the
+                                               source choice and the CRC
+                                               correction into ``rp_beat_data``
 =====================  =========  ===========  ==================================
 
 ``abd_rxcheck`` was not rerun here. ``rp_flit_ready`` now starts at a flop,
@@ -219,6 +219,13 @@ The lane of the tests after ``budgets`` is a model of lane transmit: a flit
 starts only at the first word of a flit slot (2 words at 16 lanes, 4 at 8),
 its second beat goes at the next beat word, and a marker word every 20 or 28
 data words on the two dies moves the nak through every phase of the slots.
+At the top level, ``dv/top/test_top_errors.py::test_top_crc_single``, the
+three tests of ``dv/top/test_top_crc.py``, the three of
+``dv/top/test_top_classes.py`` and ``test_top_det_corner`` (sequence wrap in a
+replay, nak during a retrain, lane failure with deterministic messages
+pending, lost ack and timeout) of ``dv/top/test_top_det.py`` pass with this
+replay unit. The other top-level tests were not rerun.
+
 The simulations take about a minute and the two builds about 80 seconds from
 scratch, for ``python -m pytest -q unit/replay`` run from ``dv``. No single
 error in any test asks for a retrain. Line coverage has not been measured on
