@@ -17,6 +17,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 
 AWQ, ARQ, WBUF = 32, 32, 320
+RD_MAX = 12
 CHECKERS = [ROOT / "rtl" / "checkers" / f"abd_axi_master{part}_chk.sv"
             for part in ("", "_reqq", "_idq", "_rsp", "_w")]
 SLVERR_BASE, DECERR_BASE = 0x8000, 0x9000
@@ -101,6 +102,14 @@ class Bench:
         self.in_reset = False
         self.resp_slots = 0
         self.data_slot_count = 0
+        self.owed = 0
+        self.rdesc_count = 0
+        self.r_cycles = []
+        self.w_cycles = []
+        self.r_stalls = 0
+        self.rsp_cycles = []
+        self.holding = False
+        self.r_delay = (1, 30)
 
     # Stimulus
     def new_txn(self, write, addr, length, size, burst, ident, strobe="random"):
@@ -186,17 +195,19 @@ class Bench:
         slots += [(SC_IDLE, 0)] * (15 - len(slots))
         return slots
 
-    # Response stream decode
+    # Response stream decode: the stream describes itself by the follow counts
     def take_slot(self, slot, rdata):
         self.resp_slots += 1
-        if rdata:
+        if self.owed:
+            assert rdata, "R data slot not flagged as R data"
+            self.owed -= 1
             self.data_slot_count += 1
-            assert self.expect_slots, "R data slot ahead of its descriptor"
             tag = self.expect_slots.popleft()
             self.rx_bytes[tag] += slot.to_bytes(16, "little")
             self.slots_left[tag] -= 1
             self.check_read_done(tag)
             return
+        assert not rdata, "descriptor expected, slot flagged as R data"
         kind = slot & 0xF
         if kind == CT_BDESC:
             entries = decode_bdesc(slot)
@@ -211,7 +222,10 @@ class Bench:
                 self.done_writes += 1
         elif kind == CT_RDESC:
             entries = decode_rdesc(slot)
-            assert 1 <= len(entries) <= 13
+            assert 1 <= len(entries) <= RD_MAX
+            assert slot >> 122 == 0, "R descriptor bits 127:122"
+            follow = (slot >> 116) & 0x3F
+            owed = 0
             for tag, resp, last in entries:
                 txn = self.rtxn.get(tag)
                 assert txn is not None, f"R descriptor for idle tag {tag}"
@@ -221,14 +235,23 @@ class Bench:
                 assert last == int(beat == txn.len), f"tag {tag} beat {beat} RLAST"
                 self.beats_seen[tag] = beat + 1
                 count = txn.slots_completed(beat)
+                owed += count
                 self.slots_left[tag] = self.slots_left.get(tag, 0) + count
                 self.expect_slots.extend([tag] * count)
+            assert follow == owed, f"follow count {follow}, entries complete {owed} slots"
+            self.owed = follow
+            self.rdesc_count += 1
+            if follow and self.take_policy == "hold_after_rdesc":
+                self.holding = True
+            for tag, _, _ in entries:
                 self.check_read_done(tag)
         else:
-            raise AssertionError(f"unexpected control slot type {kind}")
+            raise AssertionError(f"unexpected descriptor type {kind}")
 
     def check_read_done(self, tag):
-        txn = self.rtxn[tag]
+        txn = self.rtxn.get(tag)
+        if txn is None:
+            return
         if self.beats_seen[tag] != txn.len + 1 or self.slots_left[tag]:
             return
         got = bytes(self.rx_bytes[tag])
@@ -305,6 +328,7 @@ class Bench:
             else:
                 self.w_owner.append(txn)
         if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+            self.w_cycles.append(self.cycle)
             self.w_beats.append((int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value),
                                  int(dut.m_axi_wlast.value)))
             if self.w_beats[-1][2]:
@@ -319,12 +343,16 @@ class Bench:
             txn = self.ar_expected.popleft()
             assert got == txn.fields(), f"AR {got} != {txn.fields()}"
             txn.rresp = []
-            start = self.cycle + self.rng.randint(1, 30)
+            start = self.cycle + self.rng.randint(*self.r_delay)
             self.r_wait.setdefault(txn.id, deque()).append((start, txn))
         if self.b_bus is not None and int(dut.m_axi_bready.value):
             self.b_bus = None
-        if self.r_bus is not None and int(dut.m_axi_rready.value):
-            self.r_bus = None
+        if self.r_bus is not None:
+            if int(dut.m_axi_rready.value):
+                self.r_bus = None
+                self.r_cycles.append(self.cycle)
+            else:
+                self.r_stalls += 1
 
     def finish_write(self):
         """A whole W burst has arrived: check it against the AW it belongs to."""
@@ -375,10 +403,18 @@ class Bench:
             if count and self.credit is not None:
                 if self.take_policy == "all":
                     take = count
+                elif self.take_policy == "bursty":
+                    # the packer stops for 150 cycles in every 400, as without credits
+                    take = 0 if self.cycle % 400 < 150 else self.rng.randint(0, count)
+                elif self.take_policy == "hold_after_rdesc":
+                    # one slot a cycle until an R descriptor with data is taken
+                    take = 0 if self.holding else 1
                 else:
                     take = self.rng.randint(0, count)
                 slots = int(dut.am_rsp_slots.value)
                 rdata = int(dut.am_rsp_rdata.value)
+                if take:
+                    self.rsp_cycles.append(self.cycle)
                 for k in range(take):
                     self.take_slot((slots >> (128 * k)) & ((1 << 128) - 1), rdata >> k & 1)
             dut.pk_rsp_take.value = take
@@ -447,6 +483,7 @@ class Bench:
         self.rtxn.clear()
         self.expect_slots.clear()
         self.slots_left.clear()
+        self.owed = 0
         self.wtags = deque(list(range(32, 64)) + list(range(32)))
         self.rtags = deque(list(range(32, 64)) + list(range(32)))
         self.credit = None
@@ -645,9 +682,10 @@ async def flush_random(dut):
     await drain(bench, limit=60000)
 
 
-@cocotb.test()
-async def reset_under_traffic(dut):
-    bench = await start(dut, 8, limit=100000)
+async def resets_in_traffic(dut, seed, fast):
+    bench = await start(dut, seed, limit=100000)
+    if fast:
+        line_rate(bench)
     for round_index in range(3):
         for _ in range(bench.rng.randint(200, 600)):
             write = bench.rng.getrandbits(1)
@@ -673,10 +711,24 @@ async def reset_under_traffic(dut):
         fresh = Bench(dut, seed)
         bench.__dict__.update(fresh.__dict__)
         bench.cycle = cycle
+        if fast:
+            line_rate(bench)
         dut.rst_n.value = 1
         bench.gap = 0
         bench.new_txn(1, 0x5000, 0, 6, INCR, 1, strobe="all")
+        bench.new_txn(0, 0x5000, 3, 6, INCR, 1)
     await drain(bench, limit=60000)
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    await resets_in_traffic(dut, 8, fast=False)
+
+
+@cocotb.test()
+async def reset_at_line_rate(dut):
+    """Reset while R and W move at one beat a cycle, a flit in the first cycle after."""
+    await resets_in_traffic(dut, 18, fast=True)
 
 
 @cocotb.test()
@@ -780,19 +832,140 @@ async def buffers_full(dut):
     await drain(bench)
 
 
+def line_rate(bench):
+    bench.ready_prob = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    bench.resp_prob = 1.0
+    bench.take_policy = "all"
+    bench.flit_gap = (1, 1)
+    bench.r_delay = (1, 4)
+
+
+async def offer(bench, write, count, **kwargs):
+    issued = 0
+    while issued < count:
+        tags = bench.wtags if write else bench.rtags
+        if tags and len(bench.ctrl_q) < 8:
+            bench.random_txn(write, **kwargs)
+            issued += 1
+        else:
+            await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def line_rate_reads(dut):
+    """Every size and burst type read back to back: RREADY stays high."""
+    bench = await start(dut, 13, limit=80000)
+    line_rate(bench)
+    await offer(bench, 0, 600, ids=range(8), errors=False)
+    await drain(bench)
+    assert bench.r_stalls == 0, f"RREADY low for {bench.r_stalls} cycles with RVALID high"
+
+
+@cocotb.test()
+async def line_rate_writes(dut):
+    """64-byte beats leave one a cycle once a burst's data is in the buffer."""
+    bench = await start(dut, 14, limit=80000)
+    line_rate(bench)
+    for strobe in ("all", "range", "bits"):
+        bench.w_cycles = []
+        beats = 0
+        for n in range(64):
+            length = bench.rng.randint(0, 3)
+            while not bench.wtags:
+                await RisingEdge(dut.clk)
+            bench.new_txn(1, 0x4000 + 0x100 * n, length, 6, INCR, n % 4, strobe=strobe)
+            beats += length + 1
+        await drain(bench)
+        span = bench.w_cycles[-1] - bench.w_cycles[0] + 1
+        dut._log.info("W beats with %s strobes: %d beats in %d cycles", strobe, beats, span)
+        if strobe != "bits":
+            assert span <= beats + 8, (strobe, beats, span)
+
+
+@cocotb.test()
+async def line_rate_backpressure(dut):
+    """Line-rate traffic of every size and burst type with random stalls everywhere."""
+    bench = await start(dut, 15, limit=150000)
+    line_rate(bench)
+    bench.take_policy = "bursty"
+    bench.ready_prob = {"aw": 0.85, "w": 0.85, "ar": 0.85}
+    bench.resp_prob = 0.85
+    issued = 0
+    while issued < 1500:
+        write = bench.rng.getrandbits(1)
+        tags = bench.wtags if write else bench.rtags
+        if tags and len(bench.ctrl_q) < 12:
+            bench.random_txn(write, ids=range(8))
+            issued += 1
+        else:
+            await RisingEdge(dut.clk)
+    await drain(bench, limit=60000)
+
+
+@cocotb.test()
+async def flush_between_descriptor_and_data(dut):
+    """The packer has an R descriptor but none of its data when the link is lost."""
+    bench = await start(dut, 16, limit=60000)
+    line_rate(bench)
+    bench.take_policy = "hold_after_rdesc"
+    for n in range(6):
+        bench.new_txn(0, 0x2000 + 0x100 * n, 3, 6, INCR, n % 2)
+        bench.new_txn(1, 0x3000 + 0x100 * n, 3, 6, INCR, n % 2, strobe="all")
+    while not bench.holding:
+        await RisingEdge(dut.clk)
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.am_rsp_count.value) > 0
+    await flush_and_relink(bench)
+    # nothing of the old link is offered, and the new stream starts at a descriptor
+    assert int(dut.am_rsp_count.value) == 0
+    await FallingEdge(dut.clk)
+    bench.holding = False
+    bench.take_policy = "all"
+    for n in range(8):
+        bench.new_txn(0, 0x5000 + 0x100 * n, 3, 6, INCR, n % 3)
+    await drain(bench)
+    assert bench.done_reads == 8
+
+
+@cocotb.test()
+async def flush_mid_burst(dut):
+    """Link lost with W beats of a burst half sent and R beats of a burst half received."""
+    bench = await start(dut, 17, limit=60000)
+    line_rate(bench)
+    bench.ready_prob = {"aw": 1.0, "w": 0.5, "ar": 1.0}
+    bench.resp_prob = 0.5
+    for round_index in range(6):
+        for n in range(4):
+            bench.new_txn(1, 0x1000 + 0x100 * n, 3, 6, INCR, n, strobe="all")
+            bench.new_txn(0, 0x2000 + 0x100 * n, 3, 6, INCR, n)
+        while len(bench.w_beats) != 2 or not any(len(t.rresp) == 2 for t in bench.rtxn.values()
+                                                 if getattr(t, "rresp", None)):
+            await RisingEdge(dut.clk)
+        await flush_and_relink(bench)
+        await FallingEdge(dut.clk)
+    bench.ready_prob = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    bench.resp_prob = 1.0
+    for n in range(8):
+        bench.new_txn(1, 0x6000 + 0x100 * n, 3, 6, INCR, n % 3, strobe="all")
+        bench.new_txn(0, 0x7000 + 0x100 * n, 3, 6, INCR, n % 3)
+    await drain(bench)
+
+
 @cocotb.test()
 async def throughput(dut):
-    """Sustained 256-byte writes, then reads, with no backpressure."""
+    """Sustained 256-byte writes, then reads, with no backpressure: one beat a cycle."""
     bench = await start(dut, 10)
     bench.ready_prob = {"aw": 1.0, "w": 1.0, "ar": 1.0}
     bench.resp_prob = 1.0
     bench.take_policy = "all"
     bench.flit_gap = (1, 1)
     results = {}
+    count = 128
     for write in (1, 0):
-        count = 128
-        first = bench.cycle
         slots_before = (bench.resp_slots, bench.data_slot_count)
+        bench.r_cycles, bench.w_cycles, bench.rsp_cycles = [], [], []
         done = 0
         while done < count:
             tags = bench.wtags if write else bench.rtags
@@ -802,14 +975,23 @@ async def throughput(dut):
             else:
                 await RisingEdge(dut.clk)
         await drain(bench)
-        results["write" if write else "read"] = (bench.cycle - first - 40) / count
+        name = "write" if write else "read"
+        if write:
+            # first W beat to the last one
+            results[name] = (bench.w_cycles[-1] - bench.w_cycles[0] + 1) / count
+        else:
+            # R beats taken, and response slots handed to the packer
+            results[name] = (bench.r_cycles[-1] - bench.r_cycles[0] + 1) / count
+            results["read_out"] = (bench.rsp_cycles[-1] - bench.rsp_cycles[0] + 1) / count
         descriptors = (bench.resp_slots - slots_before[0]) - (bench.data_slot_count - slots_before[1])
-        results["desc_" + ("write" if write else "read")] = descriptors / count
-    dut._log.info("cycles per 256-byte transfer: write %.2f read %.2f", results["write"],
-                  results["read"])
-    dut._log.info("descriptor slots per transfer: write %.2f read %.2f",
-                  results["desc_write"], results["desc_read"])
-    assert results["write"] <= 8.0 and results["read"] <= 8.0, results
+        results["desc_" + name] = descriptors / count
+    dut._log.info("cycles per 256-byte transfer: write %.2f, read %.2f in and %.2f out",
+                  results["write"], results["read"], results["read_out"])
+    dut._log.info("descriptor slots per transfer: write %.2f read %.2f, R stalls %d",
+                  results["desc_write"], results["desc_read"], bench.r_stalls)
+    # 21.3 GB/s is 64 bytes a cycle, four cycles per 256 bytes
+    for name in ("write", "read", "read_out"):
+        assert results[name] <= 4.0 + 8 / count, results
 
 
 def test_axi_master():
