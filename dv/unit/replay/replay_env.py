@@ -49,8 +49,9 @@ def header_of(content):
     }
 
 
-def slot_classes(content, seq):
-    """Slot class of every slot of an accepted flit, from the run map."""
+def slot_classes(content, seq, owed=0):
+    """Slot classes of an accepted flit from the run map, and the R data slots still owed
+    by the last R descriptor after it (response stream parse)."""
     hdr = header_of(content)
     used = 14 if (hdr["det"] or seq % 4 == 0) else 15
     classes = []
@@ -71,14 +72,20 @@ def slot_classes(content, seq):
             classes.append(SC_IDLE)
         elif run == 1:
             control = slot & 0xF
-            classes.append(control if control in (1, 2, 3, 4) else SC_IDLE)
+            classes.append(control if control in (1, 2) else SC_IDLE)
         elif run == 2:
             classes.append(SC_WDATA)
         elif run == 3:
-            classes.append(SC_RDATA)
+            if owed:
+                classes.append(SC_RDATA)
+                owed -= 1
+            else:
+                control = slot & 0xF
+                classes.append(control if control in (3, 4) else SC_IDLE)
+                owed = field(slot, 116, 6) if control == 4 else 0
         else:
             classes.append(8 + run - 4)
-    return classes
+    return classes, owed
 
 
 def pack_classes(classes):
@@ -184,6 +191,7 @@ class Side:
         self.seq_hold = False
         self.next_time = self.env.cycle + self.rng.randint(20, self.time_period)
         self.delivered = 0
+        self.rsp_owed = 0
         self.pending_time = deque()
 
     def tm(self, cycle):
@@ -298,7 +306,8 @@ class Side:
             f"{self.name}: flit {flit.index} accepted with wrong slots (lost, duplicated or "
             f"reordered)")
         types = self.h["rx_flit_types"].value.to_unsigned()
-        assert types == pack_classes(slot_classes(flit.content, seq)), (
+        classes, self.rsp_owed = slot_classes(flit.content, seq, self.rsp_owed)
+        assert types == pack_classes(classes), (
             f"{self.name}: slot classes of flit {flit.index}")
         hdr = header_of(flit.content)
         has_cr = bool((st >> ST_RX_CR) & 1)
