@@ -134,7 +134,7 @@ Storage                               Size             Implementation
 replay RAM                            64 x 2048 bits   ``abd_ram_sp``, eight
                                                        64 x 256 macros
 release times of stored flits         64 x 32 bits     flops
-hand-over slots                       2 x 2,095 bits   flops
+hand-over slots                       2 x 2,093 bits   flops
 CRC partials of the last hand-over    256 bits         flops
 output register                       1024 bits        flops
 rxcheck stages and outputs            about 4,400      flops
