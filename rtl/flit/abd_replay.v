@@ -4,7 +4,10 @@
 // current ack, nak, nak id and late bit, then a CRC-32 per half. When there is nothing else to
 // send a null flit goes out, so the beat stream has no gaps while the link is active.
 `include "abd_defines.vh"
-module abd_replay (
+module abd_replay #(
+    parameter integer DEPTH  = `ABD_REPLAY_DEPTH,
+    parameter integer ADDR_W = `ABD_REPLAY_AW
+) (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       ls_active,
@@ -45,8 +48,6 @@ module abd_replay (
 );
 
   localparam integer SEQ_W = `ABD_SEQ_W;
-  localparam integer ADDR_W = `ABD_REPLAY_AW;
-  localparam integer DEPTH = `ABD_REPLAY_DEPTH;
   localparam integer CONTENT_W = `ABD_CONTENT_W;
   localparam integer HALF_W = 992;
   localparam integer DEADLINE_W = `ABD_DEADLINE_W;

@@ -6,7 +6,10 @@
 // waits on the RAM. A message released after its deadline, or flagged late by the sender, goes
 // out with m_det_late set.
 `include "abd_defines.vh"
-module abd_det_release (
+module abd_det_release #(
+    parameter integer DEPTH = `ABD_REL_DEPTH,
+    parameter integer AW    = 5
+) (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     ls_flush,
@@ -33,8 +36,6 @@ module abd_det_release (
   localparam integer LW = `ABD_LAUNCH_W;
   localparam integer DW = `ABD_DEADLINE_W;
   localparam integer EW = MW + DW + 1;
-  localparam integer DEPTH = `ABD_REL_DEPTH;
-  localparam integer AW = 5;
   localparam integer SPAN_W = 14;
   localparam integer SLACK_W = 17;
   localparam integer CYC_W = 12;

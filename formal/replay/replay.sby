@@ -1,0 +1,32 @@
+# Replay unit and rxcheck through a lossy channel, 4-flit buffer, BMC
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . abd_defines.vh abd_ram_sp.v abd_crc32_fold.v abd_replay.v abd_rxcheck.v abd_replay_fv.sv --top abd_replay_fv
+prep -top abd_replay_fv
+flatten
+memory_map
+opt -full
+setundef -zero -init w:u_replay.* w:u_rxcheck.* w:chan_data_reg
+splitcells
+opt -full
+opt_clean
+
+[files]
+../../rtl/abd_defines.vh
+../../rtl/common/abd_ram_sp.v
+../../rtl/flit/abd_replay.v
+../../rtl/flit/abd_rxcheck.v
+abd_crc32_fold.v
+abd_replay_fv.sv

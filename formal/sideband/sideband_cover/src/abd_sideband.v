@@ -1,0 +1,352 @@
+// Sideband channel: frames, message arbitration and the remote register window
+// Four sources share the transmit line in fixed priority (training reply,
+// training request, register reply, register request). Training messages go
+// to and from the ltsm unchanged. The register window keeps one request in
+// flight with a one-bit tag, and the responder keeps the last tag and reply so
+// that a resent request is answered from the store and never run twice.
+`include "abd_defines.vh"
+`include "link/abd_sb_msg.vh"
+module abd_sideband (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    // pins
+    output wire                   sb_tx,
+    input  wire                   sb_rx,
+    input  wire [            7:0] cfg_sb_bit_time,
+    // remote register window, local requests to the far die
+    input  wire                   rg_rw_req_valid,
+    output wire                   sb_rw_req_ready,
+    input  wire                   rg_rw_req_write,
+    input  wire [`ABD_APB_AW-1:0] rg_rw_req_addr,
+    input  wire [`ABD_APB_DW-1:0] rg_rw_req_wdata,
+    output wire                   sb_rw_rsp_valid,
+    output wire [`ABD_APB_DW-1:0] sb_rw_rsp_rdata,
+    output wire                   sb_rw_rsp_err,
+    // register access requested by the far die
+    output wire                   sb_ra_req_valid,
+    output wire                   sb_ra_req_write,
+    output wire [`ABD_APB_AW-1:0] sb_ra_req_addr,
+    output wire [`ABD_APB_DW-1:0] sb_ra_req_wdata,
+    input  wire                   rg_ra_rsp_valid,
+    input  wire [`ABD_APB_DW-1:0] rg_ra_rsp_rdata,
+    input  wire                   rg_ra_rsp_err,
+    // training messages from and to the ltsm
+    input  wire                   lt_req_valid,
+    input  wire [           63:0] lt_req_msg,
+    output wire                   sb_lt_req_ready,
+    output wire                   sb_lt_req_done,
+    input  wire                   lt_rsp_valid,
+    input  wire [           63:0] lt_rsp_msg,
+    output wire                   sb_lt_rsp_ready,
+    output wire                   sb_lt_rsp_done,
+    input  wire                   lt_open,
+    input  wire                   lt_restart,
+    output wire                   sb_msg_valid,
+    output wire [           63:0] sb_msg,
+    output wire                   sb_tick,
+    output wire                   ev_sb_err
+);
+
+  localparam [7:0] MIN_BIT_TIME = 8'd2;
+  localparam [8:0] RESEND_TICKS = 9'd256;
+  localparam [2:0] RW_TRIES = 3'd5;
+
+  // Transmit sources in priority order
+  localparam integer SRC_LT_RSP = 0;
+  localparam integer SRC_LT_REQ = 1;
+  localparam integer SRC_RW_RSP = 2;
+  localparam integer SRC_RW_REQ = 3;
+  localparam integer SOURCES = 4;
+
+  // Bit time and tick
+  reg [7:0] bit_time_reg;
+  reg [7:0] tick_count_reg;
+  reg       tick_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bit_time_reg   <= 8'd4;
+      tick_count_reg <= 8'd0;
+      tick_reg       <= 1'b0;
+    end else begin
+      bit_time_reg <= (cfg_sb_bit_time < MIN_BIT_TIME) ? MIN_BIT_TIME : cfg_sb_bit_time;
+      tick_reg     <= 1'b0;
+      if (tick_count_reg >= bit_time_reg - 8'd1) begin
+        tick_count_reg <= 8'd0;
+        tick_reg       <= 1'b1;
+      end else begin
+        tick_count_reg <= tick_count_reg + 8'd1;
+      end
+    end
+  end
+
+  assign sb_tick = rst_n && tick_reg;
+
+  // Frame layer
+  wire        tx_valid;
+  wire        tx_ready;
+  wire [63:0] tx_data;
+  wire        tx_done;
+  wire        rx_valid;
+  wire [63:0] rx_data;
+  wire        rx_error;
+
+  abd_sideband_tx u_tx (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bit_time(bit_time_reg),
+      .s_valid (tx_valid),
+      .s_ready (tx_ready),
+      .s_data  (tx_data),
+      .done    (tx_done),
+      .sb_tx   (sb_tx)
+  );
+
+  abd_sideband_rx u_rx (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bit_time(bit_time_reg),
+      .sb_rx   (sb_rx),
+      .m_valid (rx_valid),
+      .m_data  (rx_data),
+      .error   (rx_error)
+  );
+
+  // Register window state, declared ahead of the arbiter
+  reg                    rq_busy_reg;
+  reg                    rq_write_reg;
+  reg  [`ABD_APB_AW-1:0] rq_addr_reg;
+  reg  [`ABD_APB_DW-1:0] rq_wdata_reg;
+  reg                    rq_tag_reg;
+  reg                    rq_queued_reg;
+  reg                    rq_sent_reg;
+  reg  [            8:0] rq_timer_reg;
+  reg  [            2:0] rq_tries_reg;
+  reg                    rq_rsp_valid_reg;
+  reg  [`ABD_APB_DW-1:0] rq_rsp_rdata_reg;
+  reg                    rq_rsp_err_reg;
+
+  reg                    rs_store_valid_reg;
+  reg                    rs_tag_reg;
+  reg                    rs_pending_reg;
+  reg                    rs_err_reg;
+  reg  [`ABD_APB_DW-1:0] rs_rdata_reg;
+  reg                    rs_queued_reg;
+  reg                    ra_valid_reg;
+  reg                    ra_write_reg;
+  reg  [`ABD_APB_AW-1:0] ra_addr_reg;
+  reg  [`ABD_APB_DW-1:0] ra_wdata_reg;
+
+  // Arbiter
+  reg  [    SOURCES-1:0] inflight_reg;
+  wire                   line_busy = |inflight_reg;
+  wire [    SOURCES-1:0] offer;
+  wire [    SOURCES-1:0] grant;
+  wire [           63:0] rw_req_msg;
+  wire [           63:0] rw_rsp_msg;
+
+  assign rw_req_msg = {
+    `ABD_SBM_RW_REQ, rq_tag_reg, 10'd0, rq_write_reg, 4'd0, rq_addr_reg, rq_wdata_reg
+  };
+  assign rw_rsp_msg = {`ABD_SBM_RW_RSP, rs_tag_reg, 10'd0, rs_err_reg, 16'd0, rs_rdata_reg};
+
+  assign offer[SRC_LT_RSP] = lt_rsp_valid;
+  assign offer[SRC_LT_REQ] = lt_req_valid;
+  assign offer[SRC_RW_RSP] = rs_queued_reg;
+  assign offer[SRC_RW_REQ] = rq_queued_reg && lt_open;
+
+  assign grant[SRC_LT_RSP] = offer[SRC_LT_RSP];
+  assign grant[SRC_LT_REQ] = offer[SRC_LT_REQ] && !offer[SRC_LT_RSP];
+  assign grant[SRC_RW_RSP] = offer[SRC_RW_RSP] && !(|offer[SRC_LT_REQ:SRC_LT_RSP]);
+  assign grant[SRC_RW_REQ] = offer[SRC_RW_REQ] && !(|offer[SRC_RW_RSP:SRC_LT_RSP]);
+
+  assign tx_valid = |offer && !line_busy;
+  assign tx_data = grant[SRC_LT_RSP] ? lt_rsp_msg :
+                   grant[SRC_LT_REQ] ? lt_req_msg :
+                   grant[SRC_RW_RSP] ? rw_rsp_msg : rw_req_msg;
+
+  wire               tx_accept = tx_valid && tx_ready;
+  wire [SOURCES-1:0] accepted = tx_accept ? grant : {SOURCES{1'b0}};
+  wire [SOURCES-1:0] finished = tx_done ? inflight_reg : {SOURCES{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_reg <= {SOURCES{1'b0}};
+    end else if (tx_accept) begin
+      inflight_reg <= grant;
+    end else if (tx_done) begin
+      inflight_reg <= {SOURCES{1'b0}};
+    end
+  end
+
+  assign sb_lt_rsp_ready = accepted[SRC_LT_RSP];
+  assign sb_lt_req_ready = accepted[SRC_LT_REQ];
+  assign sb_lt_rsp_done  = finished[SRC_LT_RSP];
+  assign sb_lt_req_done  = finished[SRC_LT_REQ];
+
+  // Receive dispatch
+  wire [3:0] rx_type = rx_data[`ABD_SBM_TYPE];
+  wire       rx_tag = rx_data[`ABD_SBM_TAG];
+  wire       rx_rw_req = rx_valid && (rx_type == `ABD_SBM_RW_REQ);
+  wire       rx_rw_rsp = rx_valid && (rx_type == `ABD_SBM_RW_RSP);
+  wire       rx_sbinit = rx_valid && (rx_type == `ABD_SBM_SBINIT_REQ);
+  wire       rx_train = rx_valid && (rx_type != 4'h0) && (rx_type <= `ABD_SBM_ALN_RSP);
+  wire       rx_error_msg = rx_valid && (rx_type == `ABD_SBM_ERROR);
+  wire       rx_unknown = rx_valid && !rx_train && !rx_error_msg && !rx_rw_req && !rx_rw_rsp;
+  reg        err_reg;
+
+  assign sb_msg_valid = rx_train || rx_error_msg;
+  assign sb_msg       = rx_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_reg <= 1'b0;
+    end else begin
+      err_reg <= rx_error || rx_unknown;
+    end
+  end
+
+  assign ev_sb_err = rst_n && err_reg;
+
+  // Either die entering SBINIT restarts the register window on both dies
+  wire restart = lt_restart || rx_sbinit;
+
+  // Register requester
+  wire rq_accept = rg_rw_req_valid && sb_rw_req_ready;
+  wire rq_match = rx_rw_rsp && rq_busy_reg && rq_sent_reg && (rx_tag == rq_tag_reg);
+  wire rq_waiting = rq_busy_reg && !inflight_reg[SRC_RW_REQ];
+  wire rq_timeout = rq_waiting && sb_tick && (rq_timer_reg == RESEND_TICKS - 9'd1);
+
+  assign sb_rw_req_ready = rst_n && !rq_busy_reg && !inflight_reg[SRC_RW_REQ];
+  assign sb_rw_rsp_valid = rst_n && rq_rsp_valid_reg;
+  assign sb_rw_rsp_rdata = rq_rsp_rdata_reg;
+  assign sb_rw_rsp_err   = rq_rsp_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_busy_reg      <= 1'b0;
+      rq_write_reg     <= 1'b0;
+      rq_addr_reg      <= {`ABD_APB_AW{1'b0}};
+      rq_wdata_reg     <= {`ABD_APB_DW{1'b0}};
+      rq_tag_reg       <= 1'b0;
+      rq_queued_reg    <= 1'b0;
+      rq_sent_reg      <= 1'b0;
+      rq_timer_reg     <= 9'd0;
+      rq_tries_reg     <= 3'd0;
+      rq_rsp_valid_reg <= 1'b0;
+      rq_rsp_rdata_reg <= {`ABD_APB_DW{1'b0}};
+      rq_rsp_err_reg   <= 1'b0;
+    end else begin
+      rq_rsp_valid_reg <= 1'b0;
+
+      if (accepted[SRC_RW_REQ]) begin
+        rq_queued_reg <= 1'b0;
+      end
+      if (finished[SRC_RW_REQ]) begin
+        rq_sent_reg  <= 1'b1;
+        rq_timer_reg <= 9'd0;
+      end else if (rq_waiting && sb_tick) begin
+        rq_timer_reg <= rq_timeout ? 9'd0 : rq_timer_reg + 9'd1;
+      end
+
+      if (rq_accept) begin
+        rq_busy_reg   <= 1'b1;
+        rq_write_reg  <= rg_rw_req_write;
+        rq_addr_reg   <= rg_rw_req_addr;
+        rq_wdata_reg  <= rg_rw_req_wdata;
+        rq_tag_reg    <= !rq_tag_reg;
+        rq_queued_reg <= 1'b1;
+        rq_sent_reg   <= 1'b0;
+        rq_timer_reg  <= 9'd0;
+        rq_tries_reg  <= 3'd1;
+      end else if (restart) begin
+        // A request that may have run on the far die ends with an error
+        rq_tag_reg <= 1'b0;
+        if (rq_busy_reg && (rq_sent_reg || inflight_reg[SRC_RW_REQ])) begin
+          rq_busy_reg      <= 1'b0;
+          rq_queued_reg    <= 1'b0;
+          rq_rsp_valid_reg <= 1'b1;
+          rq_rsp_rdata_reg <= {`ABD_APB_DW{1'b0}};
+          rq_rsp_err_reg   <= 1'b1;
+        end
+      end else if (rq_match) begin
+        rq_busy_reg      <= 1'b0;
+        rq_queued_reg    <= 1'b0;
+        rq_rsp_valid_reg <= 1'b1;
+        rq_rsp_rdata_reg <= rx_data[`ABD_SBM_DATA];
+        rq_rsp_err_reg   <= rx_data[`ABD_SBM_FLAG];
+      end else if (rq_timeout) begin
+        if (rq_tries_reg == RW_TRIES) begin
+          rq_busy_reg      <= 1'b0;
+          rq_queued_reg    <= 1'b0;
+          rq_rsp_valid_reg <= 1'b1;
+          rq_rsp_rdata_reg <= {`ABD_APB_DW{1'b0}};
+          rq_rsp_err_reg   <= 1'b1;
+        end else begin
+          rq_tries_reg  <= rq_tries_reg + 3'd1;
+          rq_queued_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register responder
+  // Requests are served only while our own session is open, so that a resend
+  // from before our SBINIT cannot run a second time on a store we emptied.
+  wire rs_repeat = rs_store_valid_reg && (rx_tag == rs_tag_reg);
+  wire rs_serve = rx_rw_req && lt_open && !rs_pending_reg && !restart;
+  wire rs_run = rs_serve && !rs_repeat;
+  wire rs_resend = rs_serve && rs_repeat;
+
+  assign sb_ra_req_valid = rst_n && ra_valid_reg;
+  assign sb_ra_req_write = ra_write_reg;
+  assign sb_ra_req_addr  = ra_addr_reg;
+  assign sb_ra_req_wdata = ra_wdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rs_store_valid_reg <= 1'b0;
+      rs_tag_reg         <= 1'b0;
+      rs_pending_reg     <= 1'b0;
+      rs_err_reg         <= 1'b0;
+      rs_rdata_reg       <= {`ABD_APB_DW{1'b0}};
+      rs_queued_reg      <= 1'b0;
+      ra_valid_reg       <= 1'b0;
+      ra_write_reg       <= 1'b0;
+      ra_addr_reg        <= {`ABD_APB_AW{1'b0}};
+      ra_wdata_reg       <= {`ABD_APB_DW{1'b0}};
+    end else begin
+      ra_valid_reg <= 1'b0;
+
+      if (accepted[SRC_RW_RSP]) begin
+        rs_queued_reg <= 1'b0;
+      end
+
+      // A local access still running when the store is cleared finishes, and
+      // its reply is dropped.
+      if (rg_ra_rsp_valid && rs_pending_reg) begin
+        rs_pending_reg <= 1'b0;
+        rs_err_reg     <= rg_ra_rsp_err;
+        rs_rdata_reg   <= rg_ra_rsp_rdata;
+        rs_queued_reg  <= rs_store_valid_reg && !restart;
+      end
+
+      if (restart) begin
+        rs_store_valid_reg <= 1'b0;
+        rs_queued_reg      <= 1'b0;
+      end else if (rs_run) begin
+        rs_store_valid_reg <= 1'b1;
+        rs_tag_reg         <= rx_tag;
+        rs_pending_reg     <= 1'b1;
+        rs_queued_reg      <= 1'b0;
+        ra_valid_reg       <= 1'b1;
+        ra_write_reg       <= rx_data[`ABD_SBM_FLAG];
+        ra_addr_reg        <= rx_data[`ABD_SBM_ADDR];
+        ra_wdata_reg       <= rx_data[`ABD_SBM_DATA];
+      end else if (rs_resend) begin
+        rs_queued_reg <= 1'b1;
+      end
+    end
+  end
+
+endmodule

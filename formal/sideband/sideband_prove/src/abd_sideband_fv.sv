@@ -1,0 +1,247 @@
+// Register responder of the sideband against a far requester model. The harness follows the
+// last request received and whether it has run, and checks that no copy of it runs again.
+//
+// Abstractions:
+// * The frame layer is replaced (abd_sideband_frames.v). A received message is any message in
+//   any cycle, within the rules below, and the transmit side takes and finishes frames at will,
+//   one at a time.
+// * The far requester is a model. It sends copies of its current request or of the last one
+//   delivered, any number of times, never in two cycles running. A new request toggles the tag. When the far die enters
+//   SBINIT, or handles our SBINIT request, its tag restarts at 0 with a new request.
+// * The line keeps order: an SBINIT request of the far die comes after every copy it sent
+//   before, and the far die sends no register request until one SBINIT request of its own has
+//   arrived. After we enter SBINIT, our session reopens only once the far die has handled our
+//   SBINIT request, and no copy sent before that arrives while the session is open.
+`include "abd_defines.vh"
+`include "link/abd_sb_msg.vh"
+module abd_sideband_fv (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        far_new,
+    input logic        far_enter_sbinit,
+    input logic        far_open,
+    input logic        far_handle_ours,
+    input logic        send_current,
+    input logic        lt_restart,
+    input logic        lt_open,
+    input logic        rg_rw_req_valid,
+    input logic        rg_ra_rsp_valid,
+    input logic        lt_req_valid,
+    input logic        lt_rsp_valid,
+    input logic [63:0] lt_req_msg,
+    input logic [63:0] lt_rsp_msg
+);
+
+  logic init = 1'b1;
+  always_ff @(posedge clk) init <= 1'b0;
+  always_comb if (init) assume (!rst_n);
+
+  wire sb_ra_req_valid;
+
+  abd_sideband u_sb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sb_tx          (),
+      .sb_rx          (1'b1),
+      .cfg_sb_bit_time(8'd4),
+      .rg_rw_req_valid(rg_rw_req_valid),
+      .sb_rw_req_ready(),
+      .rg_rw_req_write(1'b0),
+      .rg_rw_req_addr ('0),
+      .rg_rw_req_wdata('0),
+      .sb_rw_rsp_valid(),
+      .sb_rw_rsp_rdata(),
+      .sb_rw_rsp_err  (),
+      .sb_ra_req_valid(sb_ra_req_valid),
+      .sb_ra_req_write(),
+      .sb_ra_req_addr (),
+      .sb_ra_req_wdata(),
+      .rg_ra_rsp_valid(rg_ra_rsp_valid),
+      .rg_ra_rsp_rdata('0),
+      .rg_ra_rsp_err  (1'b0),
+      .lt_req_valid   (lt_req_valid),
+      .lt_req_msg     (lt_req_msg),
+      .sb_lt_req_ready(),
+      .sb_lt_req_done (),
+      .lt_rsp_valid   (lt_rsp_valid),
+      .lt_rsp_msg     (lt_rsp_msg),
+      .sb_lt_rsp_ready(),
+      .sb_lt_rsp_done (),
+      .lt_open        (lt_open),
+      .lt_restart     (lt_restart),
+      .sb_msg_valid   (),
+      .sb_msg         (),
+      .sb_tick        (),
+      .ev_sb_err      ()
+  );
+
+  // Frame layer choices
+  wire        rx_valid = u_sb.rx_valid;
+  wire [63:0] rx_data = u_sb.rx_data;
+  wire [ 3:0] rx_type = rx_data[`ABD_SBM_TYPE];
+  wire        rx_tag = rx_data[`ABD_SBM_TAG];
+  wire        rx_request = rx_valid && rx_type == `ABD_SBM_RW_REQ;
+  wire        rx_sbinit = rx_valid && rx_type == `ABD_SBM_SBINIT_REQ;
+
+  logic tx_busy;
+  always_ff @(posedge clk) begin
+    if (!rst_n) tx_busy <= 1'b0;
+    else if (u_sb.tx_valid && u_sb.tx_ready) tx_busy <= 1'b1;
+    else if (u_sb.tx_done) tx_busy <= 1'b0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!u_sb.tx_ready || !tx_busy);
+      assume (!u_sb.tx_done || tx_busy);
+    end
+  end
+
+  // Far requester
+  logic current_tag;
+  logic current_sent;
+  logic last_valid;
+  logic last_tag;
+  logic last_ran;
+  logic last_stale;
+  logic far_in_sbinit;
+  logic far_sbinit_seen;
+  logic ours_pending;
+  logic ours_handled;
+  logic rx_valid_q;
+
+  wire sent_tag = send_current ? current_tag : last_tag;
+
+  always_ff @(posedge clk) rx_valid_q <= rst_n && rx_valid;
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!(rx_valid && rx_valid_q));
+      assume (!(far_new && far_enter_sbinit) && !(far_new && far_handle_ours));
+      assume (!(far_enter_sbinit && far_handle_ours));
+      assume (!far_new || !far_in_sbinit);
+      assume (!far_open || (far_in_sbinit && far_sbinit_seen));
+      assume (!far_handle_ours || (ours_pending && !ours_handled));
+      assume (!rx_sbinit || far_in_sbinit);
+      if (rx_request) begin
+        assume (rx_tag == sent_tag);
+        assume (send_current ? !far_in_sbinit : last_valid);
+        assume (send_current || !lt_open || !last_stale);
+        assume (!far_new && !far_enter_sbinit && !far_handle_ours);
+      end
+      assume (!lt_restart || !lt_open);
+      assume (!lt_open || !ours_pending || ours_handled);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_tag     <= 1'b1;
+      current_sent    <= 1'b0;
+      last_valid      <= 1'b0;
+      last_tag        <= 1'b0;
+      last_ran        <= 1'b0;
+      last_stale      <= 1'b0;
+      far_in_sbinit   <= 1'b1;
+      far_sbinit_seen <= 1'b0;
+      ours_pending    <= 1'b1;
+      ours_handled    <= 1'b0;
+    end else begin
+      if (far_new) begin
+        current_tag  <= !current_tag;
+        current_sent <= 1'b0;
+      end
+      if (far_enter_sbinit || far_handle_ours) begin
+        current_tag  <= 1'b0;
+        current_sent <= 1'b0;
+      end
+      if (far_enter_sbinit) begin
+        far_in_sbinit   <= 1'b1;
+        far_sbinit_seen <= 1'b0;
+      end else if (far_open) begin
+        far_in_sbinit <= 1'b0;
+      end
+      if (rx_sbinit) begin
+        far_sbinit_seen <= 1'b1;
+      end
+      if (far_handle_ours) begin
+        ours_handled <= 1'b1;
+      end
+      if (lt_restart) begin
+        ours_pending <= 1'b1;
+        ours_handled <= 1'b0;
+      end else if (lt_open) begin
+        ours_pending <= 1'b0;
+      end
+
+      // The copy just received is the last request from now on
+      if (rx_request && send_current) begin
+        current_sent <= 1'b1;
+        last_valid   <= 1'b1;
+        last_tag     <= current_tag;
+        if (!current_sent) begin
+          last_ran   <= 1'b0;
+          last_stale <= 1'b0;
+        end
+      end
+      if (sb_ra_req_valid) begin
+        last_ran <= 1'b1;
+      end
+      if (rx_sbinit || far_handle_ours) begin
+        last_stale <= 1'b1;
+      end
+    end
+  end
+
+  // Local register access answered once, one or more cycles later
+  logic access_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) access_open <= 1'b0;
+    else if (sb_ra_req_valid) access_open <= 1'b1;
+    else if (rg_ra_rsp_valid) access_open <= 1'b0;
+  end
+  always_comb if (rst_n) assume (!rg_ra_rsp_valid || access_open);
+
+  // A request never runs twice
+  always_comb begin
+    if (!init && rst_n && sb_ra_req_valid) begin
+      assert (!last_ran);
+    end
+  end
+
+  // Why not: a request that ran is in the store, or its copies can no longer arrive
+  always_comb begin
+    if (!init && rst_n && last_valid && last_ran) begin
+      assert ((u_sb.rs_store_valid_reg && u_sb.rs_tag_reg == last_tag) || last_stale ||
+              (ours_pending && !ours_handled));
+    end
+    if (!init && rst_n && current_sent) begin
+      assert (last_valid && last_tag == current_tag && !last_stale && !far_in_sbinit);
+    end
+    if (!init && rst_n && sb_ra_req_valid) begin
+      assert (u_sb.rs_store_valid_reg && u_sb.rs_tag_reg == last_tag || last_stale ||
+              (ours_pending && !ours_handled));
+      assert (last_valid && !rx_valid);
+    end
+  end
+
+  // A run after an earlier run and a restart in between
+  logic ran_before;
+  logic restarted;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ran_before <= 1'b0;
+      restarted  <= 1'b0;
+    end else begin
+      if (sb_ra_req_valid) ran_before <= 1'b1;
+      if (u_sb.restart && ran_before) restarted <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!init && rst_n) begin
+      cover (sb_ra_req_valid && restarted);
+    end
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+# Slave-side tag table, 4 tags and 2-bit IDs, k-induction
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang abd_axi_slave_tags.v abd_axi_slave_tags_fv.sv --top abd_axi_slave_tags_fv
+prep -top abd_axi_slave_tags_fv
+
+[files]
+../../rtl/axi/abd_axi_slave_tags.v
+abd_axi_slave_tags_fv.sv
