@@ -2,6 +2,7 @@
 SHELL  := /bin/bash
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
+FORMAL_JOBS ?= 4
 export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt
@@ -51,8 +52,11 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
-coverage formal:
+coverage:
 	@echo "$@: not built yet, see README known issues"; exit 1
+
+formal:
+	$(MAKE) -C formal -j $(FORMAL_JOBS)
 
 clean:
 	rm -rf build

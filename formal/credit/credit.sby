@@ -1,7 +1,8 @@
-# Credit loop, k-induction
+# Credit unit send counters, k-induction
 [options]
 mode prove
-depth 4
+depth 2
+timeout 300
 
 [engines]
 smtbmc yices

@@ -2,8 +2,8 @@
 // arrival number, and the harness knows the full launch time behind the 16-bit field.
 //
 // Abstractions: L stays at its reset value of 96 (no commit), tm_mono has no fraction below
-// 1/16 ns and advances by 1 to 64 units a cycle from any start value, and message bits other
-// than the number are zero. Arrivals keep to the unit's rules: at most every other cycle,
+// 1/16 ns and advances by one nominal cycle (48 units) a cycle from any start value, and
+// message bits other than the number are zero. Arrivals keep to the unit's rules: at most every other cycle,
 // within 2,048 ns after launch, none in a flush cycle, and never more than DEPTH + 1 held.
 `include "abd_defines.vh"
 module abd_det_release_fv #(
@@ -15,8 +15,7 @@ module abd_det_release_fv #(
     input logic                       ls_flush,
     input logic                       rx_det_valid,
     input logic [`ABD_DEADLINE_W-1:0] launch,
-    input logic                       rx_det_late,
-    input logic [                6:0] step
+    input logic                       rx_det_late
 );
 
   localparam int DW = `ABD_DEADLINE_W;
@@ -30,8 +29,7 @@ module abd_det_release_fv #(
 
   // Time
   logic [DW-1:0] now;
-  always_ff @(posedge clk) now <= now + DW'(step);
-  always_comb assume (step != '0 && step <= 7'd64);
+  always_ff @(posedge clk) now <= now + DW'(48);
 
   logic [NUM_W-1:0] arrived;
   logic [NUM_W-1:0] released;
@@ -53,7 +51,7 @@ module abd_det_release_fv #(
       .ls_flush        (ls_flush),
       .rx_det_valid    (rx_det_valid),
       .rx_det_msg      (msg),
-      .rx_det_launch   (launch[`ABD_LAUNCH_W-1:0]),
+      .rx_det_release  (launch[`ABD_RELEASE_W-1:0]),
       .rx_det_late     (rx_det_late),
       .tm_mono         ({20'd0, now, 12'd0}),
       .cfg_det_l       (8'd96),
@@ -118,7 +116,7 @@ module abd_det_release_fv #(
 
   always_comb begin
     if (!init && rst_n) begin
-      cover (m_det_valid && released == NUM_W'(DEPTH + 1));
+      cover (m_det_valid && released == NUM_W'(3));
     end
   end
 

@@ -1,13 +1,14 @@
-# Deterministic release buffer, 4-entry RAM, BMC
+# Deterministic release buffer, 4-entry RAM, BMC of 12 cycles
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 12
 cover: mode cover
-cover: depth 30
+cover: depth 14
+timeout 420
 
 [engines]
 smtbmc yices

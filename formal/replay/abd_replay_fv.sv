@@ -11,6 +11,8 @@
 //   repeated or not at all.
 // * Flit content other than the kind, the number and the deterministic flag is zero.
 // * ls_link_init and ls_flush stay low after reset, ls_active and ls_retrain move freely.
+// * Registers without reset start at zero (see replay.sby), and the replay timeout is any value
+//   from 0 to 12 cycles.
 `include "abd_defines.vh"
 module abd_replay_fv #(
     parameter int DEPTH  = 4,
@@ -178,7 +180,7 @@ module abd_replay_fv #(
       .rx_flit_types  (),
       .rx_det_valid   (),
       .rx_det_msg     (),
-      .rx_det_launch  (),
+      .rx_det_release (),
       .rx_det_late    (),
       .rx_time_valid  (),
       .rx_time_payload(),

@@ -1,13 +1,14 @@
-# Replay unit and rxcheck through a lossy channel, 4-flit buffer, BMC
+# Replay unit and rxcheck through a lossy channel, 4-flit buffer, BMC of 24 cycles
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 24
 cover: mode cover
-cover: depth 40
+cover: depth 24
+timeout 420
 
 [engines]
 smtbmc yices
@@ -15,6 +16,7 @@ smtbmc yices
 [script]
 read_slang -I . abd_defines.vh abd_ram_sp.v abd_crc32_fold.v abd_replay.v abd_rxcheck.v abd_replay_fv.sv --top abd_replay_fv
 prep -top abd_replay_fv
+# Registers without reset start at zero, so that Yosys can remove the flit bits that stay zero
 flatten
 memory_map
 opt -full

@@ -8,6 +8,7 @@ prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 20
+timeout 300
 
 [engines]
 smtbmc yices
