@@ -333,7 +333,8 @@ def run(testcase=None):
         test_dir=here,
         build_name="axi_slave_unit",
         extra_sources=[os.path.join(checkers, "abd_axi_slave_chk.sv"),
-                       os.path.join(checkers, "abd_axi_slave_reorder_chk.sv")],
+                       os.path.join(checkers, "abd_axi_slave_reorder_chk.sv"),
+                       os.path.join(checkers, "abd_axi_slave_tags_prop_chk.sv")],
         testcase=testcase,
     )
 

@@ -308,7 +308,8 @@ def run(testcase=None):
         filelists=["abd_axi_slave.f"],
         test_dir=here,
         build_name="axi_slave_reorder",
-        extra_sources=[os.path.join(root, "rtl", "checkers", "abd_axi_slave_reorder_chk.sv")],
+        extra_sources=[os.path.join(root, "rtl", "checkers", "abd_axi_slave_reorder_chk.sv"),
+                       os.path.join(root, "rtl", "checkers", "abd_axi_slave_tags_prop_chk.sv")],
         testcase=testcase,
     )
 

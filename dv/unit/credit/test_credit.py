@@ -235,5 +235,6 @@ def test_credit():
         filelists=["abd_packer.f"],
         test_dir=HERE,
         build_name="credit_unit",
-        extra_sources=[os.path.join(ROOT, "rtl", "checkers", "abd_credit_chk.sv")],
+        extra_sources=[os.path.join(ROOT, "rtl", "checkers", "abd_credit_chk.sv"),
+                       os.path.join(ROOT, "rtl", "checkers", "abd_credit_prop_chk.sv")],
     )

@@ -521,6 +521,7 @@ def test_det():
         extra_sources=[
             os.path.join(ROOT, "rtl", "checkers", "abd_det_tx_chk.sv"),
             os.path.join(ROOT, "rtl", "checkers", "abd_det_release_chk.sv"),
+            os.path.join(ROOT, "rtl", "checkers", "abd_det_release_prop_chk.sv"),
             os.path.join(HERE, "abd_det_pair_tb.v"),
         ],
         timescale=("1ns", "1fs"),

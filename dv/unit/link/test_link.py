@@ -13,7 +13,7 @@ import sb_model as sb
 
 HERE = os.path.dirname(__file__)
 CHECKERS = [os.path.join(HERE, "..", "..", "..", "rtl", "checkers", name)
-            for name in ("abd_sideband_chk.sv", "abd_ltsm_chk.sv")]
+            for name in ("abd_sideband_chk.sv", "abd_sideband_prop_chk.sv", "abd_ltsm_chk.sv")]
 STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP = 0, 1, 2, 3
 STATE_DESKEW, STATE_ACTIVE, STATE_RETRAIN, STATE_FAILED = 4, 5, 6, 7
 TRAIN_LIMIT = 20000

@@ -15,7 +15,7 @@ from test_link import Die, TRAIN_LIMIT, REPAIR_LIMIT
 HERE = os.path.dirname(__file__)
 RTL = os.path.join(HERE, "..", "..", "..", "rtl")
 CHECKERS = [os.path.join(RTL, "checkers", name)
-            for name in ("abd_sideband_chk.sv", "abd_ltsm_chk.sv")]
+            for name in ("abd_sideband_chk.sv", "abd_sideband_prop_chk.sv", "abd_ltsm_chk.sv")]
 LANE_SOURCES = [os.path.join(RTL, "lane", name)
                 for name in ("abd_lane_tx.v", "abd_deskew.v", "abd_lane_rx.v")]
 WORD_MASK = (1 << 64) - 1

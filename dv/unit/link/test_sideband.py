@@ -12,7 +12,7 @@ import sb_model as sb
 
 HERE = os.path.dirname(__file__)
 CHECKERS = [os.path.join(HERE, "..", "..", "..", "rtl", "checkers", name)
-            for name in ("abd_sideband_chk.sv", "abd_ltsm_chk.sv")]
+            for name in ("abd_sideband_chk.sv", "abd_sideband_prop_chk.sv", "abd_ltsm_chk.sv")]
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 COUNT_ADDR = 0x040
 BAD_ADDR = 0xF00

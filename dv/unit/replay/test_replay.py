@@ -343,6 +343,8 @@ def test_replay():
         build_name="replay_pair",
         extra_sources=[os.path.join(CHECKERS, "abd_replay_chk.sv"),
                        os.path.join(CHECKERS, "abd_rxcheck_chk.sv"),
+                       os.path.join(CHECKERS, "abd_replay_prop_chk.sv"),
+                       os.path.join(CHECKERS, "abd_rxcheck_prop_chk.sv"),
                        os.path.join(HERE, "abd_replay_side.v"),
                        os.path.join(HERE, "abd_replay_tb.v")],
     )

@@ -1,0 +1,42 @@
+// A resent register request never runs twice
+`include "abd_defines.vh"
+`include "link/abd_sb_msg.vh"
+module abd_sideband_prop_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic restart,
+    input logic rx_rw_req,
+    input logic rx_tag,
+    input logic sb_ra_req_valid
+);
+
+  logic ran_valid;
+  logic ran_tag;
+  logic request_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (rx_rw_req) request_tag_q <= rx_tag;
+    if (!rst_n || restart) begin
+      ran_valid <= 1'b0;
+    end else if (sb_ra_req_valid) begin
+      ran_valid <= 1'b1;
+      ran_tag   <= request_tag_q;
+    end
+  end
+
+  // Copies of the request that ran last, with no SBINIT since, are answered and not run
+  a_no_second_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rx_rw_req && ran_valid && rx_tag == ran_tag && !sb_ra_req_valid |=>
+                   !sb_ra_req_valid);
+
+endmodule
+
+bind abd_sideband abd_sideband_prop_chk u_abd_sideband_prop_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .restart        (restart),
+    .rx_rw_req      (rx_rw_req),
+    .rx_tag         (rx_tag),
+    .sb_ra_req_valid(sb_ra_req_valid)
+);
