@@ -354,6 +354,8 @@ Every top-level test passes on the landed tree except
 ``test_lanes_efficiency``, which is kept as an expected failure because the
 payload is about 45% of raw against the 88% target (README known issues).
 ``doc/verification_link.rst`` lists the lane, training and repair tests.
+``doc/verification_formal.rst`` describes the formal proofs (``make formal``)
+and the bound checkers that carry their properties into simulation.
 
 The testbench found one fault of its own: the far memory dropped W beats
 that arrived before their AW, which AXI allows. It now holds WREADY until the

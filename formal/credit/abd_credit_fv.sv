@@ -91,6 +91,11 @@ module abd_credit_fv (
           assert (avail + owed <= size_of(c));
         end
       end
+
+      // Full credit reached and spent again
+      always_comb begin
+        if (!init && rst_n && c == `ABD_CC_AW) cover (avail == size_of(c) && spent != '0);
+      end
     end
   endgenerate
 

@@ -1,7 +1,13 @@
-# Credit unit send counters, k-induction
+# Credit unit send counters, k-induction and a cover
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 6
 timeout 300
 
 [engines]

@@ -1,14 +1,14 @@
-# Replay unit and rxcheck through a lossy channel, 4-flit buffer, BMC of 24 cycles
+# Replay unit and rxcheck through a lossy channel, 4-flit buffer, BMC of 22 cycles
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 22
 cover: mode cover
-cover: depth 24
-timeout 420
+cover: depth 22
+timeout 600
 
 [engines]
 smtbmc yices

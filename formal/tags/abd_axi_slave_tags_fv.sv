@@ -106,6 +106,13 @@ module abd_axi_slave_tags_fv #(
     end
   end
 
+  // Every tag owned, two IDs sharing them, and a pick
+  always_comb begin
+    if (!init && rst_n) begin
+      cover (owned == '1 && pick_valid && owner_id[0] == owner_id[1] && owner_id[2] != owner_id[0]);
+    end
+  end
+
   // Chain structure, needed for induction
   always_comb begin
     if (!init && rst_n) begin

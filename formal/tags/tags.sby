@@ -1,7 +1,13 @@
-# Slave-side tag table, 4 tags and 2-bit IDs, k-induction
+# Slave-side tag table, 4 tags and 2-bit IDs, k-induction and a cover
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 3
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 8
 timeout 300
 
 [engines]
