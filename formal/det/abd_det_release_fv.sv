@@ -1,10 +1,10 @@
 // Release buffer with a shadow queue of expected release times. Each message carries its
-// arrival number, and the harness knows the full launch time behind the 16-bit field.
+// arrival number, and the harness knows the full release time behind the 16-bit field.
 //
-// Abstractions: L stays at its reset value of 96 (no commit), tm_mono has no fraction below
-// 1/16 ns and advances by one nominal cycle (48 units) a cycle from any start value, and
-// message bits other than the number are zero. Arrivals keep to the unit's rules: at most every other cycle,
-// within 2,048 ns after launch, none in a flush cycle, and never more than DEPTH + 1 held.
+// Abstractions: tm_mono has no fraction below 1/16 ns and advances by one nominal cycle
+// (48 units) a cycle from any start value, and message bits other than the number are zero.
+// Arrivals keep to the unit's rules: at most every other cycle, within 2,048 ns of their
+// release time, none in a flush cycle, and never more than DEPTH + 1 held.
 `include "abd_defines.vh"
 module abd_det_release_fv #(
     parameter int DEPTH = 4,
@@ -14,14 +14,13 @@ module abd_det_release_fv #(
     input logic                       rst_n,
     input logic                       ls_flush,
     input logic                       rx_det_valid,
-    input logic [`ABD_DEADLINE_W-1:0] launch,
+    input logic [`ABD_DEADLINE_W-1:0] release_time,
     input logic                       rx_det_late
 );
 
   localparam int DW = `ABD_DEADLINE_W;
   localparam int NUM_W = 8;
   localparam int SLOTS = 8;
-  localparam logic [DW-1:0] SPAN = DW'(48 * 96);
 
   logic init = 1'b1;
   always_ff @(posedge clk) init <= 1'b0;
@@ -51,22 +50,19 @@ module abd_det_release_fv #(
       .ls_flush        (ls_flush),
       .rx_det_valid    (rx_det_valid),
       .rx_det_msg      (msg),
-      .rx_det_release  (launch[`ABD_RELEASE_W-1:0]),
+      .rx_det_release  (release_time[`ABD_RELEASE_W-1:0]),
       .rx_det_late     (rx_det_late),
       .tm_mono         ({20'd0, now, 12'd0}),
-      .cfg_det_l       (8'd96),
-      .cfg_det_l_commit(1'b0),
       .m_det_valid     (m_det_valid),
       .m_det_data      (m_det_data),
       .m_det_late      (),
-      .st_det_l_active (),
       .st_det_slack_min(),
       .ev_det_late     ()
   );
 
   // Arrival rules
   logic arrived_last;
-  wire [DW-1:0] age = now - launch;
+  wire [DW-1:0] early = now - release_time + DW'(32767);
   wire [NUM_W-1:0] held = arrived - released;
 
   always_ff @(posedge clk) arrived_last <= rst_n && rx_det_valid;
@@ -75,7 +71,7 @@ module abd_det_release_fv #(
     if (rst_n && rx_det_valid) begin
       assume (!arrived_last);
       assume (!ls_flush);
-      assume (age < DW'(32768));
+      assume (early < DW'(65535));
       assume (held <= NUM_W'(DEPTH));
     end
   end
@@ -91,7 +87,7 @@ module abd_det_release_fv #(
     end else begin
       if (rx_det_valid) begin
         arrived <= arrived + 1'b1;
-        due[arrived[2:0]] <= launch + SPAN;
+        due[arrived[2:0]] <= release_time;
         on_time[arrived[2:0]] <= !rx_det_late;
       end
       if (ls_flush) begin

@@ -14,12 +14,11 @@ timeout 420
 smtbmc yices
 
 [script]
-read_slang -I . abd_defines.vh abd_ram_sp.v abd_det_commit.v abd_det_release.v abd_det_release_fv.sv --top abd_det_release_fv
+read_slang -I . abd_defines.vh abd_ram_sp.v abd_det_release.v abd_det_release_fv.sv --top abd_det_release_fv
 prep -top abd_det_release_fv
 
 [files]
 ../../rtl/abd_defines.vh
 ../../rtl/common/abd_ram_sp.v
-../../rtl/stream/abd_det_commit.v
 ../../rtl/stream/abd_det_release.v
 abd_det_release_fv.sv

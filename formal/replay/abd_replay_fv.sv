@@ -3,9 +3,8 @@
 // carries its hand-over number in slot 0 so that the receiver side can check it.
 //
 // Abstractions:
-// * abd_crc32 is replaced by a 32-bit XOR fold (abd_crc32_fold.v). Damage is one flipped bit
-//   of the beat, in the sequence field, the flit number, the payload or the CRC, which the
-//   fold detects as CRC-32 does. Other positions behave alike and are left out for speed.
+// * Damage is one flipped bit of the beat, in the sequence field, the flit number, the payload
+//   or the CRC. Other positions behave alike and are left out for speed.
 // * The return path is one register that samples rx_my_* of the receiver at will and hands it
 //   to the replay unit at will, in place of the reverse flits. Values arrive in order, late,
 //   repeated or not at all.

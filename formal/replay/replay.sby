@@ -14,7 +14,7 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang -I . abd_defines.vh abd_ram_sp.v abd_crc32_fold.v abd_replay.v abd_rxcheck.v abd_replay_fv.sv --top abd_replay_fv
+read_slang -I . abd_defines.vh abd_ram_sp.v abd_crc32.v abd_replay.v abd_rxcheck.v abd_replay_fv.sv --top abd_replay_fv
 prep -top abd_replay_fv
 # Registers without reset start at zero, so that Yosys can remove the flit bits that stay zero
 flatten
@@ -28,7 +28,7 @@ opt_clean
 [files]
 ../../rtl/abd_defines.vh
 ../../rtl/common/abd_ram_sp.v
+../../rtl/flit/abd_crc32.v
 ../../rtl/flit/abd_replay.v
 ../../rtl/flit/abd_rxcheck.v
-abd_crc32_fold.v
 abd_replay_fv.sv

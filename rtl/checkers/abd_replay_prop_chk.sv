@@ -7,7 +7,7 @@ module abd_replay_prop_chk #(
     input logic                  rst_n,
     input logic                  ls_link_init,
     input logic                  ls_flush,
-    input logic                  write_now,
+    input logic                  accept_seq,
     input logic [`ABD_SEQ_W-1:0] wr_seq_reg,
     input logic [`ABD_SEQ_W-1:0] ack_seq_reg,
     input logic [`ABD_SEQ_W-1:0] rd_seq_reg
@@ -20,7 +20,7 @@ module abd_replay_prop_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n || ls_link_init || ls_flush) begin
       handed <= '0;
-    end else if (write_now) begin
+    end else if (accept_seq) begin
       handed <= handed + 1'b1;
     end
   end
@@ -31,7 +31,7 @@ module abd_replay_prop_chk #(
   // Every sequenced flit gets the next number and stays until acknowledged
   a_numbered :
   assert property (@(posedge clk) disable iff (!rst_n || ls_link_init || ls_flush)
-                   write_now |-> wr_seq_reg == handed);
+                   accept_seq |-> wr_seq_reg == handed);
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) held <= SEQ_W'(DEPTH));
   a_ack_forward :
@@ -49,7 +49,7 @@ bind abd_replay abd_replay_prop_chk #(
     .rst_n       (rst_n),
     .ls_link_init(ls_link_init),
     .ls_flush    (ls_flush),
-    .write_now   (write_now),
+    .accept_seq  (accept_seq),
     .wr_seq_reg  (wr_seq_reg),
     .ack_seq_reg (ack_seq_reg),
     .rd_seq_reg  (rd_seq_reg)
