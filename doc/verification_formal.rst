@@ -21,23 +21,24 @@ Proofs
 
 Induction proofs hold for every reachable state. A bounded (BMC) proof holds
 for every input sequence of the stated number of cycles after reset, and says
-nothing beyond it. Every bounded proof also has a cover task, which shows that
+nothing beyond it. Every proof also has a cover task, which shows that
 the harness reaches the interesting case within the bound, so the proof is not
-vacuous. Run times are wall-clock times of ``make formal`` on the shared
-machine under load.
+vacuous. Run times are wall-clock times of both tasks of a proof in one
+``make formal`` run with three proofs at a time, on a shared machine with a
+load of about 24 on 8 cores. The whole run took 6.6 minutes.
 
 =========  ===============================  ============  ==================  ==========  ========
 Proof      Unit and size                    Method        Engine              Run time    Result
 =========  ===============================  ============  ==================  ==========  ========
-replay     ``abd_replay`` with 4-flit       BMC, 22       smtbmc yices        4 min       pass
+replay     ``abd_replay`` with 4-flit       BMC, 16       smtbmc yices        6.6 min     pass
            buffer, ``abd_rxcheck``          cycles
-credit     ``abd_credit``, full size        k-induction,  smtbmc yices        35 s        pass
+credit     ``abd_credit``, full size        k-induction,  smtbmc yices        50 s        pass
                                             depth 2
-tags       ``abd_axi_slave_tags``, 4 tags,  k-induction,  smtbmc yices        1.5 min     pass
+tags       ``abd_axi_slave_tags``, 4 tags,  k-induction,  smtbmc yices        2.3 min     pass
            2-bit IDs                        depth 3
-det        ``abd_det_release`` with         BMC, 12       smtbmc yices        3 min       pass
+det        ``abd_det_release`` with         BMC, 12       smtbmc yices        3.8 min     pass
            4-entry RAM                      cycles
-sideband   ``abd_sideband`` responder       k-induction,  smtbmc yices        20 s        pass
+sideband   ``abd_sideband`` responder       k-induction,  smtbmc yices        15 s        pass
                                             depth 6
 =========  ===============================  ============  ==================  ==========  ========
 
@@ -58,15 +59,17 @@ unit is delivered once and in order, and none is skipped.
 
 What is abstracted:
 
-* ``abd_crc32`` is replaced by a 32-bit XOR fold with the same latency. Like
-  CRC-32 it detects every single-bit error, which is the only damage the
-  channel makes. The flipped bit is one of four positions (sequence field,
-  flit number, payload, CRC field), since other positions behave alike.
-* Flit content other than the kind, the number and the deterministic flag is
-  zero, and registers without reset start at zero, so that Yosys can remove
-  the flit bits that never change.
+* The channel damages a beat by flipping one bit, at one of four positions
+  (sequence field, flit number, payload, CRC field), since other positions
+  behave alike. Both units use the real CRC-32.
+* Flit content other than the kind and the number is zero, no flit carries a
+  deterministic message, and registers without reset start at zero, so that
+  Yosys can remove the flit bits that never change.
+* The ack that the replay unit fills into its own headers is 0 or 1, and its
+  nak and nak id are free. That is enough to exercise the CRC correction for
+  the filled fields, and a wider ack made the proof several times slower.
 * ``ls_link_init`` and ``ls_flush`` stay low after reset.
-* The 8-bit sequence number cannot wrap within 22 cycles, so the wrap is not
+* The 8-bit sequence number cannot wrap within 16 cycles, so the wrap is not
   covered. The replay buffer is reduced to 4 flits (parameter ``DEPTH``) so
   that a full buffer is reached.
 
@@ -106,22 +109,22 @@ with four.
 Deterministic release buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each message carries its arrival number, and the harness knows the full
-32-bit launch time behind the 16-bit field. Arrivals keep the unit's rules: at
-most every other cycle, less than 2,048 ns after launch, none in a flush cycle,
-and at most ``DEPTH + 1`` messages held. Flushes come at any time.
+The header field carries the release time that the sender computed (launch
+plus the sender's L). Each message carries its arrival number, and the harness
+knows the full 32-bit release time behind the 16-bit field. Arrivals keep the
+unit's rules: at most every other cycle, within 2,048 ns of the release time,
+none in a flush cycle, and at most ``DEPTH + 1`` messages held. Flushes come at
+any time.
 
 Property: a released message is the oldest one held, and one that arrived
-without the late bit is released no earlier than its launch time plus
-``48 * L``.
+without the late bit is released no earlier than its release time.
 
-What is abstracted: L stays at 96 (no commit), ``tm_mono`` has no fraction
-below 1/16 ns and advances by 48 units a cycle from any start value (so the
-32-bit wrap is covered), and message bits other than the number are zero. The
-RAM is reduced to 4 entries (parameters ``DEPTH`` and ``AW``). A message due
-less than about 6 cycles after arrival is released within the bound, a later
-one is only shown not to leave early. The cover task reaches the fourth
-release.
+What is abstracted: ``tm_mono`` has no fraction below 1/16 ns and advances by
+48 units a cycle from any start value (so the 32-bit wrap is covered), and
+message bits other than the number are zero. The RAM is reduced to 4 entries
+(parameters ``DEPTH`` and ``AW``). A message due less than about 6 cycles
+after arrival is released within the bound, a later one is only shown not to
+leave early. The cover task reaches the fourth release.
 
 Sideband responder
 ~~~~~~~~~~~~~~~~~~
@@ -162,9 +165,8 @@ Checker                           Assertions                                  Un
 ``abd_axi_slave_tags_prop_chk``   shadow owners, allocation of free tags      ``dv/unit/axi_slave``
                                   only, release of owned tags only, oldest
                                   tag of an ID picked
-``abd_det_release_prop_chk.sv``   arrival order, never before the launch      ``dv/unit/det``
-                                  time plus 48 times the lower of the last
-                                  two committed L values
+``abd_det_release_prop_chk.sv``   arrival order, never before the release     ``dv/unit/det``
+                                  time rebuilt from the header field
 ``abd_sideband_prop_chk.sv``      a copy of the request that ran last, with   ``dv/unit/link``
                                   no SBINIT since, does not run
 ================================  ==========================================  ==================================

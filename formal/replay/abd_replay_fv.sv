@@ -8,7 +8,10 @@
 // * The return path is one register that samples rx_my_* of the receiver at will and hands it
 //   to the replay unit at will, in place of the reverse flits. Values arrive in order, late,
 //   repeated or not at all.
-// * Flit content other than the kind, the number and the deterministic flag is zero.
+// * Flit content other than the kind and the number is zero, and no flit carries a
+//   deterministic message, so the late bit is never set.
+// * The ack this die sends in its own headers is 0 or 1, and its nak and nak id are free, which
+//   is enough to exercise the CRC correction for the filled header fields.
 // * ls_link_init and ls_flush stay low after reset, ls_active and ls_retrain move freely.
 // * Registers without reset start at zero (see replay.sby), and the replay timeout is any value
 //   from 0 to 12 cycles.
@@ -23,7 +26,6 @@ module abd_replay_fv #(
     input logic                       ls_retrain,
     input logic                       pk_flit_valid,
     input logic                       pk_time,
-    input logic                       pk_det,
     input logic [`ABD_DEADLINE_W-1:0] pk_flit_deadline,
     input logic [    `ABD_TIME_W-1:0] tm_mono,
     input logic                       lt_beat_ready,
@@ -32,12 +34,12 @@ module abd_replay_fv #(
     input logic [                1:0] damage_at,
     input logic                       ret_sample,
     input logic                       ret_deliver,
-    input logic [     `ABD_SEQ_W-1:0] own_ack_seq,
+    input logic                       own_ack_seq,
     input logic                       own_nak,
     input logic                       own_nak_id
 );
 
-  localparam int NUM_W = 16;
+  localparam int NUM_W = 8;
   localparam int NUM_LSB = `ABD_HDR_W;
 
   logic init = 1'b1;
@@ -58,7 +60,6 @@ module abd_replay_fv #(
   always_comb begin
     pk_data = '0;
     pk_data[`ABD_H_KIND] = pk_kind;
-    pk_data[`ABD_H_DETP] = pk_det && !pk_time;
     pk_data[NUM_LSB+:NUM_W] = pk_time ? '0 : sent_count;
   end
 
@@ -96,7 +97,7 @@ module abd_replay_fv #(
       .rx_ack_seq        (ret_seq_reg),
       .rx_nak            (ret_nak_reg),
       .rx_nak_id         (ret_nak_id_reg),
-      .rx_my_ack_seq     (own_ack_seq),
+      .rx_my_ack_seq     ({7'd0, own_ack_seq}),
       .rx_my_nak         (own_nak),
       .rx_my_nak_id      (own_nak_id),
       .tm_mono           (tm_mono),

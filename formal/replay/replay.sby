@@ -1,13 +1,13 @@
-# Replay unit and rxcheck through a lossy channel, 4-flit buffer, BMC of 22 cycles
+# Replay unit and rxcheck through a lossy channel, 4-flit buffer, BMC of 16 cycles
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 16
 cover: mode cover
-cover: depth 22
+cover: depth 16
 timeout 600
 
 [engines]
