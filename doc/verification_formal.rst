@@ -92,14 +92,18 @@ credit plus units owed never exceed the size.
 Slave-side tags
 ~~~~~~~~~~~~~~~
 
-The environment allocates only when ``free_any`` is high, starts serving only
-the tag on ``pick_tag`` and releases only tags that it serves, as the B channel
-and the read reorder engine do. The harness keeps its own owner, ID and age
-order for every tag.
+The environment allocates only when ``free_any`` is high, serves one tag at a
+time, starts serving only the tag on ``pick_tag`` and only when nothing is
+served or the served tag is released in that cycle, and releases only tags
+that it serves, as the B channel and the read reorder engine do. The served
+tag drives ``serve_valid`` and ``serve_tag``, so its successor may be picked
+while its last beat leaves. The harness keeps its own owner, ID and age order
+for every tag.
 
 Property: ``busy`` equals the shadow owners, an allocation never hands out an
 owned tag, a release frees exactly the owned tag it names, the picked tag is
-owned and is the oldest outstanding tag of its ID. The induction also checks
+owned and is the oldest outstanding tag of its ID apart from the one being
+served. The induction also checks
 the linked list (one head and one tail per ID, every other tag linked from
 exactly one older tag of its ID), which shows that no tag is stranded.
 
@@ -164,7 +168,8 @@ Checker                           Assertions                                  Un
                                   after this cycle's use and return
 ``abd_axi_slave_tags_prop_chk``   shadow owners, allocation of free tags      ``dv/unit/axi_slave``
                                   only, release of owned tags only, oldest
-                                  tag of an ID picked
+                                  tag of an ID picked (apart from the one
+                                  being served)
 ``abd_det_release_prop_chk.sv``   arrival order, never before the release     ``dv/unit/det``
                                   time rebuilt from the header field
 ``abd_sideband_prop_chk.sv``      a copy of the request that ran last, with   ``dv/unit/link``

@@ -1,6 +1,7 @@
 // Tag table with a shadow owner per tag. The environment allocates only when a tag is free,
-// starts serving only the tag on pick_tag, and releases only tags it is serving, as the B
-// channel and the read reorder engine do.
+// serves one tag at a time, starts serving only the tag on pick_tag and only when nothing is
+// served or the served tag is released in that cycle, and releases only tags it serves, as the
+// B channel and the read reorder engine do.
 module abd_axi_slave_tags_fv #(
     parameter int TAGS  = 4,
     parameter int TAG_W = 2,
@@ -26,6 +27,9 @@ module abd_axi_slave_tags_fv #(
   wire [TAG_W-1:0] pick_tag;
   wire [ ID_W-1:0] pick_id;
   wire [ TAGS-1:0] busy;
+  logic [ TAGS-1:0] serving;
+  wire              serve_valid = serving != '0;
+  logic [TAG_W-1:0] serve_tag;
 
   abd_axi_slave_tags #(
       .TAGS (TAGS),
@@ -44,17 +48,22 @@ module abd_axi_slave_tags_fv #(
       .pick_id      (pick_id),
       .release_valid(release_valid),
       .release_tag  (release_tag),
-      .busy         (busy)
+      .busy         (busy),
+      .serve_valid  (serve_valid),
+      .serve_tag    (serve_tag)
   );
 
   // Shadow owners
   logic [ TAGS-1:0] owned;
-  logic [ TAGS-1:0] serving;
   logic [ ID_W-1:0] owner_id  [0:TAGS-1];
   // older[t][u]: t was given out before u
   logic [ TAGS-1:0] older     [0:TAGS-1];
 
   wire start = serve && pick_valid;
+  always_comb begin
+    serve_tag = '0;
+    for (int t = 0; t < TAGS; t++) if (serving[t]) serve_tag = TAG_W'(t);
+  end
   wire [TAGS-1:0] serving_now = serving | (start ? TAGS'(1) << pick_tag : '0);
 
   // Environment rules
@@ -63,6 +72,7 @@ module abd_axi_slave_tags_fv #(
       assume (!alloc_valid || free_any);
       assume (!release_valid || serving_now[release_tag]);
       assume ((done & serving) == '0);
+      assume (!start || !serve_valid || (release_valid && release_tag == serve_tag));
     end
   end
 
@@ -94,22 +104,25 @@ module abd_axi_slave_tags_fv #(
       assert (!pick_valid || owned[pick_tag]);
       assert (!pick_valid || pick_id == owner_id[pick_tag]);
       assert ((serving & ~owned) == '0);
+      assert ((serving & (serving - 1'b1)) == '0);
     end
   end
 
-  // Oldest of its ID is picked
+  // Oldest of its ID is picked, apart from the one being served
   always_comb begin
     if (!init && rst_n && pick_valid) begin
       for (int t = 0; t < TAGS; t++) begin
-        if (owned[t] && owner_id[t] == pick_id) assert (!older[t][pick_tag]);
+        if (owned[t] && owner_id[t] == pick_id && !(serve_valid && serve_tag == t))
+          assert (!older[t][pick_tag]);
       end
     end
   end
 
-  // Every tag owned, two IDs sharing them, and a pick
+  // Every tag owned with a pick, and a successor started as its predecessor leaves
   always_comb begin
     if (!init && rst_n) begin
       cover (owned == '1 && pick_valid && owner_id[0] == owner_id[1] && owner_id[2] != owner_id[0]);
+      cover (start && serve_valid && pick_id == owner_id[serve_tag]);
     end
   end
 

@@ -13,7 +13,9 @@ module abd_axi_slave_tags_prop_chk #(
     input logic [TAG_W-1:0] pick_tag,
     input logic             release_valid,
     input logic [TAG_W-1:0] release_tag,
-    input logic [ TAGS-1:0] busy
+    input logic [ TAGS-1:0] busy,
+    input logic             serve_valid,
+    input logic [TAG_W-1:0] serve_tag
 );
 
   // Shadow owners and their age order
@@ -37,11 +39,15 @@ module abd_axi_slave_tags_prop_chk #(
     end
   end
 
+  // The tag being served leaves before its successor starts, so it does not count as older
   logic pick_oldest;
   always_comb begin
     pick_oldest = 1'b1;
     for (int t = 0; t < TAGS; t++) begin
-      if (owned[t] && owner_id[t] == owner_id[pick_tag] && older[t][pick_tag]) pick_oldest = 1'b0;
+      if (owned[t] && owner_id[t] == owner_id[pick_tag] && older[t][pick_tag] &&
+          !(serve_valid && int'(serve_tag) == t)) begin
+        pick_oldest = 1'b0;
+      end
     end
   end
 
@@ -72,5 +78,7 @@ bind abd_axi_slave_tags abd_axi_slave_tags_prop_chk #(
     .pick_tag     (pick_tag),
     .release_valid(release_valid),
     .release_tag  (release_tag),
-    .busy         (busy)
+    .busy         (busy),
+    .serve_valid  (serve_valid),
+    .serve_tag    (serve_tag)
 );
