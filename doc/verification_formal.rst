@@ -25,18 +25,18 @@ nothing beyond it. Every proof also has a cover task, which shows that
 the harness reaches the interesting case within the bound, so the proof is not
 vacuous. Run times are wall-clock times of both tasks of a proof in one
 ``make formal`` run with three proofs at a time, on a shared machine with a
-load of about 24 on 8 cores. The whole run took 6.6 minutes.
+load of about 24 on 8 cores. The whole run took 6.0 minutes.
 
 =========  ===============================  ============  ==================  ==========  ========
 Proof      Unit and size                    Method        Engine              Run time    Result
 =========  ===============================  ============  ==================  ==========  ========
-replay     ``abd_replay`` with 4-flit       BMC, 16       smtbmc yices        6.6 min     pass
+replay     ``abd_replay`` with 4-flit       BMC, 16       smtbmc yices        6.0 min     pass
            buffer, ``abd_rxcheck``          cycles
-credit     ``abd_credit``, full size        k-induction,  smtbmc yices        50 s        pass
+credit     ``abd_credit``, full size        k-induction,  smtbmc yices        1.3 min     pass
                                             depth 2
-tags       ``abd_axi_slave_tags``, 4 tags,  k-induction,  smtbmc yices        2.3 min     pass
+tags       ``abd_axi_slave_tags``, 4 tags,  k-induction,  smtbmc yices        3.5 min     pass
            2-bit IDs                        depth 3
-det        ``abd_det_release`` with         BMC, 12       smtbmc yices        3.8 min     pass
+det        ``abd_det_release`` with         BMC, 12       smtbmc yices        3.7 min     pass
            4-entry RAM                      cycles
 sideband   ``abd_sideband`` responder       k-induction,  smtbmc yices        15 s        pass
                                             depth 6
@@ -175,6 +175,12 @@ Checker                           Assertions                                  Un
 ``abd_sideband_prop_chk.sv``      a copy of the request that ran last, with   ``dv/unit/link``
                                   no SBINIT since, does not run
 ================================  ==========================================  ==================================
+
+With these checkers in, the unit tests of the credit unit, the AXI slave side,
+the deterministic class and the link pass. ``test_replay`` passed with them
+before the latest change to the receive check, and now fails its own compare
+of slot classes (its model of response runs is behind the receive check) with
+no checker assertion firing.
 
 The replay and receive checkers split the end-to-end property in two, because
 no single bound checker sees both dies: the sender numbers flits in order and
