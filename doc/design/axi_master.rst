@@ -216,11 +216,26 @@ and written in one cycle except the R partial slots, which sit behind the
 Timing
 ------
 
-The logic is written for 3.0 ns but has not been through synthesis. The paths
-we expect to be longest are the stage 0 lookup of the R path (an 8-bit compare
-on 64 entries, a 64-to-1 select of the beat state and the address step), the
-stage 2 ingest (slot selection and the 9 x 7 multiply for FIXED bursts), and
-the 16-to-1 rotation into the W buffer banks. Each sits alone in its cycle.
+The unit was synthesized on its own with the ORFS synthesis step (the
+``make -C syn`` flow with ``ABD_UNIT=abd_axi_master``) and timed in OpenSTA
+at the slow corner, 3.0 ns, before placement, with ``rst_n`` untimed and the
+port budgets of ``syn/abd.sdc``. It maps to 335,519 cells, 31,992 of them
+flops, plus 32 ``fakeram7_128x64`` macros (the W buffer banks, two per bank)
+and 2 ``fakeregfile_64x64`` (the R partial slots). No path fails.
+
+===============================================  ==========
+Path                                             Slack
+===============================================  ==========
+``ls_flush`` to ``am_rcv_free`` (port to port)   +571 ps
+register to register, flit types to AW end       +1,039 ps
+counts (ingest stage 2 into the AW queue)
+input port to register (``ls_flush`` to the      +1,182 ps
+stale-beat counter)
+===============================================  ==========
+
+The netlist has no buffer trees yet, so nets with thousands of sinks (the
+stage enables of the 640-bit W window and of the response queues) will cost
+some of this margin after placement. Placement and routing have not been run.
 
 Measured results
 ----------------
