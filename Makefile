@@ -17,7 +17,7 @@ LINT_BUILDS := abd_top:abd.f \
                abd_det_tx:abd_det.f abd_det_release:abd_det.f \
                abd_time:abd_time.f
 
-.PHONY: all ci lint test elab model mutants coverage formal synth pnr clean
+.PHONY: all ci lint test elab model mutants coverage formal synth gatesim pnr clean
 
 all: ci
 
@@ -36,8 +36,12 @@ elab:
 	mkdir -p build
 	yosys -q -l build/elab.log -s syn/elab.ys
 
+# Every test build carries coverage counters, and each run leaves its data in build/coverage
 test:
-	cd dv && $(PYTHON) -m pytest -n $(JOBS) -q -p no:cacheprovider .
+	rm -rf build/coverage
+	mkdir -p build/coverage
+	cd dv && ABD_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q -p no:cacheprovider .
+	touch build/coverage/complete
 
 model:
 	$(MAKE) -C dv/model
@@ -48,10 +52,17 @@ mutants:
 synth:
 	$(MAKE) -C syn synth
 
+gatesim:
+	$(MAKE) -C syn gatesim
+
 pnr:
 	$(MAKE) -C syn pnr
 
-coverage formal:
+coverage:
+	@if [ ! -f build/coverage/complete ]; then $(MAKE) test; fi
+	$(PYTHON) dv/coverage/check_coverage.py
+
+formal:
 	@echo "$@: not built yet, see README known issues"; exit 1
 
 clean:
