@@ -103,16 +103,23 @@ module abd_axi_master_rsp (
   wire [3:0] follow_part = ({2'd0, room_after} < head_follow) ? room_after : head_follow[3:0];
   wire [3:0] offer_count = owed_part + (offer_desc ? 4'd1 + follow_part : 4'd0);
 
+  // Slot g after a descriptor is queue slot g-1, so each queue slot is read once
+  wire [SLOT_W-1:0] queue_slot[0:OFFER-1];
+
   genvar g;
   generate
     for (g = 0; g < OFFER; g = g + 1) begin : gen_offer
-      wire [4:0] at = data_head_reg + g[4:0];
-      wire [4:0] at_after = at - 5'd1;
       wire owed_slot = (g[3:0] < owed_part);
       wire is_desc = offer_desc && (g[3:0] == owed_part);
-      assign am_rsp_slots[SLOT_W*g+:SLOT_W] = owed_slot ? data_reg[at] :
-          is_desc ? desc_head : data_reg[at_after];
+
+      assign queue_slot[g]   = data_reg[data_head_reg+g[4:0]];
       assign am_rsp_rdata[g] = (g[3:0] < offer_count) && !is_desc;
+      if (g == 0) begin : gen_first
+        assign am_rsp_slots[SLOT_W*g+:SLOT_W] = owed_slot ? queue_slot[g] : desc_head;
+      end else begin : gen_later
+        assign am_rsp_slots[SLOT_W*g+:SLOT_W] = owed_slot ? queue_slot[g] :
+            is_desc ? desc_head : queue_slot[g-1];
+      end
     end
   endgenerate
 
