@@ -148,14 +148,16 @@ module abd_axi_master (
     end
   end
 
-  // Stage 2: requests to their queues, W data slots compacted
-  reg [      SLOT_W-1:0] aw_slot  [      0:1];
-  reg [      SLOT_W-1:0] ar_slot  [      0:1];
-  reg [             1:0] aw_found;
-  reg [             1:0] ar_found;
-  reg [             3:0] w_before [0:SLOTS-1];
-  reg [             3:0] w_total;
-  reg [`ABD_SLOTS_W-1:0] w_packed;
+  // Stage 2: requests to their queues, W data slots to their buffer banks.
+  // wr_pos_reg is already final here, because flits come two cycles apart.
+  reg [          8:0] wr_pos_reg;
+  reg [   SLOT_W-1:0] aw_slot    [      0:1];
+  reg [   SLOT_W-1:0] ar_slot    [      0:1];
+  reg [          1:0] aw_found;
+  reg [          1:0] ar_found;
+  reg [          3:0] w_before   [0:SLOTS-1];
+  reg [          3:0] w_total;
+  reg [16*SLOT_W-1:0] w_banked;
 
   always @(*) begin
     aw_slot[0] = {SLOT_W{1'b0}};
@@ -189,11 +191,12 @@ module abd_axi_master (
         end
       end
     end
-    w_packed = {`ABD_SLOTS_W{1'b0}};
-    for (k = 0; k < SLOTS; k = k + 1) begin
+    w_banked = {(16 * SLOT_W) {1'b0}};
+    for (k = 0; k < 16; k = k + 1) begin
       for (j = 0; j < SLOTS; j = j + 1) begin
-        if ((in_types_reg[4*j+:4] == `ABD_SC_WDATA) && (w_before[j] == k[3:0])) begin
-          w_packed[SLOT_W*k+:SLOT_W] = in_slots_reg[SLOT_W*j+:SLOT_W];
+        if ((in_types_reg[4*j+:4] == `ABD_SC_WDATA) &&
+            ((wr_pos_reg[3:0] + w_before[j]) == k[3:0])) begin
+          w_banked[SLOT_W*k+:SLOT_W] = in_slots_reg[SLOT_W*j+:SLOT_W];
         end
       end
     end
@@ -223,8 +226,7 @@ module abd_axi_master (
   // Stage 3: W data into the buffer
   reg wr_valid_reg;
   reg [3:0] wr_count_reg;
-  reg [`ABD_SLOTS_W-1:0] wr_slots_reg;
-  reg [8:0] wr_pos_reg;
+  reg [16*SLOT_W-1:0] wr_slots_reg;
   reg [CNT_W-1:0] written_reg;
 
   always @(posedge clk) begin
@@ -239,7 +241,7 @@ module abd_axi_master (
 
   always @(posedge clk) begin
     if (in_valid_reg) begin
-      wr_slots_reg <= w_packed;
+      wr_slots_reg <= w_banked;
     end
   end
 

@@ -8,11 +8,11 @@ module abd_axi_master_wbuf #(
     parameter integer ROWS = 20
 ) (
     input  wire                      clk,
-    // write up to 15 consecutive slots from wr_base
+    // write up to 15 consecutive slots from wr_base, slot for bank b in bits 128*b upwards
     input  wire                      wr_en,
     input  wire [               8:0] wr_base,
     input  wire [               3:0] wr_count,
-    input  wire [  `ABD_SLOTS_W-1:0] wr_slots,
+    input  wire [16*`ABD_SLOT_W-1:0] wr_slots,
     // read up to 16 consecutive slots from rd_base, never with a write
     input  wire                      rd_en,
     input  wire [               8:0] rd_base,
@@ -54,7 +54,7 @@ module abd_axi_master_wbuf #(
           .ce   (wr_sel || rd_sel),
           .we   (wr_sel),
           .addr (wr_sel ? wr_row : rd_row),
-          .wdata(wr_slots[`ABD_SLOT_W*wr_pos+:`ABD_SLOT_W]),
+          .wdata(wr_slots[`ABD_SLOT_W*b+:`ABD_SLOT_W]),
           .rdata(rd_slots[`ABD_SLOT_W*b+:`ABD_SLOT_W])
       );
     end
