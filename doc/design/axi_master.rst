@@ -66,7 +66,9 @@ W buffer and write beats
 ------------------------
 
 The W buffer is 16 banks of ``abd_ram_sp``, each 20 rows of 128 bits (40,960
-bits in all). Slot ``s`` is in bank ``s mod 16``, row ``s/16``. A cycle
+bits in all). Slot ``s`` is in bank ``s mod 16``, row ``s/16``. Ingest stage 2
+already knows the buffer position of the flit's first W slot, so it places
+each W slot in the lane of its bank, and the banks need no rotation. A cycle
 either writes the compacted W slots of one flit (up to 15 consecutive slots)
 or reads up to 16 consecutive slots, so no bank sees two accesses in a cycle
 and a single port per bank is enough. Writes always win. Flits arrive at most
@@ -236,6 +238,15 @@ stale-beat counter)
 The netlist has no buffer trees yet, so nets with thousands of sinks (the
 stage enables of the 640-bit W window and of the response queues) will cost
 some of this margin after placement. Placement and routing have not been run.
+
+These figures are for the design before two later changes that only remove
+logic: the offer reads each data queue slot once (the slot after a
+descriptor reuses its neighbour's read), and ingest selects each W slot
+straight into its buffer bank instead of compacting the slots and rotating
+them. A generic Yosys mapping of that earlier version put the response stream
+at about 92,000 of the unit's 474,000 generic cells, the W path at 75,000 and
+the top level with ingest at 52,000. The current version has not been
+resynthesized.
 
 Measured results
 ----------------
