@@ -32,11 +32,12 @@ Ingest
 
 A flit is registered in the cycle after ``rx_flit_valid`` (stage 1). In stage
 2 we pick the first two AW and the first two AR slots of the flit and push them
-into their queues, and we compact the W data slots: each gets its position
-among the flit's W slots from a prefix count. Stage 2 also computes each AW's
-slot count (data slots plus strobe slots) and its *end count*, the value of the
-running W slot counter at which its data is complete. In stage 3 the compacted
-slots are written into the W buffer and the written-slot counter advances. So
+into their queues, and each W data slot gets its position among the flit's W
+slots from a prefix count, which with the buffer write position gives its
+bank. Stage 2 also computes each AW's slot count (data slots plus strobe
+slots) and its *end count*, the value of the running W slot counter at which
+its data is complete. In stage 3 the W slots are written into the W buffer
+and the written-slot counter advances. So
 an AW is in its queue two cycles after its flit and its data is counted three
 cycles after.
 
@@ -69,7 +70,7 @@ The W buffer is 16 banks of ``abd_ram_sp``, each 20 rows of 128 bits (40,960
 bits in all). Slot ``s`` is in bank ``s mod 16``, row ``s/16``. Ingest stage 2
 already knows the buffer position of the flit's first W slot, so it places
 each W slot in the lane of its bank, and the banks need no rotation. A cycle
-either writes the compacted W slots of one flit (up to 15 consecutive slots)
+either writes the W slots of one flit (up to 15 consecutive slots)
 or reads up to 16 consecutive slots, so no bank sees two accesses in a cycle
 and a single port per bank is enough. Writes always win. Flits arrive at most
 every other cycle (the bound checker asserts it), so at least every other
