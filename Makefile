@@ -2,6 +2,7 @@
 SHELL  := /bin/bash
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
+FORMAL_JOBS ?= 4
 export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt
@@ -63,7 +64,7 @@ coverage:
 	$(PYTHON) dv/coverage/check_coverage.py
 
 formal:
-	@echo "$@: not built yet, see README known issues"; exit 1
+	$(MAKE) -C formal -j $(FORMAL_JOBS)
 
 clean:
 	rm -rf build
