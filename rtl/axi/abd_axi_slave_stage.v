@@ -55,53 +55,122 @@ module abd_axi_slave_stage (
   wire [ROW_AW-1:0] wrow_inc = (wrow_reg == LAST_ROW) ? {ROW_AW{1'b0}} : wrow_reg + 1'b1;
   wire [ROW_AW-1:0] hrow_inc = (hrow_reg == LAST_ROW) ? {ROW_AW{1'b0}} : hrow_reg + 1'b1;
 
-  // Arrival: compact the response slots of the flit
-  reg [`ABD_SLOTS-1:0] is_resp;
-  reg [1:0] in_kind[0:`ABD_SLOTS-1];
-  reg [3:0] in_pos[0:`ABD_SLOTS-1];
-  reg [3:0] in_count;
+  // Arrival. The flit is registered, and in the next cycle its response
+  // slots are compressed to the bottom (each moves down by the number of
+  // other slots below it, one bit of that distance per stage) and rotated to
+  // the write bank, so the whole flit lands in one cycle.
+  localparam integer EW = `ABD_SLOT_W + 2;
+
+  reg                    flit_valid_reg;
+  reg [`ABD_SLOTS_W-1:0] flit_slots_reg;
+  reg [`ABD_SLOTS*4-1:0] flit_types_reg;
+
+  // Response slots of the arriving flit, counted as held from the next cycle
+  reg [             3:0] arrive_count;
+  reg [             3:0] pend_count_reg;
   always @(*) begin
-    in_count = 4'd0;
+    arrive_count = 4'd0;
     for (i = 0; i < `ABD_SLOTS; i = i + 1) begin
-      in_pos[i]  = in_count;
+      if ((rx_flit_types[4*i+:4] == `ABD_SC_BDESC) || (rx_flit_types[4*i+:4] == `ABD_SC_RDESC) ||
+          (rx_flit_types[4*i+:4] == `ABD_SC_RDATA)) begin
+        arrive_count = arrive_count + 4'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flit_valid_reg <= 1'b0;
+      pend_count_reg <= 4'd0;
+    end else begin
+      flit_valid_reg <= rx_flit_valid && !flush;
+      pend_count_reg <= (rx_flit_valid && !flush) ? arrive_count : 4'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rx_flit_valid) begin
+      flit_slots_reg <= rx_flit_slots;
+      flit_types_reg <= rx_flit_types;
+    end
+  end
+
+  reg [`ABD_SLOTS-1:0] is_resp;
+  reg [4*`ABD_SLOTS-1:0] in_gap;
+  reg [EW*BANKS-1:0] in_elem;
+  reg [3:0] in_count;
+  reg [3:0] in_others;
+  always @(*) begin
+    in_count  = 4'd0;
+    in_others = 4'd0;
+    in_elem   = {(EW * BANKS) {1'b0}};
+    for (i = 0; i < `ABD_SLOTS; i = i + 1) begin
+      in_gap[4*i+:4] = in_others;
       is_resp[i] = 1'b0;
-      in_kind[i] = KIND_D;
-      case (rx_flit_types[4*i+:4])
+      in_elem[EW*i+:EW] = {KIND_D, flit_slots_reg[128*i+:128]};
+      case (flit_types_reg[4*i+:4])
         `ABD_SC_BDESC: begin
-          is_resp[i] = rx_flit_valid && !flush;
-          in_kind[i] = KIND_B;
+          is_resp[i] = flit_valid_reg && !flush;
+          in_elem[EW*i+`ABD_SLOT_W+:2] = KIND_B;
         end
         `ABD_SC_RDESC: begin
-          is_resp[i] = rx_flit_valid && !flush;
-          in_kind[i] = KIND_R;
+          is_resp[i] = flit_valid_reg && !flush;
+          in_elem[EW*i+`ABD_SLOT_W+:2] = KIND_R;
         end
         `ABD_SC_RDATA: begin
-          is_resp[i] = rx_flit_valid && !flush;
-          in_kind[i] = KIND_D;
+          is_resp[i] = flit_valid_reg && !flush;
         end
         default: begin
           is_resp[i] = 1'b0;
         end
       endcase
-      in_count = in_count + {3'd0, is_resp[i]};
+      in_count  = in_count + {3'd0, is_resp[i]};
+      in_others = in_others + {3'd0, !is_resp[i]};
     end
+  end
+
+  reg [EW*BANKS-1:0] squeezed;
+  reg [4*`ABD_SLOTS-1:0] squeezed_gap;
+  reg [`ABD_SLOTS-1:0] squeezed_mask;
+  integer k;
+  always @(*) begin
+    squeezed      = in_elem;
+    squeezed_gap  = in_gap;
+    squeezed_mask = is_resp;
+    for (k = 0; k < 4; k = k + 1) begin
+      for (i = 0; i < `ABD_SLOTS; i = i + 1) begin
+        if (i + (1 << k) < `ABD_SLOTS && squeezed_mask[i+(1<<k)] &&
+            squeezed_gap[4*(i+(1<<k))+k]) begin
+          squeezed[EW*i+:EW]   = squeezed[EW*(i+(1<<k))+:EW];
+          squeezed_gap[4*i+:4] = squeezed_gap[4*(i+(1<<k))+:4];
+          squeezed_mask[i]     = 1'b1;
+        end else if (squeezed_gap[4*i+k]) begin
+          squeezed_mask[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Compressed slot k goes to bank wbank + k
+  reg [EW*BANKS-1:0] in_rot;
+  always @(*) begin
+    in_rot = squeezed;
+    if (wbank_reg[0]) in_rot = {in_rot[EW*(BANKS-1)-1:0], in_rot[EW*BANKS-1-:EW]};
+    if (wbank_reg[1]) in_rot = {in_rot[EW*(BANKS-2)-1:0], in_rot[EW*BANKS-1-:2*EW]};
+    if (wbank_reg[2]) in_rot = {in_rot[EW*(BANKS-4)-1:0], in_rot[EW*BANKS-1-:4*EW]};
+    if (wbank_reg[3]) in_rot = {in_rot[EW*(BANKS-8)-1:0], in_rot[EW*BANKS-1-:8*EW]};
   end
 
   reg [BANKS-1:0] bank_we;
   reg [`ABD_SLOT_W-1:0] bank_wdata[0:BANKS-1];
   reg [1:0] bank_wkind[0:BANKS-1];
+  reg [3:0] bank_lane;
   always @(*) begin
     for (j = 0; j < BANKS; j = j + 1) begin
-      bank_we[j]    = 1'b0;
-      bank_wdata[j] = {`ABD_SLOT_W{1'b0}};
-      bank_wkind[j] = KIND_D;
-      for (i = 0; i < `ABD_SLOTS; i = i + 1) begin
-        if (is_resp[i] && ((wbank_reg + in_pos[i]) == j[3:0])) begin
-          bank_we[j]    = 1'b1;
-          bank_wdata[j] = rx_flit_slots[128*i+:128];
-          bank_wkind[j] = in_kind[i];
-        end
-      end
+      bank_lane     = j[3:0] - wbank_reg;
+      bank_we[j]    = bank_lane < in_count;
+      bank_wdata[j] = in_rot[EW*j+:`ABD_SLOT_W];
+      bank_wkind[j] = in_rot[EW*j+`ABD_SLOT_W+:2];
     end
   end
 
@@ -126,6 +195,21 @@ module abd_axi_slave_stage (
   reg [3:0] head_bank[0:DISPATCH-1];
   reg [ROW_AW-1:0] head_row[0:DISPATCH-1];
   reg [1:0] head_kind[0:DISPATCH-1];
+
+  // Kinds at the head, each bank read at its own head row and rotated down
+  // to the head bank
+  reg [2*BANKS-1:0] bank_kind;
+  reg [2*BANKS-1:0] kind_rot;
+  always @(*) begin
+    for (j = 0; j < BANKS; j = j + 1) begin
+      bank_kind[2*j+:2] = (j < hbank_reg) ? kind_reg[j][hrow_inc] : kind_reg[j][hrow_reg];
+    end
+    kind_rot = bank_kind;
+    if (hbank_reg[3]) kind_rot = {kind_rot[15:0], kind_rot[31:16]};
+    if (hbank_reg[2]) kind_rot = {kind_rot[7:0], kind_rot[31:8]};
+    if (hbank_reg[1]) kind_rot = {kind_rot[3:0], kind_rot[31:4]};
+    if (hbank_reg[0]) kind_rot = {kind_rot[1:0], kind_rot[31:2]};
+  end
   reg [3:0] rd_n;
   reg [3:0] rd_d_n;
   reg rd_desc;
@@ -141,7 +225,7 @@ module abd_axi_slave_stage (
     for (j = 0; j < DISPATCH; j = j + 1) begin
       head_bank[j] = hbank_reg + j[3:0];
       head_row[j]  = (head_bank[j] < hbank_reg) ? hrow_inc : hrow_reg;
-      head_kind[j] = kind_reg[head_bank[j]][head_row[j]];
+      head_kind[j] = kind_rot[2*j+:2];
       if (head_kind[j] == KIND_D) begin
         data_upto = data_upto + 4'd1;
       end else begin
@@ -261,7 +345,7 @@ module abd_axi_slave_stage (
   end
 
   assign rcv_free = rst_n ? rd_n : {`ABD_CR_FREE_W{1'b0}};
-  assign rcv_used = {1'b0, used_reg};
+  assign rcv_used = {1'b0, used_reg} + {6'd0, pend_count_reg};
 
   // Slots read last cycle, rotated down to the first bank read
   reg [BANKS*`ABD_SLOT_W-1:0] fly_rot;

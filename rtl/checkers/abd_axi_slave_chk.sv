@@ -187,7 +187,7 @@ bind abd_axi_slave abd_axi_slave_chk u_chk (
     .bdesc_count   (u_stage.bq_count_reg),
     .rdesc_count   (u_stage.rq_count_reg),
     .data_count    (u_stage.dq_count_reg),
-    .flit_slots    (u_stage.in_count),
+    .flit_slots    (rx_flit_valid ? u_stage.arrive_count : 4'd0),
     .rq_push       (u_reorder.s2_valid_reg),
     .rq_ready      (u_reorder.rq_ready),
     .r_alloc       (ar_fire),
