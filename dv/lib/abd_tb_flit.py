@@ -2,6 +2,8 @@
 import zlib
 from functools import lru_cache
 
+from abd_tb_cover import cover
+
 LANES = 18
 LANE_BITS = 64
 LANE_MASK = (1 << LANE_BITS) - 1
@@ -50,7 +52,8 @@ def keystream_all(words):
 
 def header_fields(header):
     return dict(kind=header & 3, seq=(header >> 2) & 0xFF, ack=(header >> 10) & 0xFF,
-                nak=(header >> 18) & 1, nak_id=(header >> 19) & 1)
+                nak=(header >> 18) & 1, nak_id=(header >> 19) & 1, det=(header >> 28) & 1,
+                late=(header >> 29) & 1, launch=(header >> 30) & 0xFFFF)
 
 
 def beat_crc_ok(beat):
@@ -85,6 +88,7 @@ class FlitMonitor:
         self.time_sent = 0
         self.nak_ids = []
         self.cycle = 0
+        self.slots = None
 
     def _logical(self, plain, order):
         out = 0
@@ -150,6 +154,8 @@ class FlitMonitor:
             beat1 = self._logical(plain, self.pending[1])
             self.pending = None
             self._record(header_fields(beat0 & LANE_MASK), beat_crc_ok(beat1))
+            if self.slots is not None and beat_crc_ok(beat1):
+                self.slots.flit(beat0, beat1, self.cycle)
         return word
 
     def _record(self, fields, second_ok):
@@ -160,6 +166,7 @@ class FlitMonitor:
             self.seq_sent += 1
             if self.last_seq is not None and fields["seq"] != (self.last_seq + 1) & 0xFF:
                 self.rewinds += 1
+                cover("replay_rewind")
             self.last_seq = fields["seq"]
         elif kind == KIND_NULL:
             self.null_sent += 1

@@ -1,0 +1,57 @@
+"""Deterministic class under load, changes of L, time sync and steps, corner cases and the remote window."""
+import pytest
+
+from abd_tb_det import run_case
+
+COMMIT_REASON = ("commits of L in mid-traffic follow the changed rules (release time in the header, the "
+                 "sender's L, the port closed after a lowering), which the design does not implement yet")
+
+
+def test_top_det_load_16():
+    run_case("tb_det_load", "det_load_16")
+
+
+def test_top_det_load_8():
+    run_case("tb_det_load", "det_load_8")
+
+
+def test_top_det_load_clustered():
+    run_case("tb_det_load", "det_load_random_errors")
+
+
+def test_top_det_load_ppm():
+    run_case("tb_det_load", "det_load_ppm")
+
+
+@pytest.mark.xfail(reason=COMMIT_REASON, strict=False)
+@pytest.mark.parametrize("case", ["det_commit", "det_commit_back_to_back", "det_commit_ppm"])
+def test_top_det_commit(case):
+    run_case("tb_det_commit", case)
+
+
+def test_top_time_hold():
+    run_case("tb_time_hold", "time_hold")
+
+
+def test_top_time_step_events():
+    run_case("tb_time_step", "time_step_events")
+
+
+@pytest.mark.parametrize("case", ["seq_wrap_replay", "nak_during_retrain", "lane_fail_det_pending",
+                                  "lost_ack_timeout"])
+def test_top_det_corner(case):
+    run_case("tb_det_corners", case)
+
+
+def test_top_remote_registers():
+    run_case("tb_remote_regs", "remote_registers")
+
+
+@pytest.mark.xfail(reason="256-byte writes alone move about 44 bytes a cycle with about 22 writes "
+                          "outstanding, against the 64 bytes a cycle of the W port", strict=False)
+def test_top_write_rate():
+    run_case("tb_write_rate", "write_rate")
+
+
+def test_top_stream_reset():
+    run_case("tb_stream_reset", "stream_reset_stalled")
