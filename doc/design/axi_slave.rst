@@ -37,7 +37,7 @@ the current fill level. When the accumulator passes 128 bytes, the full row
 goes straight into the buffer RAM and the remainder moves down. The tail of a
 burst is written in the next cycle from the accumulator, while the first beat
 of the next burst is already being appended. That beat can never complete a
-row, so the RAM write port is never asked twice in a cycle, and the
+row, so the RAM is never asked for two writes in a cycle, and the
 accumulator is masked by the fill level instead of being cleared.
 
 On the way, each beat's active strobes are OR-ed into a 256-bit packed
@@ -46,49 +46,82 @@ strobe vector, and the first and last strobed byte and a broken flag are kept
 the last beat this gives the AW summary and the number of data and strobe
 slots.
 
+The buffer RAM is two single-port banks of four 128-byte rows: bank 0 holds
+the first row of every buffer and bank 1 the second. At one beat a cycle a
+row is written every other cycle, and the W sender reads a row whenever its
+16-slot output queue has room for eight more slots and the bank it needs is
+not being written in that cycle. A read that meets a write waits a cycle,
+which costs nothing because the other bank is free in the next cycle and the
+reads need only half the cycles.
+
 The AW sender offers the AW message of the oldest packed buffer. After the
-packer takes it, the W sender reads the buffer's one or two rows into a
-16-slot output queue (a row every other cycle, when the accumulator is not
-writing) and then adds the strobe slots from flops. That sustains 4 slots a
-cycle. A buffer is free again once its last row has been read.
+packer takes it, the W sender reads the buffer's one or two rows into the
+output queue and then adds the strobe slots from flops. A row is written
+into the queue through a rotation by the write pointer, so that slot ``k``
+of the row lands at queue entry ``wr + k``, and the offer is the queue
+rotated down by the read pointer, eight slots wide. A buffer is free again
+once its last row has been read.
 
 Response path
 -------------
 
 The staging buffer is a ring of 320 slots in 16 register-file banks of 20
-rows. An incoming flit's response slots are compacted (a prefix count over
-the 15 slot classes) and written to consecutive banks, so a whole flit lands
-in one cycle whatever its layout. The class of every stored slot is also kept
-in flops. The dispatcher looks at the next four classes and reads as many
-slots as fit in two small queues, a descriptor queue of 4 slots and an R data
-queue of 8. A slot's credit is returned on ``as_rcv_free`` in the cycle it is
-read.
+rows. An incoming flit is registered, and in the next cycle its response
+slots are compressed to the bottom and rotated to the write bank. Slot ``i``
+moves down by the number of other slots below it, which four shift stages do
+one bit at a time without two slots ever meeting, and the rotation by the
+write bank then puts compressed slot ``k`` into bank ``wbank + k``. So a whole
+flit lands in one cycle whatever its layout, through about a third of the
+logic of a 15-to-16 crossbar. The response slots of the registered flit
+already count in ``as_rcv_used``. The class of every stored slot is also kept
+in flops, and the classes at the head are read per bank and rotated to the
+head bank. The dispatcher looks at the next eight classes and reads the
+longest run of them that fits the queues, with at most one descriptor in it,
+into a B descriptor queue and an R descriptor queue of two slots each and an
+R data queue of 16. The head slots are read from the banks and rotated down
+by the head bank, and the data slots behind the descriptor move down one
+place to close its hole, so the data queue is written, like the W queue,
+through a rotation by its write pointer. A slot's credit is returned on
+``as_rcv_free`` in the cycle it is read.
 
-The descriptor engine in the reorder block unpacks one entry a cycle. A B
-entry goes straight to the write tags. An R entry reads its tag's burst state
-(first lane, size, burst type, beats so far and packed bytes so far),
-computes the beat's byte count, and pushes an expect record (tag, first slot,
-slot count, last) for the R data slots that the beat completes. Records with
-no slot are not pushed. RRESP is gathered eight beats to a row per tag and
-written to a response RAM when the row is full or the beat is the last.
+One descriptor a cycle is enough, because each descriptor slot takes at
+least one cycle of unpacking. B entries are unpacked one a cycle by the top
+level, straight into the write tags, and R entries one a cycle by the
+descriptor engine of the reorder block, so writes never slow reads down.
 
-The data engine takes the head record and writes up to four of its slots a
-cycle into the reorder RAM at the tag and packed slot index. Descriptors may
-run ahead of their data by up to 256 records, which decouples the two
-engines. When a record with the last flag is written, the tag is complete.
+The descriptor engine reads the R entry's tag burst state (first lane, size,
+burst type, beats so far and packed bytes so far), computes the beat's byte
+count, and pushes an expect record (tag, first slot, slot count, last) for
+the R data slots that the beat completes. Records with no slot are not
+pushed. Because the R data of a descriptor follows it in the response
+stream, the expect queue only has to cover one descriptor and holds 16
+records. RRESP is gathered eight beats to a row per tag and written to a
+response RAM when the row is full or the beat is the last.
 
-The reorder RAM is eight single-port banks, bank ``k`` holding the packed
-slots ``k`` and ``k + 8`` of every tag. A beat never touches more than five
-consecutive slots and a data write never more than four, so each touches
-distinct banks. A write wins a bank over a read in the same cycle, which
-keeps the R data path draining. The read side then waits a cycle.
+The data engine takes the head record and writes its slots, at most five, in
+one cycle into the reorder RAM at the tag and packed slot index, once the
+data queue offers them. So it moves one beat a cycle, which matches the
+descriptor engine and the R port. When a record with the last flag is
+written, the tag is complete.
+
+The reorder RAM is eight 1R1W register-file banks, bank ``k`` holding the
+packed slots ``k`` and ``k + 8`` of every tag. A record never touches more
+than five consecutive slots and a beat read never more than five, so each
+touches distinct banks, and because every bank has its own read and write
+port, beat reads and data writes never wait for each other. The response RAM
+is 1R1W as well.
 
 The R output engine takes a ready head tag, reads each beat's window of up to
 five slots, shifts it down by the byte offset of the beat within its first
 slot, then shifts it up to the beat's first lane and masks the other lanes.
 These are two pipeline stages after the RAM read. A 4-entry queue decouples
 the pipeline from ``s_axi_rready``, and a beat is only issued when the queue
-has room for everything in flight.
+has room for everything in flight, which with the host ready is every cycle.
+The engine picks the next tag in the cycle the last beat of the current one
+issues. A tag is only eligible as the head of its ID, and the head moves on
+only when the previous tag is released, so the tag table also offers the
+successor of the tag being served, and a run of reads on one ID leaves
+without a gap.
 
 Latency
 -------
@@ -99,7 +132,7 @@ Step                                                        Cycles
 AR accepted to ``as_ar_valid``                              1
 last W beat accepted to ``as_aw_valid``                     1
 AW taken to the first W slot offered                        3
-flit on the bus to its slots leaving the staging buffer     1 when empty
+flit on the bus to its slots leaving the staging buffer     2 when empty
 tag complete to ``s_axi_rvalid`` of its first beat          5
 B entry unpacked to ``s_axi_bvalid``                        2
 ==========================================================  ================
@@ -111,74 +144,49 @@ Rates
 Port or stage                  Peak rate
 =============================  ============================================
 W beats from the host          one beat a cycle
-W slots to the packer          4 a cycle
+W slots to the packer          8 a cycle
 Staging buffer in              15 slots a cycle
-Staging buffer out             4 slots a cycle
-Descriptor entries             1 a cycle
-R data into the reorder RAM    4 slots a cycle, one record a cycle
+Staging buffer out             8 slots a cycle, one descriptor
+B entries                      1 a cycle
+R entries                      1 a cycle
+R data into the reorder RAM    one record (beat) a cycle, up to 5 slots
 R beats to the host            1 a cycle
 B responses                    1 a cycle
 =============================  ============================================
 
-One entry a cycle matches the R port for narrow bursts, which have one entry
-per beat. For 256-byte reads of 64-byte beats the limit is the sharing of the
-reorder RAM banks between data writes and beat reads. The output engine picks
-the next tag while the last beat of the current one issues, so it loses no
-cycle between tags. The ``read_bandwidth`` test of ``test_axi_slave``
-measures 6.5 cycles per read against the required 8.
+Reads of 256 bytes in 64-byte beats need 4 R data slots and a twelfth of a
+descriptor slot a cycle, about 4.1 slots a cycle, so the staging buffer
+drains almost twice as fast as the port needs and the 320 response credits
+cover about 78 cycles of credit round trip at the port rate.
 
 Memories
 --------
 
-=====================  =====================  ==============  =================
-Memory                 Shape                  Bits            Wrapper
-=====================  =====================  ==============  =================
-W burst buffers        8 x 1024               8,192           ``abd_ram_sp``
-staging buffer         16 banks of 20 x 128   40,960          ``abd_ram_1r1w``
-reorder RAM            8 banks of 128 x 128   131,072         ``abd_ram_sp``
-response RAM           2048 x 16              32,768          ``abd_ram_sp``
-expect queue           256 x 14               3,584           flops
-per-tag state          64 tags                about 7,000     flops
-=====================  =====================  ==============  =================
+=====================  =========================  ==============  =================
+Memory                 Shape                      Bits            Wrapper
+=====================  =========================  ==============  =================
+W burst buffers        2 banks of 4 x 1024        8,192           ``abd_ram_sp``
+staging buffer         16 banks of 20 x 128       40,960          ``abd_ram_1r1w``
+reorder RAM            8 banks of 128 x 128       131,072         ``abd_ram_1r1w``
+response RAM           2048 x 16                  32,768          ``abd_ram_1r1w``
+expect queue           16 x 14                    224             flops
+W output queue         16 x 129                   2,064           flops
+R data queue           16 x 128                   2,048           flops
+per-tag state          64 tags                    about 7,000     flops
+=====================  =========================  ==============  =================
 
-The response RAM fits ``fakeram7_2048x39`` with 23 bits unused. It is
-single port, so a descriptor write wins over the read that the first beat of
-each group of eight needs, and that beat waits a cycle. The other memories
-have no exact ASAP7 macro. The reorder banks fit ``fakeram7_256x128`` with
-half the rows unused, and the W buffer needs four ``fakeram7_64x256`` side by
-side with 8 of 64 rows used. The staging banks are 1R1W and would have to be
-built from three ``fakeregfile_32x46`` each. This is open, and no synthesis
-has been run.
+On ASAP7 the wrappers tile the reorder banks onto two ``fakeregfile_128x64``
+each and the W banks onto four ``fakeram7_64x256`` each with 4 of 64 rows
+used. The response RAM takes sixteen ``fakeregfile_128x64`` with 16 of 64
+bits used, and the staging banks three ``fakeregfile_32x46`` each, 48 in
+all. The response RAM and the W banks waste most of their macros, and a
+denser shape (for example a response row of 32 beats held in flops until it
+is full) is left for a later change.
 
 Timing
 ------
 
-The bridge has not been through the project's synthesis flow. We made one
-pre-placement estimate outside it (Yosys mapping to ASAP7 RVT cells at the
-slow corner, RAM wrappers removed, then OpenROAD ``repair_design`` and
-``repair_timing`` with wire-load parasitics and a 3.0 ns clock). It is not
-reproducible from the repository and is no sign-off.
-
-===========================  ===========  =======================================
-Block                        Worst slack  Worst path
-===========================  ===========  =======================================
-``abd_axi_slave_stage``      -0.01 ns     ``ls_flush`` through the dispatch count
-``abd_axi_slave_wbuf``       -0.31 ns     fill level register to the accumulator,
-                                          about 570 loads unbuffered
-``abd_axi_slave_reorder``    -0.43 ns     a select net of about 1,050 loads
-                                          unbuffered
-===========================  ===========  =======================================
-
-The remaining violations sit on single high-fanout nets that the unplaced
-repair could not buffer, behind at most a handful of logic levels, so we
-expect placement-aware buffering or a duplicated select register to close
-them. The paths with the most logic are the W packing step (a 64-way byte
-shift, a 128-way byte shift and the accumulator mux in one cycle), the
-staging write (prefix count of 15 classes and a 15-way select per bank
-straight from ``rx_flit_*``) and the descriptor engine (a 64-way read of the
-tag state, the byte count arithmetic and the write back). The head of the
-expect queue is held in flops so that the data writes and the bank choice of
-the output engine do not wait on the 256-way read of the queue.
+SYNTHESIS_PLACEHOLDER
 
 Verification
 ------------
@@ -195,19 +203,29 @@ Test                      What it covers
 ``random_traffic``        480 requests, every size and burst type,
                           unaligned starts, random strobes, far side out of
                           order across IDs, far-side error responses,
-                          random flit timing, B and R backpressure,
-                          staging buffer full
+                          random flit timing, random W takes of up to 8
+                          slots, B and R backpressure
 ``same_id_same_address``  same-ID writes to one address, read back
 ``narrow_bursts``         256-byte bursts of every size, INCR, WRAP, FIXED
 ``local_errors``          every refused burst kind between same-ID traffic
 ``link_states``           training, retrain, failed training
 ``flush_outstanding``     three flushes with requests outstanding
-``reset_in_traffic``      reset in mid-traffic, quiet outputs, request in
+``flush_mid_response``    link loss right after a flit that carries an R
+                          descriptor and part of its data, four cuts
+``reset_in_traffic``      reset in mid-traffic, quiet outputs, AW and AR in
                           the first cycle after reset
-``read_bandwidth``        cycles per 256-byte read
+``read_port_rate``        stored reads leave one beat a cycle: one ID,
+                          eight IDs, narrow, single-beat, WRAP and FIXED
+``read_bandwidth``        cycles per 256-byte read, 540 ns round trip, 64
+                          reads outstanding
+``write_bandwidth``       cycles per 256-byte write, eight-slot W takes
 ``reorder_random``        reorder engine alone, interleaved tags
 ``reorder_one_id``        reorder engine, one ID, no backpressure
-``reorder_far_ahead``     reorder engine, R data held back until the
+``reorder_expect_full``   reorder engine, R data held back until the
                           expect queue is full
 ``reorder_flush``         reorder engine, flushes in mid-traffic
 ========================  ===============================================
+
+Every test passes. The far-side model sends each R descriptor with its follow
+count and its data right behind it, as the flit format specification
+requires.

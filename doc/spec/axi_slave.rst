@@ -101,9 +101,14 @@ slots. With every active strobe set its AW says first 0, last 239.
 
 The W slots of a burst are offered only after its AW message has been taken,
 and bursts follow each other in AW order with no gap in the slot stream.
-``as_w_count`` offers up to four slots, ``as_w_strobe[i]`` marks offered slot
-``i`` as a strobe slot, and the offer never shrinks except by ``pk_w_take``
-or a flush.
+``as_w_count`` offers up to eight slots, ``as_w_strobe[i]`` marks offered
+slot ``i`` as a strobe slot, and the offer never shrinks except by
+``pk_w_take`` or a flush.
+
+W beats are taken at one a cycle while AWs are waiting, bursts back to back,
+and with the packer taking every offered slot the W slots of 256-byte bursts
+leave at least as fast as their beats arrive, so writes run at the port rate
+of 64 bytes a cycle.
 
 Responses from the link
 -----------------------
@@ -113,19 +118,19 @@ The bridge takes the slots of ``rx_flit_valid`` flits whose class is
 ``ABD_RSP_SLOTS`` (320) slots. Other slots are ignored. The buffer is credited
 in slots (credit class response): ``as_rcv_used`` is the number of slots it
 holds and ``as_rcv_free`` the number that leave it in the current cycle (0 to
-4), which are returned as credits. After reset and after ``ls_flush`` the
+8), which are returned as credits. After reset and after ``ls_flush`` the
 buffer is empty. The far side must never have more than 320 response slots
 outstanding.
 
-Slots are read in arrival order. A B descriptor entry completes the write
-with its tag and BRESP. An R descriptor entry belongs to the next beat of its
-read tag and is followed, in R data order, by the R data slots that beat
-completes, as the flit format specification gives. R data slots may arrive
-after later descriptors. The bridge holds up to 256 announced groups of R
-data slots, so the far side must not send R descriptor entries for more than
-256 data-carrying beats ahead of their R data. A descriptor slot with count 0
-is skipped. Entries for a tag that is not outstanding, or beyond AxLEN+1
-beats, are protocol errors of the far side and their outcome is undefined.
+Slots are read in arrival order, which is the order of the response stream.
+A B descriptor entry completes the write with its tag and BRESP. An R
+descriptor entry belongs to the next beat of its read tag, and the R data
+slots that the beat completes (flit format specification, Packed bursts)
+follow the descriptor in entry order, exactly as many as its follow count.
+The bridge relies on that order and does not read the follow count. A
+descriptor slot with count 0 is skipped. Entries for a tag that is not
+outstanding, or beyond AxLEN+1 beats, are protocol errors of the far side and
+their outcome is undefined.
 
 Responses to the host
 ---------------------
@@ -135,7 +140,10 @@ EXOKAY, SLVERR or DECERR). A B transfer is never given before the last W beat
 of its burst has been taken.
 
 R returns a read only after all its data has arrived, and then its beats one
-after another. Beat ``n`` carries the packed bytes of that beat on lanes
+after another. While the host holds ``s_axi_rready`` high and some read
+whose turn it is in its ID has all its data, ``s_axi_rvalid`` is high in
+every cycle, also from the last beat of one read to the first of the next,
+whether or not they share an ID. Beat ``n`` carries the packed bytes of that beat on lanes
 ``A(n) mod 64`` to the end of its container and zero on every other lane.
 RRESP is the RRESP of the beat's descriptor entry, and RLAST is set on beat
 AxLEN. ``s_axi_bvalid`` and ``s_axi_rvalid`` hold their transfer stable until
@@ -186,15 +194,23 @@ Input                                 Behaviour
 ====================================  ========================================
 
 At a flush the bridge discards the staging buffer, every AW and AR message
-and every W slot not yet taken by the packer, and every burst buffer. A write
-whose W beats are still arriving keeps taking them and drops them. Writes end
-with BRESP SLVERR and reads with AxLEN+1 SLVERR beats of zero data. A
-response counts as received once its slots have left the staging buffer and
-been unpacked. Descriptor entries are unpacked at one a cycle behind at most
-four queued descriptor slots, and R data is written ahead of any read of the
-reorder RAM, so a response whose last slot left the staging buffer at least
-128 cycles before the flush is always received, and its request completes
-normally. After the flush the packer sees new AW, AR and W traffic only,
+and every W slot not yet taken by the packer, and every burst buffer, so W
+data stored for an AW that was lost never reaches the packer. A write whose W
+beats are still arriving keeps taking them and drops them. Writes end with
+BRESP SLVERR. A read is returned only once all its data has arrived, so a
+read that had not received all its data, including one whose descriptor
+arrived with only part of a beat's data, ends with AxLEN+1 SLVERR beats of
+zero data and RLAST on the last. No beat of such a read has reached the host
+before the flush. A read that had all its data keeps it and is returned
+normally, also when it is being returned in the flush cycle.
+
+A response counts as received once its slots have left the staging buffer
+and been unpacked. Descriptor entries are unpacked at one a cycle behind at
+most two queued descriptor slots of each kind, and R data is written ahead of
+any read of the reorder RAM, so a response whose last slot left the staging
+buffer at least 128 cycles before the flush is always received, and its
+request completes normally. One whose last slot arrived later may end either
+way. After the flush the packer sees new AW, AR and W traffic only,
 starting at a burst boundary.
 
 Note that SLVERR after a flush does not mean that nothing happened. A write
@@ -209,21 +225,32 @@ Reset
 While ``rst_n`` is low every ready and valid output of the bridge is low,
 ``as_w_count`` and ``as_rcv_free`` are 0, and all tags, queues, buffers and
 the staging buffer are emptied. Transactions outstanding at the reset are
-lost, so the host side must be reset with it. A request presented in the
+lost, so the host side must be reset with it. The bridge has one clock and
+one reset, so there is no reset of a single clock domain to describe. A request presented in the
 first cycle after reset is accepted in that cycle when the link conditions
 allow it.
 
 Measured performance
 --------------------
 
-=====================================  ===========  ==========================
-Quantity                               Result       Measured by
-=====================================  ===========  ==========================
-256-byte reads, cycles per read        6.5          ``test_axi_slave``
-(requirement 8 or fewer)                            ``read_bandwidth``
-Staging buffer peak occupancy          320 slots    ``test_axi_slave``
-                                                    ``random_traffic``
-=====================================  ===========  ==========================
+The read and write targets are the port rate, 64 bytes a cycle (21.3 GB/s at
+333 MHz), that is 4 cycles per 256-byte burst.
 
-The bandwidth figure is for a far side that answers at once and sends a flit
-every cycle, with no backpressure on R.
+=========================================  ===========  =========================
+Quantity                                   Result       Measured by
+=========================================  ===========  =========================
+256-byte reads, cycles per read, 540 ns    4.00         ``test_axi_slave``
+round trip, 64 reads outstanding                        ``read_bandwidth``
+256-byte writes, cycles per write          4.00         ``write_bandwidth``
+R beats from stored reads, idle cycles     0            ``read_port_rate``
+(one ID, eight IDs, narrow, single-beat,
+WRAP and FIXED)
+widest W offer to the packer               8 slots      ``write_bandwidth``
+Staging buffer peak occupancy              320 slots    ``read_port_rate``
+=========================================  ===========  =========================
+
+For the read figure the far side starts a read 156 cycles after its AR, then
+returns one beat a cycle in descriptors of up to 12 entries with their data,
+in a full flit every two cycles, so the unloaded round trip from AR to the
+last R beat is 180 cycles. The host takes R and B at once. For the write
+figure the packer takes every offered W slot.
