@@ -459,6 +459,8 @@ The flit monitor and the statistics registers agree on the payload to within
 20 slots in 72,000. ``test_top_stream_all`` passes: 3,000 messages a class in
 each direction arrive once and in order, at 0.442 messages a cycle a class.
 ``doc/verification_link.rst`` lists the lane, training and repair tests.
+``doc/verification_formal.rst`` describes the formal proofs (``make formal``)
+and the bound checkers that carry their properties into simulation.
 
 The testbench found one fault of its own: the far memory dropped W beats
 that arrived before their AW, which AXI allows. It now holds WREADY until the
