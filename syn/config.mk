@@ -43,11 +43,12 @@ export SDC_FILE             = $(ABD_ROOT)/syn/abd.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 
-# The packer keeps its submodules, so that ABC maps each of them on its own.
-# Flat, its 170,000 cells take ABC far longer than the rest of the adapter.
-# Its submodules are used nowhere else, so no module name in its netlist
-# clashes with another unit's when the netlists are joined.
-export SYNTH_HIERARCHICAL = $(if $(filter abd_packer,$(ABD_UNIT)),1,0)
+# The largest units keep their submodules, so that ABC maps each of them on
+# its own, because ABC time grows faster than the netlist it is given. Every
+# other unit is flat and its netlist holds one module, so module names can
+# clash only between the units listed here, and these share no module.
+ABD_HIERARCHICAL_UNITS = abd_packer abd_axi_master
+export SYNTH_HIERARCHICAL = $(if $(filter $(ABD_UNIT),$(ABD_HIERARCHICAL_UNITS)),1,0)
 
 # FSM extraction is switched off because fsm_extract in this Yosys fails an
 # assertion on the full adapter. The state encodings are chosen by hand.
