@@ -71,8 +71,8 @@ sta:
 
 # Gate-level checks of the netlist from make synth: reset from X in Icarus
 # with the platform cell models, then one top-level AXI test in Verilator.
-# GATESIM_UNITS picks the unit netlists that stand in for their RTL in the
-# AXI test (abd_top for the whole adapter).
+# GATESIM_UNITS picks the unit netlists that stand in for their RTL (abd_top
+# for the whole adapter).
 CELLS         = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATESIM_AXI   ?= tb_axi_same_id
 GATESIM_UNITS ?= abd_top
@@ -81,11 +81,17 @@ GATESIM_NETLISTS = $(foreach u,$(GATESIM_UNITS),$(if $(filter abd_top,$(u)),$(TO
 
 gatesim: gatesim-reset gatesim-axi
 
+# RTL files whose module no netlist replaces, none for the whole adapter
+RTL_SOURCES = $(addprefix $(ROOT)/,$(filter-out +%,$(shell cat $(ROOT)/rtl/abd.f)))
+GATESIM_RTL = $(if $(filter abd_top,$(GATESIM_UNITS)),,$(foreach f,$(RTL_SOURCES),\
+                $(if $(filter $(basename $(notdir $(f))),$(GATESIM_UNITS)),,$(f))))
+
 gatesim-reset:
 	mkdir -p $(WORK)/gatesim
-	iverilog -g2005 -I$(ROOT)/rtl -s abd_reset_tb -o $(WORK)/gatesim/reset.vvp \
-	  $(ROOT)/syn/gatesim/abd_reset_tb.v $(TOP_NETLIST) $(wildcard $(CELLS)/*RVT*.v) \
-	  $(CELLS)/empty.v $(ROOT)/syn/models/fakeram_models.v 2> $(WORK)/gatesim/reset_build.log
+	iverilog -g2012 -I$(ROOT)/rtl -s abd_reset_tb -o $(WORK)/gatesim/reset.vvp \
+	  $(ROOT)/syn/gatesim/abd_reset_tb.v $(GATESIM_NETLISTS) $(GATESIM_RTL) \
+	  $(wildcard $(CELLS)/*RVT*.v) $(CELLS)/empty.v $(ROOT)/syn/models/fakeram_models.v \
+	  2> $(WORK)/gatesim/reset_build.log
 	cd $(WORK)/gatesim && vvp -n reset.vvp | tee reset.log
 	grep -q "gatesim reset: PASS" $(WORK)/gatesim/reset.log
 

@@ -248,29 +248,68 @@ as they are.
 Results
 -------
 
-All runs so far used a snapshot of the RTL taken while the units were still
-being written, so the figures show where the design stands rather than what
-it will ship with.
+The unit figures below come from ``make -C syn synth-unit UNIT=<unit>`` (run
+through ``make -C syn synth-units``) on the RTL as it stood when they were
+taken, with the packer still in its first design. They are pre-layout
+figures at the slow corner with a 3,000 ps clock, timed with data pins only.
+Every cell count includes the macros.
 
-=================================  ==============================================================
-Run                                Result
-=================================  ==============================================================
-RAM mapping against behaviour      ten shapes (the eight above, plus 600x200 single-port and
-                                   200x100 1R1W for deep tilings) simulated in Icarus with
-                                   random traffic, no mismatch
-``abd_top`` synthesis              coarse synthesis finished (25 minutes, 9 GB), 843,790 gates
-                                   went into ABC, and ABC had not finished mapping after
-                                   45 minutes of CPU, so there is no cell count or timing yet
-``abd_replay`` synthesis           39,365 cells, 17,948 um2 of which 12,100 um2 are the eight
-                                   macros
-``abd_replay`` pre-layout timing   worst setup slack +56.6 ps at the slow corner, at
-                                   ``rp_flit_ready``
-``abd_replay`` layout              placed, and after CTS 47,517 instances with setup +0.6 ps and
-                                   hold 0.0 ps (worst over both corners), CTS rerun on the same
-                                   placement after the output hold budget was corrected, routing
-                                   not finished
-``make pnr`` and sign-off          not run end to end, because no unit has finished routing
-=================================  ==============================================================
+==================  =========  ======  ==============================================  ==========  ==========================================
+Unit                Cells      Flops   Macros                                          Worst       Worst setup path (start to end, depth)
+                                                                                       setup
+==================  =========  ======  ==============================================  ==========  ==========================================
+``abd_lane_tx``     63,874     2,409   none                                            +894.0 ps   ``ls_tx_mode[0]`` to ``lt_beat_ready``, 6
+``abd_deskew``      35,357     5,735   none                                            +935.9 ps   ``ls_rx_map[14]`` to ``dk_lane_failed[14]``,
+                                                                                                   4
+``abd_lane_rx``     57,799     4,018   none                                            +1,032.4    ``ls_rx_map[0]`` to ``sel_reg[0]``, 20
+                                                                                       ps
+``abd_link``        4,028      643     none                                            +1,484.8    ``dk_lane_failed[15]`` to
+                                                                                       ps          ``u_ltsm.u_request.tries_reg[3]``, 12
+``abd_credit``      2,198      169     none                                            +1,342.1    ``rx_cr_ret_class[0]`` to ``cr_avail[69]``,
+                                                                                       ps          16
+``abd_replay``      39,365     6,268   8 fakeram7_64x256                               +56.6 ps    ``rx_ack_seq[0]`` to ``rp_flit_ready``, 23
+``abd_rxcheck``     23,779     4,369   none                                            +1,518.8    ``lr_beat_data[91]`` to
+                                                                                       ps          ``u_crc.part_reg[0][14]``, 11
+``abd_axi_slave``   229,912    20,299  16 fakeram7_128x64, 1 fakeram7_2048x39,         +84.5 ps    ``s_axi_awlen[1]`` to ``s_axi_awready``, 25
+                                       4 fakeram7_64x256, 32 fakeregfile_64x64
+``abd_axi_master``  AXI_MASTER_ROW
+``abd_stream``      131,289    21,126  64 fakeregfile_64x64                            +1,002.6    ``m_stream_ready[1]`` to ``st_rcv_free[4]``,
+                                                                                       ps          4
+``abd_det_tx``      4,605      899     none                                            +916.6 ps   ``ls_flush`` to ``s_det_ready``, 4
+``abd_det_release`` 4,127      1,050   1 fakeram7_64x256                               +570.7 ps   ``tm_mono[13]`` to ``m_det_late``, 14
+``abd_time``        18,000     2,808   none                                            +760.6 ps   ``cfg_time_master`` to ``tp_locked``, 8
+``abd_regs``        6,085      939     none                                            +553.9 ps   ``s_apb_paddr[3]`` to ``s_apb_prdata[28]``,
+                                                                                       13
+``abd_packer``      PACKER_ROW
+==================  =========  ======  ==============================================  ==========  ==========================================
+
+No unit has a negative setup slack before layout. The lane, link and time
+units have at least 760 ps in hand, so their RTL was left as it is. The two
+units with the least margin both end at a combinational port path, which a
+layout run will tighten: ``rp_flit_ready`` in the replay unit (described
+below) and ``s_axi_awready`` in the AXI slave, which depends through 25 cells
+on the AW request fields of the same cycle.
+
+The stream bridge figure is the one before its rework, with 131,289 cells and
+21,126 flops for four classes. The first packer figure (before its redesign)
+is the one in the table. The replay, credit and lane units were synthesized
+before the last merge of the RTL, which changed no source file of theirs and
+no header line that they read, so their netlists were kept.
+
+WHOLE_ADAPTER
+
+Runs not made
+-------------
+
+``make pnr`` and the sign-off script have not been run end to end, because no
+unit has finished routing. The earlier replay layout run reached CTS with
+47,517 instances, setup +0.6 ps and hold 0.0 ps over both corners, and was not
+routed. Hold was not timed before layout, because it depends on the clock
+tree.
+
+RAM mapping against behaviour was checked once, on ten shapes (the eight
+above, plus 600x200 single-port and 200x100 1R1W for deep tilings) in Icarus
+with random traffic, and no mismatch was found.
 
 The replay run shows the one path in that unit that will need work. The
 output ``rp_flit_ready`` depends through a chain of compares and subtracts
