@@ -178,6 +178,12 @@ The settings that differ from the ORFS defaults are:
 * ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the macros,
   ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``.
 * ``ADDER_MAP_FILE`` is empty, so adders are left to ABC.
+* ``SYNTH_HIERARCHICAL = 1`` for the packer and the AXI master only. ABC
+  then maps each of their larger submodules on its own, which is far quicker
+  than one flat run (the flat AXI slave, about 180,000 gates, spent 55
+  minutes in ABC). Every other unit is flat and its netlist holds one module,
+  so a module name can appear twice in the joined netlist only if these two
+  units shared a module, and they share none.
 
 Keep ``TMPDIR`` short and ``TERM`` set, because ABC can hang on a long temporary
 path.
@@ -248,55 +254,100 @@ as they are.
 Results
 -------
 
-The unit figures below come from ``make -C syn synth-unit UNIT=<unit>`` (run
-through ``make -C syn synth-units``) on the RTL as it stood when they were
-taken, with the packer still in its first design. They are pre-layout
-figures at the slow corner with a 3,000 ps clock, timed with data pins only.
-Every cell count includes the macros.
+Every unit row below was measured by ``make -C syn synth-unit UNIT=<unit>``
+for the unit named in it, run through ``make -C syn synth-units``. The
+figures are before layout, at the slow corner with a 3,000 ps clock and data
+pins only. Cell counts include macros and tie cells, and the macros are
+fakeram7 (``ram``) and fakeregfile (``regfile``) shapes.
 
-==================  =========  ======  ==============================================  ==========  ==========================================
-Unit                Cells      Flops   Macros                                          Worst       Worst setup path (start to end, depth)
-                                                                                       setup
-==================  =========  ======  ==============================================  ==========  ==========================================
-``abd_lane_tx``     63,874     2,409   none                                            +894.0 ps   ``ls_tx_mode[0]`` to ``lt_beat_ready``, 6
-``abd_deskew``      35,357     5,735   none                                            +935.9 ps   ``ls_rx_map[14]`` to ``dk_lane_failed[14]``,
-                                                                                                   4
-``abd_lane_rx``     57,799     4,018   none                                            +1,032.4    ``ls_rx_map[0]`` to ``sel_reg[0]``, 20
-                                                                                       ps
-``abd_link``        4,028      643     none                                            +1,484.8    ``dk_lane_failed[15]`` to
-                                                                                       ps          ``u_ltsm.u_request.tries_reg[3]``, 12
-``abd_credit``      2,198      169     none                                            +1,342.1    ``rx_cr_ret_class[0]`` to ``cr_avail[69]``,
-                                                                                       ps          16
-``abd_replay``      39,365     6,268   8 fakeram7_64x256                               +56.6 ps    ``rx_ack_seq[0]`` to ``rp_flit_ready``, 23
-``abd_rxcheck``     23,779     4,369   none                                            +1,518.8    ``lr_beat_data[91]`` to
-                                                                                       ps          ``u_crc.part_reg[0][14]``, 11
-``abd_axi_slave``   229,912    20,299  16 fakeram7_128x64, 1 fakeram7_2048x39,         +84.5 ps    ``s_axi_awlen[1]`` to ``s_axi_awready``, 25
-                                       4 fakeram7_64x256, 32 fakeregfile_64x64
-``abd_axi_master``  AXI_MASTER_ROW
-``abd_stream``      131,289    21,126  64 fakeregfile_64x64                            +1,002.6    ``m_stream_ready[1]`` to ``st_rcv_free[4]``,
-                                                                                       ps          4
-``abd_det_tx``      4,605      899     none                                            +916.6 ps   ``ls_flush`` to ``s_det_ready``, 4
-``abd_det_release`` 4,127      1,050   1 fakeram7_64x256                               +570.7 ps   ``tm_mono[13]`` to ``m_det_late``, 14
-``abd_time``        18,000     2,808   none                                            +760.6 ps   ``cfg_time_master`` to ``tp_locked``, 8
-``abd_regs``        6,085      939     none                                            +553.9 ps   ``s_apb_paddr[3]`` to ``s_apb_prdata[28]``,
-                                                                                       13
-``abd_packer``      PACKER_ROW
-==================  =========  ======  ==============================================  ==========  ==========================================
+===================  ============  ======  ============================================================  ================
+Unit                 Cells         Flops   Macros                                                        Setup slack (ps)
+===================  ============  ======  ============================================================  ================
+``abd_lane_tx``      63,874        2,409   none                                                          +894.0
+``abd_deskew``       35,357        5,735   none                                                          +935.9
+``abd_lane_rx``      57,799        4,018   none                                                          +1,032.4
+``abd_link``         4,028         643     none                                                          +1,484.8
+``abd_credit``       2,198         169     none                                                          +1,342.1
+``abd_replay``       39,365        6,268   8 ram 64x256                                                  +56.6
+``abd_rxcheck`` (1)  23,779        4,369   none                                                          +1,518.8
+``abd_axi_slave``    229,912       20,299  16 ram 128x64, 1 ram 2048x39, 4 ram 64x256, 32 regfile 64x64  +84.5
+``abd_axi_master``   not finished
+``abd_stream``       131,289       21,126  64 regfile 64x64                                              +1,002.6
+``abd_det_tx``       4,605         899     none                                                          +916.6
+``abd_det_release``  4,127         1,050   1 ram 64x256                                                  +570.7
+``abd_time``         18,000        2,808   none                                                          +760.6
+``abd_regs``         6,085         939     none                                                          +553.9
+``abd_packer``       not finished
+===================  ============  ======  ============================================================  ================
 
-No unit has a negative setup slack before layout. The lane, link and time
-units have at least 760 ps in hand, so their RTL was left as it is. The two
-units with the least margin both end at a combinational port path, which a
-layout run will tighten: ``rp_flit_ready`` in the replay unit (described
-below) and ``s_axi_awready`` in the AXI slave, which depends through 25 cells
-on the AW request fields of the same cycle.
+(1) Synthesized from the RTL before the last merge. Its receive slot parse
+changed in that merge, and the run on the new RTL had not finished.
 
-The stream bridge figure is the one before its rework, with 131,289 cells and
-21,126 flops for four classes. The first packer figure (before its redesign)
-is the one in the table. The replay, credit and lane units were synthesized
-before the last merge of the RTL, which changed no source file of theirs and
-no header line that they read, so their netlists were kept.
+No unit that finished has a negative setup slack. The lane, link and time
+units have at least 760 ps in hand, so their RTL was left as it is. The worst
+path of each unit is:
 
-WHOLE_ADAPTER
+===================  ======================  =================================  =====
+Unit                 Worst path starts at    Ends at                            Depth
+===================  ======================  =================================  =====
+``abd_lane_tx``      ``ls_tx_mode[0]``       ``lt_beat_ready``                  6
+``abd_deskew``       ``ls_rx_map[14]``       ``dk_lane_failed[14]``             4
+``abd_lane_rx``      ``ls_rx_map[0]``        ``sel_reg[0]``                     20
+``abd_link``         ``dk_lane_failed[15]``  ``u_ltsm.u_request.tries_reg[3]``  12
+``abd_credit``       ``rx_cr_ret_class[0]``  ``cr_avail[69]``                   16
+``abd_replay``       ``rx_ack_seq[0]``       ``rp_flit_ready``                  23
+``abd_rxcheck``      ``lr_beat_data[91]``    ``u_crc.part_reg[0][14]``          11
+``abd_axi_slave``    ``s_axi_awlen[1]``      ``s_axi_awready``                  25
+``abd_stream``       ``m_stream_ready[1]``   ``st_rcv_free[4]``                 4
+``abd_det_tx``       ``ls_flush``            ``s_det_ready``                    4
+``abd_det_release``  ``tm_mono[13]``         ``m_det_late``                     14
+``abd_time``         ``cfg_time_master``     ``tp_locked``                      8
+``abd_regs``         ``s_apb_paddr[3]``      ``s_apb_prdata[28]``               13
+===================  ======================  =================================  =====
+
+
+Most worst paths run from an input to an output or from an input to a flop,
+so they use the port budgets of the constraints. The two units with the least
+margin both end at a combinational output, which a layout run will tighten:
+``rp_flit_ready`` in the replay unit (described below) and ``s_axi_awready``
+in the AXI slave, which depends through 25 cells on the AW fields of the same
+cycle.
+
+Before figures
+--------------
+
+The stream bridge row above is its figure before the rework (131,289 cells
+and 21,126 flops for four classes of 64-byte messages). The packer before its
+redesign was last measured at about 170,000 cells by an earlier flat run, and
+its run in the new flow (with its submodules kept) had not finished. Its
+redesigned version has not landed yet, so it has not been timed.
+
+Whole-adapter run
+-----------------
+
+The whole adapter has not been joined and timed yet, so ``make synth`` has no
+cell count or slack for ``abd_top``. The AXI master and the packer were still
+in synthesis at the end of the session, and the receive check had to run
+again after the merge. The thirteen units in the table add up to 620,418
+cells, 70,732 flops and 126 macros.
+
+Gate-level runs
+---------------
+
+``make -C syn gatesim-reset`` passed with twelve of the fifteen units as
+netlists (``abd_lane_tx``, ``abd_deskew``, ``abd_lane_rx``, ``abd_link``,
+``abd_credit``, ``abd_replay``, ``abd_axi_slave``, ``abd_stream``,
+``abd_det_tx``, ``abd_det_release``, ``abd_time`` and ``abd_regs``) and the
+receive check, the AXI master and the packer as RTL. Every control output was
+known in every one of the 200 cycles after reset.
+
+``make -C syn gatesim-axi`` passed ``tb_axi_same_id`` with the credit unit as
+its netlist. A run with seven unit netlists (``abd_replay``, ``abd_credit``,
+``abd_link``, ``abd_time``, ``abd_regs``, ``abd_det_tx`` and
+``abd_det_release``) had not finished. The whole adapter is too large for
+Verilator here. A 39,000-cell unit alone took 10 minutes and 730 MB to build,
+and the thirteen units in the table already hold 620,418 cells in each of the
+two dies.
 
 Runs not made
 -------------
