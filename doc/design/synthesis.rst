@@ -180,7 +180,7 @@ The settings that differ from the ORFS defaults are:
 * ``ADDER_MAP_FILE`` is empty, so adders are left to ABC.
 * ``SYNTH_HIERARCHICAL = 1`` for the packer and the AXI master only. ABC
   then maps each of their larger submodules on its own, which is far quicker
-  than one flat run (the flat AXI slave, about 180,000 gates, spent 55
+  than one flat run (the flat AXI slave, about 180,000 gates, spent 53
   minutes in ABC). Every other unit is flat and its netlist holds one module,
   so a module name can appear twice in the joined netlist only if these two
   units shared a module, and they share none.
