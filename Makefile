@@ -2,6 +2,7 @@
 SHELL  := /bin/bash
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
+FORMAL_JOBS ?= 4
 export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt
@@ -36,8 +37,12 @@ elab:
 	mkdir -p build
 	yosys -q -l build/elab.log -s syn/elab.ys
 
+# Every test build carries coverage counters, and each run leaves its data in build/coverage
 test:
-	cd dv && $(PYTHON) -m pytest -n $(JOBS) -q -p no:cacheprovider .
+	rm -rf build/coverage
+	mkdir -p build/coverage
+	cd dv && ABD_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q -p no:cacheprovider .
+	touch build/coverage/complete
 
 model:
 	$(MAKE) -C dv/model
@@ -54,8 +59,12 @@ gatesim:
 pnr:
 	$(MAKE) -C syn pnr
 
-coverage formal:
-	@echo "$@: not built yet, see README known issues"; exit 1
+coverage:
+	@if [ ! -f build/coverage/complete ]; then $(MAKE) test; fi
+	$(PYTHON) dv/coverage/check_coverage.py
+
+formal:
+	$(MAKE) -C formal -j $(FORMAL_JOBS)
 
 clean:
 	rm -rf build

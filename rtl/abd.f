@@ -19,6 +19,7 @@ rtl/flit/abd_credit.v
 rtl/flit/abd_packer.v
 rtl/flit/abd_packer_buf.v
 rtl/flit/abd_packer_copy.v
+rtl/flit/abd_packer_out.v
 rtl/flit/abd_packer_plan.v
 rtl/flit/abd_replay.v
 rtl/flit/abd_rxcheck.v
@@ -34,7 +35,6 @@ rtl/axi/abd_axi_slave_reorder.v
 rtl/axi/abd_axi_slave_stage.v
 rtl/axi/abd_axi_slave_tags.v
 rtl/axi/abd_axi_slave_wbuf.v
-rtl/stream/abd_det_commit.v
 rtl/stream/abd_det_release.v
 rtl/stream/abd_det_tx.v
 rtl/stream/abd_stream.v
