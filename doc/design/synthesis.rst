@@ -260,6 +260,12 @@ figures are before layout, at the slow corner with a 3,000 ps clock and data
 pins only. Cell counts include macros and tie cells, and the macros are
 fakeram7 (``ram``) and fakeregfile (``regfile``) shapes.
 
+All of them were taken on the RTL before the packer redesign, the stream
+rework, the replay rewrite and the latest AXI and deterministic-class changes
+were merged. For those units they are before figures and must be measured
+again. The lane, link, time, credit and register units did not change in that
+merge.
+
 ===================  ============  ======  ============================================================  ================
 Unit                 Cells         Flops   Macros                                                        Setup slack (ps)
 ===================  ============  ======  ============================================================  ================
@@ -319,16 +325,17 @@ Before figures
 The stream bridge row above is its figure before the rework (131,289 cells
 and 21,126 flops for four classes of 64-byte messages). The packer before its
 redesign was last measured at about 170,000 cells by an earlier flat run, and
-its run in the new flow (with its submodules kept) had not finished. Its
-redesigned version has not landed yet, so it has not been timed.
+its run in the new flow had not finished when the redesign landed. The
+redesigned packer was in synthesis at the end of the session, so it has no
+figure yet.
 
 Whole-adapter run
 -----------------
 
 The whole adapter has not been joined and timed yet, so ``make synth`` has no
-cell count or slack for ``abd_top``. The AXI master and the packer were still
-in synthesis at the end of the session, and the receive check had to run
-again after the merge. The thirteen units in the table add up to 620,418
+cell count or slack for ``abd_top``. The AXI master and the packer had not
+finished synthesis at the end of the session, and the units changed by the
+last merge must run again before the join. The thirteen units in the table add up to 620,418
 cells, 70,732 flops and 126 macros.
 
 Gate-level runs
