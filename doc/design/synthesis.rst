@@ -286,8 +286,8 @@ Unit                 Cells         Flops   Macros                               
 ``abd_packer``       not finished
 ===================  ============  ======  ============================================================  ================
 
-(1) Synthesized from the RTL before the last merge. Its receive slot parse
-changed in that merge, and the run on the new RTL had not finished.
+(1) Synthesized from an older RTL than the other rows, before its receive
+slot parse changed.
 
 No unit that finished has a negative setup slack. The lane, link and time
 units have at least 760 ps in hand, so their RTL was left as it is. The worst
@@ -341,6 +341,7 @@ cells, 70,732 flops and 126 macros.
 Gate-level runs
 ---------------
 
+Both runs used the netlists in the table, before the last merge.
 ``make -C syn gatesim-reset`` passed with twelve of the fifteen units as
 netlists (``abd_lane_tx``, ``abd_deskew``, ``abd_lane_rx``, ``abd_link``,
 ``abd_credit``, ``abd_replay``, ``abd_axi_slave``, ``abd_stream``,
