@@ -28,10 +28,11 @@ allows one cycle either way.
 
 Commits of L are taken from the APB signals of each die. A write to
 ``DET_COMMIT`` whose access phase ends on edge ``n`` gives the new L to every
-message accepted from edge ``n + 2`` on. Every message accepted after a
-lowering must be due no earlier than the one accepted before it, and no
-message may be accepted in the ``L1 - L2`` cycles after the commit takes
-effect.
+message accepted from edge ``n + 2`` on. Every accepted message must be due at
+least 8 cycles after the one its die accepted before it (the release floor),
+and after a lowering of L the first message must be due no more than 16
+cycles after the last one, so the port is closed no longer than the floor
+needs.
 
 Each release is compared with the head of the far die's queue, so a lost,
 duplicated or reordered message fails at once. A release away from the model's
@@ -81,10 +82,10 @@ initial state with every bound checker and a cycle watchdog.
 | test_top_det_commit         | Commits on both dies in mid-traffic to 150, 40, 255, 32,    |
 |                             | 200 and 96 (two of them 100 cycles apart) and to 64, 255,   |
 |                             | 120, 32 and 96. No message early, none on time but flagged  |
-|                             | late, every message on its own L, the port closed after a   |
-|                             | lowering, ``DET_L[15:8]`` showing the new L. Two more cases |
-|                             | lower L twice back to back (255, 100, 32) and go from 255   |
-|                             | to 32 with the clocks 100 ppm apart.                        |
+|                             | late, every message on its own L, the release floor kept    |
+|                             | after a lowering, ``DET_L[15:8]`` showing the new L. Two    |
+|                             | more cases lower L twice back to back (255, 100, 32) and go |
+|                             | from 255 to 32 with the clocks 100 ppm apart.               |
 +-----------------------------+-------------------------------------------------------------+
 | test_top_time_hold          | Clocks 100 ppm apart, skew on one direction only. Lock      |
 |                             | within 20,000 cycles of link up, then 100,000 cycles of     |

@@ -74,6 +74,7 @@ COUNT_MASK = (1 << 32) - 1
 TIME_MASK = (1 << 64) - 1
 DET_L_DEFAULT = 96
 DET_L_MIN = 32
+RELEASE_FLOOR = 8 * UNITS_PER_CYCLE
 
 
 def signed(value, bits):
@@ -245,13 +246,6 @@ class CommitWatch:
                 level = after
         return level
 
-    def closed(self, edge):
-        """A lowering from L1 to L2 closes the send queue for L1 - L2 cycles."""
-        for when, before, after in self.commits:
-            if after < before and when <= edge < when + (before - after):
-                return True
-        return False
-
 
 class DetModel:
     """Predicts the release edge of every deterministic message in both directions.
@@ -278,7 +272,6 @@ class DetModel:
         self.late_without_flag = Counter()
         self.deviation = {side: Counter() for side in SIDES}
         self.latency = {side: Counter() for side in SIDES}
-        self.closed_accepts = []
         self.wrong_l_rate = 0
         self.serial = Counter()
         self.context = None
@@ -286,17 +279,15 @@ class DetModel:
 
     def accept(self, sender, data, edge, instant):
         level = self.commit[sender].level_for(edge)
-        if self.commit[sender].closed(edge):
-            self.closed_accepts.append((sender, edge))
-            self.env._fail(f"{sender}: deterministic message accepted at edge {edge}, "
-                           f"inside the closed window after a lowering of L")
         launch = -(-self.time.value_at(instant) // UNIT)
         release = launch + UNITS_PER_CYCLE * level
-        # A message due before one accepted earlier would wait behind it in the release FIFO
-        if release < self.last_release.get(sender, release):
+
+        # Release floor: each message due at least 8 cycles after the one accepted before it
+        floor = self.last_release.get(sender)
+        if floor is not None and release - floor < RELEASE_FLOOR - UNITS_PER_CYCLE * self.tolerance:
             self.env._fail(f"{sender}: message accepted at edge {edge} with L {level} is due "
-                           f"{(self.last_release[sender] - release) / UNITS_PER_CYCLE:.1f} cycles before "
-                           f"the one accepted before it")
+                           f"{(release - floor) / UNITS_PER_CYCLE:.1f} cycles after the one accepted before "
+                           f"it, under the release floor of 8 cycles")
         self.last_release[sender] = release
         release_fs = self.time.instant_of(release * UNIT)
         receiver = other(sender)
