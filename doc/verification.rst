@@ -305,6 +305,59 @@ time and a cycle watchdog. The numbers are for the default run. Setting
 |                        | an encoder written from the lane specification.    |                                        |
 +------------------------+----------------------------------------------------+----------------------------------------+
 
+Rate tests
+~~~~~~~~~~
+
+The rate tests saturate the link and measure what arrives. They run on the
+lane testbench build and every one of them checks delivery as well as rate:
+the AXI scoreboard, each stream message once and in order, and each
+deterministic message once and in order.
+
+Payload efficiency is counted by the flit monitor on each transmitter. Its
+slot decoder follows the run map of every sequenced flit and counts the
+payload slots that the packing specification names (AW and AR messages, W
+data that is not strobe, R data, stream slots and the deterministic message
+in slot 14). Replayed copies are skipped, and a W slot is counted once the AW
+of its burst tells data from strobe slots. Payload is 16 bytes a slot over
+128 raw bytes a cycle, measured over 20,000 cycles after 4,000 cycles of
+warm-up. STAT_PAYLOAD and STAT_FLITS over the same window must agree with the
+monitor's payload slots and first copies of sequenced flits to within 0.5%
+(plus 30 slots or 4 flits), because the registers count at the packer and the
+monitor at the PHY. The decoder also fails the test on a run map or response
+stream that breaks the flit format.
+
+The decoder knows two formats. In the current one, run type 3 holds R data
+only and the descriptors ride in control runs. In the typed format, run type
+3 is the whole response stream and the decoder walks it with the FOLLOW count
+of each R descriptor. ``abd_tb_slots.FORMAT`` selects the format that the
+design sends.
+
+==========================  ===================================================
+Test                        Stimulus and target
+==========================  ===================================================
+test_lanes_efficiency       ``mixed``: AXI reads and writes of random legal
+                            sizes and burst types from both hosts, all four
+                            stream classes and deterministic messages at full
+                            rate both ways, die a the time master.
+                            ``axi_256``: 256-byte INCR reads and writes at
+                            random alignment both ways, nothing else. Payload
+                            at least 88% of raw in each direction.
+test_top_read_bandwidth     256-byte reads from a, far memory latency set so
+                            that one read takes 180 cycles (540 ns) from AR to
+                            the last R beat on an idle link, 64 outstanding.
+                            At least 21.3 GB/s at the host port, counted
+                            between completions in steady state.
+test_top_write_bandwidth    The same for 256-byte writes, AW to B.
+test_top_stream_rate        One stream class at a time, saturated from both
+                            dies, no PHY ready gaps. One message a cycle at the
+                            far master port over 3,000 cycles.
+test_top_stream_all         All four classes saturated from both dies until
+                            3,000 messages a class have been taken. Nothing
+                            lost or reordered, aggregate rate logged.
+==========================  ===================================================
+
+Results go to ``build/rate/*.txt``.
+
 Running
 -------
 
@@ -315,6 +368,45 @@ the bound checkers, which helps to tell a checker failure from a scoreboard
 failure. ``ABD_TB_SEED=n`` moves every seed of a test away from its fixed
 default. Each test module leaves its results in
 ``build/top_tb/results_<module>.xml``.
+
+Coverage
+--------
+
+``make test`` builds every unit and top-level testbench with Verilator line,
+branch and cover-property counters (``--coverage-line --coverage-user``), and
+each simulator run writes its own data file to ``build/coverage/data``. The
+runner records every run in ``build/coverage/runs`` before it starts, so a run
+that dies before writing its data is noticed. ``make coverage`` runs
+``make test`` first when ``build/coverage/complete`` is missing, then
+``dv/coverage/check_coverage.py`` merges the data with ``verilator_coverage``
+into ``build/coverage/merged.dat`` (and ``merged.info`` for lcov viewers) and
+writes the report per RTL file to ``build/coverage/report.txt``.
+
+The files counted are those of ``rtl/abd.f``. A line is covered when any
+point on it has counted. Verilator places a branch point on every arm of an
+``if``, a ``case`` and a ``?:``, and each arm counts on its own. Both totals
+must reach 90%. Every exclusion is a line of ``dv/coverage/exclusions.txt``
+with its reason:
+
+==============================  ==============================================
+Excluded                        Reason
+==============================  ==============================================
+``rtl/checkers/``               bound checkers, simulation only
+``rtl/common/abd_ram_1r1w.v``   RAM simulation model, a fakeram macro in ASAP7
+``rtl/common/abd_ram_sp.v``     RAM simulation model, a fakeram macro in ASAP7
+``rtl/abd_top.v``               instances and wiring only, no points
+``rtl/link/abd_link.v``         instances and wiring only, no points
+==============================  ==============================================
+
+The test plan's cover points are listed by name in
+``dv/coverage/cover_points.txt``. A testbench logs a point with
+``abd_tb_cover.cover(name)``, and every key of the reference model's coverage
+counter is logged as it first counts (for example ``axi_size_8_burst_wrap``).
+Only simulator runs under ``make test`` log, into ``build/coverage/points``.
+The target fails on a missing or unreadable data file, a shipped file that no
+test reached, a total below 90%, or a listed cover point that no test logged,
+and it lists what failed. The SVA cover properties of the checkers are counted
+and the ones never hit are listed.
 
 Results
 -------
@@ -350,9 +442,22 @@ cycles, so 64 reads in flight carry only 38 bytes a cycle.
 Status
 ------
 
-Every top-level test passes on the landed tree except
-``test_lanes_efficiency``, which is kept as an expected failure because the
-payload is about 45% of raw against the 88% target (README known issues).
+Every top-level test passes on the landed tree except the rate tests below,
+which are kept as expected failures with their figures (README known issues).
+
+==============================  =================  ==============================
+Test                            Target             Measured
+==============================  =================  ==============================
+test_lanes_efficiency[mixed]    88% of raw         77.0% (a to b), 77.4% (b to a)
+test_lanes_efficiency[axi_256]  88% of raw         45.0% (a to b), 46.0% (b to a)
+test_top_read_bandwidth         21.3 GB/s          12.6 GB/s
+test_top_write_bandwidth        21.3 GB/s          14.8 GB/s
+test_top_stream_rate            1 message a cycle  0.636 messages a cycle
+==============================  =================  ==============================
+
+The flit monitor and the statistics registers agree on the payload to within
+20 slots in 72,000. ``test_top_stream_all`` passes: 3,000 messages a class in
+each direction arrive once and in order, at 0.442 messages a cycle a class.
 ``doc/verification_link.rst`` lists the lane, training and repair tests.
 
 The testbench found one fault of its own: the far memory dropped W beats

@@ -2,6 +2,8 @@
 import zlib
 from functools import lru_cache
 
+from abd_tb_cover import cover
+
 LANES = 18
 LANE_BITS = 64
 LANE_MASK = (1 << LANE_BITS) - 1
@@ -86,6 +88,7 @@ class FlitMonitor:
         self.time_sent = 0
         self.nak_ids = []
         self.cycle = 0
+        self.slots = None
 
     def _logical(self, plain, order):
         out = 0
@@ -151,6 +154,8 @@ class FlitMonitor:
             beat1 = self._logical(plain, self.pending[1])
             self.pending = None
             self._record(header_fields(beat0 & LANE_MASK), beat_crc_ok(beat1))
+            if self.slots is not None and beat_crc_ok(beat1):
+                self.slots.flit(beat0, beat1, self.cycle)
         return word
 
     def _record(self, fields, second_ok):
@@ -161,6 +166,7 @@ class FlitMonitor:
             self.seq_sent += 1
             if self.last_seq is not None and fields["seq"] != (self.last_seq + 1) & 0xFF:
                 self.rewinds += 1
+                cover("replay_rewind")
             self.last_seq = fields["seq"]
         elif kind == KIND_NULL:
             self.null_sent += 1
