@@ -166,11 +166,8 @@ shared machine, which ran the testbench at 220 to 460 cycles a second.
 Known failures
 --------------
 
-``test_top_det_commit`` is an expected failure until the design implements
-the release time in the header. The receiver still adds its own L, so the
-first message accepted after a commit of 150 on a is released 54 cycles early
-on b. ``test_top_write_rate`` is an expected failure: writes alone reach about
-22 outstanding and 44 bytes a cycle.
+``test_top_write_rate`` is an expected failure: writes alone reach about 22
+outstanding and 44 bytes a cycle.
 
 Not covered
 -----------

@@ -99,14 +99,16 @@ async def commits(dut, seed, plan, ppm=False):
             first = min(e for e in edges if e >= when)
             if last is None:
                 continue
-            # The first message after a lowering is due 8 cycles after the last one, or soon after
+            # The port must open in the first cycle that the rate rule and the release floor allow,
+            # with the L in force in each cycle, so a later raise opens it at once
             watch = model.commit[side]
-            gap = first + watch.level_at(first) - last - watch.level_at(last)
-            env.log.info("%s: L %d to %d at edge %d, last accept %d, first after %d, releases %d cycles apart",
-                         side, previous, level, when, last, first, gap)
-            if gap > 16:
-                problems.append(f"{side}: after lowering L from {previous} to {level} the first message is "
-                                f"due {gap} cycles after the last, the port stayed closed too long")
+            floor = last + watch.level_at(last) + 8
+            opens = next(t for t in range(last + 8, first + 1) if t + watch.level_at(t) >= floor)
+            env.log.info("%s: L %d to %d at edge %d, last accept %d, port due open at %d, first accept %d",
+                         side, previous, level, when, last, opens, first)
+            if first > opens + 8:
+                problems.append(f"{side}: after lowering L from {previous} to {level} the port opened at edge "
+                                f"{first}, due at {opens}")
         delta = stat_delta(before[side], after[side])
         if delta["det_late"] != model.late[side]:
             problems.append(f"{side} STAT_DET_LATE rose by {delta['det_late']}, the model saw "

@@ -3,10 +3,6 @@ import pytest
 
 from abd_tb_det import run_case
 
-COMMIT_REASON = ("commits of L in mid-traffic follow the changed rules (release time in the header, the "
-                 "sender's L, the port closed after a lowering), which the design does not implement yet")
-
-
 def test_top_det_load_16():
     run_case("tb_det_load", "det_load_16")
 
@@ -23,7 +19,6 @@ def test_top_det_load_ppm():
     run_case("tb_det_load", "det_load_ppm")
 
 
-@pytest.mark.xfail(reason=COMMIT_REASON, strict=False)
 @pytest.mark.parametrize("case", ["det_commit", "det_commit_back_to_back", "det_commit_ppm"])
 def test_top_det_commit(case):
     run_case("tb_det_commit", case)
