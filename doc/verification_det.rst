@@ -147,6 +147,10 @@ shared machine, which ran the testbench at 220 to 460 cycles a second.
 +---------------------------------------------+------------------------------------+----------------------------+
 | Release against the model, 100 ppm          | -1 to +1 cycle, none late          | test_top_det_load_ppm      |
 +---------------------------------------------+------------------------------------+----------------------------+
+| Commits of L in mid-traffic, 32 to 255,     | every message released on its own  | test_top_det_commit        |
+| shared clock and 100 ppm                    | L, none late, the port open again  |                            |
+|                                             | on the cycle the floor allows      |                            |
++---------------------------------------------+------------------------------------+----------------------------+
 | Time lock after link up, 100 ppm            | 1,307 cycles                       | test_top_time_hold         |
 +---------------------------------------------+------------------------------------+----------------------------+
 | Offset between the dies over 100,000        | -0.94 to +1.50 ns                  | test_top_time_hold         |
