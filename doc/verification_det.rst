@@ -128,22 +128,23 @@ initial state with every bound checker and a cycle watchdog.
 Results
 -------
 
-The figures come from single runs of each test with ``pytest -n 2`` on a
-shared machine, which ran the testbench at 220 to 460 cycles a second.
+The figures come from one run of ``python -m pytest -n 2 top/test_top_det.py``
+in ``dv`` on a shared machine, where 15 tests passed and ``test_top_write_rate``
+failed as expected. The testbench ran at 190 to 340 cycles a second, so the
+longest tests took 4 to 9 minutes.
 
 +---------------------------------------------+------------------------------------+----------------------------+
 | Quantity                                    | Result                             | Measured by                |
 +=============================================+====================================+============================+
 | Deterministic latency, shared clock, full   | 96 cycles for all 10,000 messages  | test_top_det_load_16       |
 | load, 16 lanes                              | each way, none late, 80 CRC errors |                            |
-|                                             | each way, smallest slack 25 cycles |                            |
+|                                             | each way, smallest slack 27 cycles |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
 | The same at 8 lanes from a to b, 1,000      | 96 cycles for every message, none  | test_top_det_load_8        |
-| messages each way                           | late, smallest slack 11 cycles     |                            |
+| messages each way                           | late, smallest slack 15 cycles     |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
-| Errors at random words, 2,500 messages each | 6 of 2,500 messages from b late by | test_top_det_load_clustered|
-| way, 22 and 17 flits hit                    | 5 to 15 cycles, flagged and        |                            |
-|                                             | counted, none from a               |                            |
+| Errors at random words, 2,500 messages each | 7 messages each way late by 1 to   | test_top_det_load_clustered|
+| way                                         | 15 cycles, flagged and counted     |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
 | Release against the model, 100 ppm          | -1 to +1 cycle, none late          | test_top_det_load_ppm      |
 +---------------------------------------------+------------------------------------+----------------------------+
@@ -151,17 +152,17 @@ shared machine, which ran the testbench at 220 to 460 cycles a second.
 | shared clock and 100 ppm                    | L, none late, the port open again  |                            |
 |                                             | on the cycle the floor allows      |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
-| Time lock after link up, 100 ppm            | 1,307 cycles                       | test_top_time_hold         |
+| Time lock after link up, 100 ppm            | 1,305 cycles                       | test_top_time_hold         |
 +---------------------------------------------+------------------------------------+----------------------------+
-| Offset between the dies over 100,000        | -0.94 to +1.50 ns                  | test_top_time_hold         |
+| Offset between the dies over 100,000        | -0.96 to +1.50 ns                  | test_top_time_hold         |
 | cycles, traffic, errors, damaged time flits |                                    |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
-| Slave following a master step or set        | 102 to 269 cycles                  | test_top_time_step_events  |
+| Slave following a master step or set        | 100 to 269 cycles                  | test_top_time_step_events  |
 +---------------------------------------------+------------------------------------+----------------------------+
 | Remote access under traffic, with a lost    | 616 to 618 cycles, 1,948 cycles    | test_top_remote_registers  |
-| or damaged frame, refused at a far reset    | (one clear), 4,796 cycles          |                            |
+| or damaged frame, refused at a far reset    | (one clear), 4,853 cycles          |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
-| Late messages after a lane repair           | 41, all flagged and counted        | test_top_det_corner        |
+| Late messages after a lane repair           | 37, all flagged and counted        | test_top_det_corner        |
 +---------------------------------------------+------------------------------------+----------------------------+
 | 256-byte writes alone                       | 44.1 bytes a cycle, 5.8 cycles a   | test_top_write_rate        |
 |                                             | write (target 64 bytes a cycle)    |                            |
