@@ -130,7 +130,7 @@ Results
 
 The figures come from one run of ``python -m pytest -n 2 top/test_top_det.py``
 in ``dv`` on a shared machine, where 15 tests passed and ``test_top_write_rate``
-failed as expected. The testbench ran at 190 to 340 cycles a second, so the
+failed as expected. The testbench ran at 150 to 350 cycles a second, so the
 longest tests took 4 to 9 minutes.
 
 +---------------------------------------------+------------------------------------+----------------------------+
