@@ -2,6 +2,7 @@
 SHELL  := /bin/bash
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
+FORMAL_JOBS ?= 4
 export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt
@@ -17,7 +18,7 @@ LINT_BUILDS := abd_top:abd.f \
                abd_det_tx:abd_det.f abd_det_release:abd_det.f \
                abd_time:abd_time.f
 
-.PHONY: all ci lint test elab model mutants coverage formal synth pnr clean
+.PHONY: all ci lint test elab model mutants coverage formal synth gatesim pnr clean
 
 all: ci
 
@@ -52,6 +53,9 @@ mutants:
 synth:
 	$(MAKE) -C syn synth
 
+gatesim:
+	$(MAKE) -C syn gatesim
+
 pnr:
 	$(MAKE) -C syn pnr
 
@@ -60,7 +64,7 @@ coverage:
 	$(PYTHON) dv/coverage/check_coverage.py
 
 formal:
-	@echo "$@: not built yet, see README known issues"; exit 1
+	$(MAKE) -C formal -j $(FORMAL_JOBS)
 
 clean:
 	rm -rf build
