@@ -408,6 +408,35 @@ test reached, a total below 90%, or a listed cover point that no test logged,
 and it lists what failed. The SVA cover properties of the checkers are counted
 and the ones never hit are listed.
 
+Results of one ``make test`` run with ``-n 3`` (70 passed, 8 expected
+failures, 68 data files, 1 hour 20 minutes on a shared machine), before the
+corner-case tests of the deterministic class joined the tree:
+
+================  ===============  ===============
+Unit folder       Lines            Branches
+================  ===============  ===============
+``rtl/axi``       100.0%           99.1%
+``rtl/common``    100.0%           100.0%
+``rtl/flit``      95.6%            99.2%
+``rtl/lane``      100.0%           95.4%
+``rtl/link``      98.7%            94.1%
+``rtl/regs``      100.0%           85.5%
+``rtl/stream``    100.0%           96.2%
+``rtl/time``      98.5%            90.3%
+Total             98.5% (3,573 of  96.9% (3,386 of
+                  3,626)           3,496)
+================  ===============  ===============
+
+The least covered files are ``abd_crc32.v`` (23% of lines, 12 of 52) and, by
+branches, ``abd_det_commit.v`` (80%), ``abd_time_events.v`` (82%),
+``abd_sideband.v`` (83%) and ``abd_time_servo.v`` (85%). 27 of the 28 SVA
+cover properties were hit (not ``c_retrain`` of the replay checker). 44 of the
+49 test plan cover points were hit, and the five corner cases
+(``seq_wrap_during_replay``, ``nak_during_retrain``,
+``lane_fail_det_pending``, ``time_step_forward_over_event`` and
+``lost_ack_replay_timeout``) were missing from that run because their tests
+were not yet in the tree, so the target failed on them.
+
 Results
 -------
 

@@ -84,7 +84,8 @@ Verilator 5.052, slang, Yosys and Python 3.11 must be on the path.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build and every unit build |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop or driver fault |
-| `make test` | every unit and top-level test on fixed seeds, assertions on, random initial state |
+| `make test` | every unit and top-level test on fixed seeds, assertions on, random initial state, built with coverage counters |
+| `make coverage` | merges the coverage data that `make test` leaves in `build/coverage` (running it first when missing), reports lines and branches per RTL file, fails below 90% or on a test plan cover point never hit |
 | `make mutants` | each planted fault of `dv/mutants/mutants.rst` against its test, on a copy |
 | `make model` | the Murphi models (needs the `rumur` package), outside CI |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout, outside CI |
@@ -120,6 +121,7 @@ through the channel model with 8 cycles of latency each way.
 | AXI master side, cycles per 256-byte write and read | 8 | 5.2 and 6.1 | `dv/unit/axi_master/test_axi_master.py` |
 | AXI slave side, cycles per 256-byte read | 8 | 6.5 | `dv/unit/axi_slave/test_axi_slave.py` |
 | Stream class rate at the port | 1 message a cycle | 1 message a cycle | `dv/unit/stream/test_stream.py` |
+| RTL coverage, unit and top-level tests | 90% of lines and of branches | 98.5% of lines, 96.9% of branches | `make coverage` (before the corner-case tests joined) |
 | Planted faults caught | 30 of 30, at most 2 waived | 28 killed, 2 waived (M04 proved equivalent with eqy, M34 unobservable) | `make mutants` |
 | Replay protocol models | no error | no error, 2.8 million states | `make model` |
 | Replay unit, slow corner after clock tree, 3.0 ns | no negative slack | +0.6 ps setup, +0.002 ps hold | `make -C syn pnr` on the replay unit, routing not finished |
@@ -173,6 +175,6 @@ weakness found by reasoning, with its reason.
 - Commits of L on the two dies at different instants can flag a message late
   that the receiver delivers on time; software should stop the class around a
   commit.
-- `make coverage` and `make formal` are not built yet.
+- `make formal` is not built yet.
 - Reed-Solomon FEC, bonding, low-power states, link encryption and a fifth
   stream class are later work.
