@@ -18,14 +18,6 @@ SLOT_AR = 2
 SLOT_BDESC = 3
 SLOT_RDESC = 4
 
-# Run type 3 carries R data only, descriptors ride in control runs
-FORMAT_RDATA_RUNS = "rdata_runs"
-# Run type 3 is the whole response stream, parsed with the FOLLOW count of each R descriptor
-FORMAT_RESPONSE_RUNS = "response_runs"
-
-# The format the design sends
-FORMAT = FORMAT_RESPONSE_RUNS
-
 FOLLOW_MAX = 60
 REPLAY_WINDOW = 64
 
@@ -76,8 +68,7 @@ class SlotDecoder:
     of the flit that carried them.
     """
 
-    def __init__(self, fmt=None, clock=None):
-        self.format = fmt or FORMAT
+    def __init__(self, clock=None):
         self.clock = clock
         self.expected_seq = None
         self.remaining = 0
@@ -159,8 +150,6 @@ class SlotDecoder:
                         ar += 1
                         count["ar"] += 1
                         payload += 1
-                    elif code in (SLOT_BDESC, SLOT_RDESC) and self.format == FORMAT_RDATA_RUNS:
-                        count["bdesc" if code == SLOT_BDESC else "rdesc"] += 1
                     elif slot == 0:
                         count["pad"] += 1
                     else:
@@ -178,8 +167,8 @@ class SlotDecoder:
 
     def _response(self, slot, where):
         """One slot of a response run, 1 when it is R data."""
-        if self.format == FORMAT_RDATA_RUNS or self.remaining:
-            self.remaining = max(0, self.remaining - 1)
+        if self.remaining:
+            self.remaining -= 1
             self.counts["rdata"] += 1
             return 1
         code = slot & 0xF

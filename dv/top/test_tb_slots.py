@@ -1,7 +1,7 @@
 """Slot decoder of the flit monitor against flits built here from the flit format."""
 import zlib
 
-from abd_tb_slots import FORMAT_RDATA_RUNS, FORMAT_RESPONSE_RUNS, SlotDecoder, aw_slots
+from abd_tb_slots import SlotDecoder, aw_slots
 
 CONTROL, WRITE, RESPONSE = 1, 2, 3
 
@@ -51,7 +51,7 @@ def test_packed_burst_sizes():
 
 
 def test_response_runs():
-    decoder = SlotDecoder(FORMAT_RESPONSE_RUNS)
+    decoder = SlotDecoder()
     first = [aw(0x1010, 3, 6, strobes=True), ar(0x4000),
              rdesc(2, 3), DATA, DATA, DATA, bdesc(3), rdesc(1, 2), DATA,
              DATA, DATA, DATA, DATA, DATA, DATA]
@@ -76,7 +76,7 @@ def test_response_runs():
 
 
 def test_write_data_before_its_aw():
-    decoder = SlotDecoder(FORMAT_RESPONSE_RUNS)
+    decoder = SlotDecoder()
     decoder.flit(*beats(1, [(15, WRITE)], [DATA] * 15), cycle=4)
     assert decoder.payload_between(0, 100) == 0
     decoder.flit(*beats(2, [(1, CONTROL)], [aw(0x1010, 3, 6, strobes=True)]), cycle=6)
@@ -87,30 +87,27 @@ def test_write_data_before_its_aw():
 
 
 def test_response_run_errors():
-    decoder = SlotDecoder(FORMAT_RESPONSE_RUNS)
+    decoder = SlotDecoder()
     decoder.flit(*beats(1, [(2, RESPONSE)], [rdesc(1, 1), DATA]), cycle=1)
     assert not decoder.errors
     # R data where a descriptor is due
     decoder.flit(*beats(2, [(1, RESPONSE)], [DATA]), cycle=3)
     assert decoder.errors
     # FOLLOW beyond 60 and a descriptor in a control run
-    decoder = SlotDecoder(FORMAT_RESPONSE_RUNS)
+    decoder = SlotDecoder()
     decoder.flit(*beats(1, [(1, RESPONSE), (2, CONTROL)], [rdesc(1, 61), bdesc(1)]), cycle=1)
     assert len(decoder.errors) == 2
 
 
-def test_rdata_runs():
-    decoder = SlotDecoder(FORMAT_RDATA_RUNS)
-    slots = [aw(0x1000, 0, 6), bdesc(2), rdesc(1, 0)] + [DATA] * 11
-    decoder.flit(*beats(0, [(3, CONTROL), (7, RESPONSE), (14, 6)], slots), cycle=2)
-    assert not decoder.errors, decoder.errors
-    assert decoder.counts["bdesc"] == 1 and decoder.counts["rdesc"] == 1
-    assert decoder.payload_between(0, 10) == 1 + 4 + 7
+def test_descriptor_in_control_run_is_an_error():
+    decoder = SlotDecoder()
+    decoder.flit(*beats(0, [(2, CONTROL)], [aw(0x1000, 0, 6), bdesc(2)]), cycle=2)
+    assert decoder.errors
     assert decoder.counts["reserved"] == 1
 
 
 def test_sequence_gap_is_an_error():
-    decoder = SlotDecoder(FORMAT_RESPONSE_RUNS)
+    decoder = SlotDecoder()
     decoder.flit(*beats(1, [], []), cycle=1)
     decoder.flit(*beats(9, [], []), cycle=3)
     assert decoder.errors
