@@ -326,11 +326,11 @@ monitor's payload slots and first copies of sequenced flits to within 0.5%
 monitor at the PHY. The decoder also fails the test on a run map or response
 stream that breaks the flit format.
 
-The decoder knows two formats. In the current one, run type 3 holds R data
-only and the descriptors ride in control runs. In the typed format, run type
-3 is the whole response stream and the decoder walks it with the FOLLOW count
-of each R descriptor. ``abd_tb_slots.FORMAT`` selects the format that the
-design sends.
+Run type 3 is the whole response stream, and the decoder walks it as the
+receiver does, with the follow count of each R descriptor. A descriptor where
+R data is due, a follow count above 60 or a descriptor slot in a control run
+fails the test. The decoder assumes that the link is not initialised again
+during a measurement.
 
 ==========================  ===================================================
 Test                        Stimulus and target
