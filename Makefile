@@ -22,7 +22,7 @@ LINT_BUILDS := abd_top:abd.f \
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test coverage formal mutants
 
 lint:
 	@set -e; for b in $(LINT_BUILDS); do \
