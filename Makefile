@@ -2,6 +2,7 @@
 SHELL  := /bin/bash
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
+FORMAL_JOBS ?= 4
 export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt
@@ -21,7 +22,7 @@ LINT_BUILDS := abd_top:abd.f \
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test coverage formal mutants
 
 lint:
 	@set -e; for b in $(LINT_BUILDS); do \
@@ -63,7 +64,7 @@ coverage:
 	$(PYTHON) dv/coverage/check_coverage.py
 
 formal:
-	@echo "$@: not built yet, see README known issues"; exit 1
+	$(MAKE) -C formal -j $(FORMAL_JOBS)
 
 clean:
 	rm -rf build

@@ -32,11 +32,12 @@ Ingest
 
 A flit is registered in the cycle after ``rx_flit_valid`` (stage 1). In stage
 2 we pick the first two AW and the first two AR slots of the flit and push them
-into their queues, and we compact the W data slots: each gets its position
-among the flit's W slots from a prefix count. Stage 2 also computes each AW's
-slot count (data slots plus strobe slots) and its *end count*, the value of the
-running W slot counter at which its data is complete. In stage 3 the compacted
-slots are written into the W buffer and the written-slot counter advances. So
+into their queues, and each W data slot gets its position among the flit's W
+slots from a prefix count, which with the buffer write position gives its
+bank. Stage 2 also computes each AW's slot count (data slots plus strobe
+slots) and its *end count*, the value of the running W slot counter at which
+its data is complete. In stage 3 the W slots are written into the W buffer
+and the written-slot counter advances. So
 an AW is in its queue two cycles after its flit and its data is counted three
 cycles after.
 
@@ -66,8 +67,10 @@ W buffer and write beats
 ------------------------
 
 The W buffer is 16 banks of ``abd_ram_sp``, each 20 rows of 128 bits (40,960
-bits in all). Slot ``s`` is in bank ``s mod 16``, row ``s/16``. A cycle
-either writes the compacted W slots of one flit (up to 15 consecutive slots)
+bits in all). Slot ``s`` is in bank ``s mod 16``, row ``s/16``. Ingest stage 2
+already knows the buffer position of the flit's first W slot, so it places
+each W slot in the lane of its bank, and the banks need no rotation. A cycle
+either writes the W slots of one flit (up to 15 consecutive slots)
 or reads up to 16 consecutive slots, so no bank sees two accesses in a cycle
 and a single port per bank is enough. Writes always win. Flits arrive at most
 every other cycle (the bound checker asserts it), so at least every other
@@ -216,11 +219,35 @@ and written in one cycle except the R partial slots, which sit behind the
 Timing
 ------
 
-The logic is written for 3.0 ns but has not been through synthesis. The paths
-we expect to be longest are the stage 0 lookup of the R path (an 8-bit compare
-on 64 entries, a 64-to-1 select of the beat state and the address step), the
-stage 2 ingest (slot selection and the 9 x 7 multiply for FIXED bursts), and
-the 16-to-1 rotation into the W buffer banks. Each sits alone in its cycle.
+The unit was synthesized on its own with the ORFS synthesis step (the
+``make -C syn`` flow with ``ABD_UNIT=abd_axi_master``) and timed in OpenSTA
+at the slow corner, 3.0 ns, before placement, with ``rst_n`` untimed and the
+port budgets of ``syn/abd.sdc``. It maps to 335,519 cells, 31,992 of them
+flops, plus 32 ``fakeram7_128x64`` macros (the W buffer banks, two per bank)
+and 2 ``fakeregfile_64x64`` (the R partial slots). No path fails.
+
+===============================================  ==========
+Path                                             Slack
+===============================================  ==========
+``ls_flush`` to ``am_rcv_free`` (port to port)   +571 ps
+register to register, flit types to AW end       +1,039 ps
+counts (ingest stage 2 into the AW queue)
+input port to register (``ls_flush`` to the      +1,182 ps
+stale-beat counter)
+===============================================  ==========
+
+The netlist has no buffer trees yet, so nets with thousands of sinks (the
+stage enables of the 640-bit W window and of the response queues) will cost
+some of this margin after placement. Placement and routing have not been run.
+
+These figures are for the design before two later changes that only remove
+logic: the offer reads each data queue slot once (the slot after a
+descriptor reuses its neighbour's read), and ingest selects each W slot
+straight into its buffer bank instead of compacting the slots and rotating
+them. A generic Yosys mapping of that earlier version put the response stream
+at about 92,000 of the unit's 474,000 generic cells, the W path at 75,000 and
+the top level with ingest at 52,000. The current version has not been
+resynthesized.
 
 Measured results
 ----------------
