@@ -189,8 +189,9 @@ Timing
 The bridge was put through the project's ORFS synthesis
 (``make -C syn synth-unit UNIT=abd_axi_slave``) for this version and for the
 one before it, and neither run finished: ABC was still mapping the flattened
-unit after more than an hour, so there is no cell count or timing for the
-bridge yet. The paths we expect to be longest are the staging dispatch (the
+unit after 65 minutes (earlier version) and 28 minutes (this version) when
+the runs were stopped, so there is no cell count or timing for the bridge
+yet. The paths we expect to be longest are the staging dispatch (the
 eight head classes, the run that fits, and the bank read addresses), the
 descriptor engine (a 64-way read of the tag state, the byte count arithmetic
 and the write back) and the pick of the next tag (the successor of the tag
