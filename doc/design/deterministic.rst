@@ -182,7 +182,7 @@ det_late_paths       retrain hold, late bit with a wrapped field, release time
 ===================  ==========================================================
 
 At the top level ``dv/top/test_top_classes.py::test_top_deterministic``,
-``test_top_det_load_8``, ``test_top_det_corner`` and
+``test_top_det_load_16``, ``test_top_det_load_8``, ``test_top_det_corner`` and
 ``test_top_det_commit[det_commit_ppm]`` of ``dv/top/test_top_det.py`` pass.
 The other two cases of ``test_top_det_commit`` fail because their model still
 closes the port for ``L1 - L2`` cycles after a lowering instead of applying
