@@ -164,21 +164,17 @@ longest tests took 4 to 9 minutes.
 +---------------------------------------------+------------------------------------+----------------------------+
 | Late messages after a lane repair           | 37, all flagged and counted        | test_top_det_corner        |
 +---------------------------------------------+------------------------------------+----------------------------+
-| 256-byte writes alone                       | 64.1 bytes a cycle, 3.99 cycles a  | test_top_write_rate        |
+| 256-byte writes alone, reworked slave side  | 64.1 bytes a cycle, 3.99 cycles a  | test_top_write_rate        |
 |                                             | write (target 64 bytes a cycle)    |                            |
 +---------------------------------------------+------------------------------------+----------------------------+
 
 Known failures
 --------------
 
-On the tree with the reworked AXI slave side and the formal properties bound
-as checkers, every test with AXI traffic stops a few hundred cycles into the
-traffic on the checker assertion ``a_pick_oldest`` of the AXI slave's tag
-unit, before any check of the test fails. Those tests are kept as expected
-failures. ``test_top_time_step_events``, ``test_top_stream_reset`` and
-``test_top_write_rate`` (writes only) pass on that tree, and the figures above
-except the write rate come from the tree before it, where all of them passed.
-The write rate was 44 bytes a cycle on that earlier tree.
+None. ``test_top_write_rate`` failed at 44 bytes a cycle on the tree of the run
+above and passes at 64.1 bytes a cycle (3.99 cycles a write) since the AXI
+slave side was reworked. The corner, commit, remote window and 16-lane load
+tests were run again on that tree and pass.
 
 Not covered
 -----------

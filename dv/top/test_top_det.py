@@ -3,39 +3,27 @@ import pytest
 
 from abd_tb_det import run_case
 
-# Every test with AXI traffic stops on this bound checker since the AXI slave and its formal
-# properties were merged, before any check of the test itself fails
-TAGS_CHECKER = pytest.mark.xfail(reason="bound checker abd_axi_slave_tags_prop_chk a_pick_oldest fails on "
-                                        "die a a few hundred cycles into AXI traffic", strict=False)
-
-
-@TAGS_CHECKER
 def test_top_det_load_16():
     run_case("tb_det_load", "det_load_16")
 
 
-@TAGS_CHECKER
 def test_top_det_load_8():
     run_case("tb_det_load", "det_load_8")
 
 
-@TAGS_CHECKER
 def test_top_det_load_clustered():
     run_case("tb_det_load", "det_load_random_errors")
 
 
-@TAGS_CHECKER
 def test_top_det_load_ppm():
     run_case("tb_det_load", "det_load_ppm")
 
 
-@TAGS_CHECKER
 @pytest.mark.parametrize("case", ["det_commit", "det_commit_back_to_back", "det_commit_ppm"])
 def test_top_det_commit(case):
     run_case("tb_det_commit", case)
 
 
-@TAGS_CHECKER
 def test_top_time_hold():
     run_case("tb_time_hold", "time_hold")
 
@@ -44,14 +32,12 @@ def test_top_time_step_events():
     run_case("tb_time_step", "time_step_events")
 
 
-@TAGS_CHECKER
 @pytest.mark.parametrize("case", ["seq_wrap_replay", "nak_during_retrain", "lane_fail_det_pending",
                                   "lost_ack_timeout"])
 def test_top_det_corner(case):
     run_case("tb_det_corners", case)
 
 
-@TAGS_CHECKER
 def test_top_remote_registers():
     run_case("tb_remote_regs", "remote_registers")
 
