@@ -173,8 +173,8 @@ Known failures
 
 None. ``test_top_write_rate`` failed at 44 bytes a cycle on the tree of the run
 above and passes at 64.1 bytes a cycle (3.99 cycles a write) since the AXI
-slave side was reworked. The corner, commit, remote window and 16-lane load
-tests were run again on that tree and pass.
+slave side was reworked. Every test but ``test_top_time_hold`` and
+``test_top_stream_reset`` was run again on that tree and passes.
 
 Not covered
 -----------
