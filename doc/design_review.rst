@@ -36,7 +36,10 @@ Findings of the review
        ``dv/top/test_top_errors.py::test_top_crc_single``, and ``make model``
        ("Replay protocol models"). No late deterministic message under one
        error: ``dv/unit/det/test_det.py::test_det`` (``det_shared_clock``,
-       model link with replays). No top-level test yet.
+       model link with replays). At the top level
+       ``dv/top/test_top_det.py::test_top_det_load_16`` (one CRC error per
+       1,000 words each way, one replay each, no late message) and
+       ``test_top_det_corner[seq_wrap_replay]``.
    * - 2
      - Two writes from the host with one ID become two AXI IDs at the far
        side when the tag is used as the ID. The far memory completes them in
@@ -68,8 +71,9 @@ Findings of the review
        lane.
      - The lane units provide both stamps (``dv/unit/lane/test_lane.py``).
        ``dv/unit/time/test_time.py::test_time`` (``lock_100ppm``) runs the
-       exchange with two cycles of one-sided deskew wait and PHY gaps. No
-       top-level test with one-sided skew yet.
+       exchange with two cycles of one-sided deskew wait and PHY gaps.
+       ``dv/top/test_top_det.py::test_top_time_hold`` (skew in one direction
+       only, clocks 100 ppm apart) at the top level.
    * - 5
      - With a shared clock the locked offset sits near zero, so servo noise
        moves releases between L and L+1. A launch time truncated to the
@@ -80,8 +84,10 @@ Findings of the review
      - ``dv/unit/time/test_time.py::test_time`` (``lock_shared_clock``,
        offset exactly 0) and ``dv/unit/det/test_det.py::test_det``
        (``det_shared_clock``, 10,000 messages, one latency). The top-level
-       target run (full load, maximum skew, one CRC error per 500 flits) does
-       not exist yet.
+       target run is ``dv/top/test_top_det.py::test_top_det_load_16`` (full
+       random load, maximum skew, spaced CRC errors at one per 500 flits).
+       Errors at fully random positions make a few messages late
+       (``test_top_det_load_clustered``, README known issues).
    * - 6
      - After a reset of die A, die B returns its full buffer sizes as
        credits while its W buffer and a stalled stream buffer are still
@@ -112,7 +118,8 @@ Findings of the review
        paths of the release buffer by ``dv/unit/det/test_det.py::test_det``
        (``det_late_paths``), events across steps by
        ``dv/unit/time/test_time.py::test_time`` (``events_across_steps``).
-       No top-level step or lane-repair test with pending messages yet.
+       At the top level ``dv/top/test_top_det.py::test_top_time_step_events``
+       and ``test_top_det_corner[lane_fail_det_pending]``.
    * - 8
      - A remote write to the time-step control is resent after its reply is
        lost and the far die steps twice. A remote clear-on-read loses counts
@@ -132,17 +139,18 @@ Findings of the review
        every fourth flit.
      - Slot 14 handling in ``dv/unit/packer/test_packer.py::test_packer``
        (``slot14_reserved_and_taken``), the port rate limit in
-       ``dv/unit/det/test_det.py::test_det`` (``det_rate_limit``). The
-       full-rate top-level test under load and errors does not exist yet.
+       ``dv/unit/det/test_det.py::test_det`` (``det_rate_limit``), and
+       ``dv/top/test_top_det.py::test_top_det_load_16`` at the top level.
    * - 10
      - At 8 lanes a flit takes four cycles, the reserved-slot wait grows to
        16 cycles and one replay needs about 99 cycles, more than L = 96.
      - serious
      - With row 9 the wait is one flit time. The specification gives the
        8-lane budget.
-     - Not covered yet. The packer lets a deterministic message wait up to 8
-       cycles at 8 lanes against 4 in the budget (README known issues), and
-       the target test (8 lanes, one CRC error, L = 96) does not exist yet.
+     - ``dv/unit/packer/test_packer.py::test_packer`` (``eight_lanes``, a
+       message waits at most 3 cycles at 8 lanes) and
+       ``dv/top/test_top_det.py::test_top_det_load_8`` (8 lanes after lane
+       failures, CRC errors, L = 96, no late message).
    * - 11
      - Unaligned 256-byte writes carry two strobe slots each, and with reads
        in the same mix payload falls to 85.8% of raw.
@@ -150,8 +158,8 @@ Findings of the review
      - AW carries the first and last byte offsets, and strobe slots travel
        only for strobes that are not one contiguous range.
      - ``dv/top/test_top_axi.py::test_top_axi_strobes`` for the rule.
-       ``dv/top/test_top_lanes.py::test_lanes_efficiency`` measures an AXI
-       mix and misses the target (README known issues).
+       ``dv/top/test_top_lanes.py::test_lanes_efficiency`` measures both
+       mixes (README measured results).
    * - 12
      - One return field a flit shared by eight classes adds up to 7 flits to
        the 55-cycle credit round trip, so a 256-slot W buffer covers only 57
@@ -161,9 +169,10 @@ Findings of the review
        cover at least 70 cycles, the W buffer holds 320 slots, and the
        specification states the measured round trip.
      - ``dv/unit/credit/test_credit.py::test_credit``
-       (``most_waiting_offer``). The top-level test of writes alone at the
-       port rate is not written yet; ``test_top_axi_bandwidth`` in
-       ``dv/top/test_top_axi_errors.py`` measures reads.
+       (``most_waiting_offer``), ``dv/top/test_top_rate.py``
+       (``test_top_write_bandwidth``, ``test_top_read_bandwidth``,
+       ``test_top_stream_rate``) and
+       ``dv/top/test_top_det.py::test_top_write_rate``.
    * - 13
      - The 32-entry release buffer exceeds 4,096 bits and becomes a
        single-port RAM, where a release read on an exact cycle can meet an
@@ -225,8 +234,9 @@ Cases of the second reading
      - The replay unit keeps the full deadline of each stored flit beside the
        RAM and sets the late bit again whenever the flit leaves.
      - ``dv/unit/replay/test_replay.py::test_replay`` (``late_bit``) and
-       ``dv/unit/det/test_det.py::test_det`` (``det_late_paths``). No
-       end-to-end test through a lane repair yet.
+       ``dv/unit/det/test_det.py::test_det`` (``det_late_paths``), and
+       ``dv/top/test_top_det.py::test_top_det_corner[lane_fail_det_pending]``
+       end to end through a lane repair.
    * - R5
      - Software steps the master's time by 1,000 ns. Until the slave follows,
        messages are launched 1,000 ns ahead of the slave's clock, wait 429
@@ -238,7 +248,8 @@ Cases of the second reading
        Set and step act only on an offset added for the visible time.
      - ``dv/unit/time/test_time.py::test_time`` (``master_step``: the step
        reaches the slave's visible time and the monotonic base does not
-       move). No top-level test with messages pending yet.
+       move), and ``dv/top/test_top_det.py::test_top_time_step_events``
+       with messages pending at the top level.
    * - R6
      - Each time flit carries the departure stamp of the one before. When one
        time flit is damaged, the next exchange pairs a departure and an
@@ -277,7 +288,8 @@ budget at both lane counts. The six findings are below.
      - The send queue keeps the release time of the last message it took and
        accepts a new one only when its release is at least 8 cycles later
        (16 at 8 lanes). This replaces the hold.
-     - Pending: det unit test with commits 255, 100, 32 one cycle apart.
+     - ``dv/unit/det/test_det.py::test_det`` (``det_commit_burst``) and
+       ``dv/top/test_top_det.py::test_top_det_commit[det_commit_back_to_back]``.
    * - F2
      - A descriptor with a follow count of 9 and two of its data slots leave
        just before the link is lost. If the master side still offers the
@@ -289,8 +301,10 @@ budget at both lane counts. The six findings are below.
        the data still owed to a descriptor, and drops the AXI responses of
        transactions issued before the flush. The slave side ends every
        outstanding tag with SLVERR.
-     - Pending: master-side and slave-side unit tests with a flush between a
-       descriptor and its data, and a top-level link loss in the same place.
+     - ``dv/unit/axi_master/test_axi_master.py::test_axi_master``
+       (``flush_between_descriptor_and_data``) and
+       ``dv/unit/axi_slave/test_axi_slave.py::test_axi_slave``
+       (``flush_mid_response``). No top-level link loss at that exact place.
    * - F3
      - A message is held through a 1,000-cycle repair and arrives 2,800 ns
        after its release time, outside the recovery window of the 16-bit
@@ -299,8 +313,8 @@ budget at both lane counts. The six findings are below.
      - Already the rule: the replay unit sets the late bit from the full
        deadline on every send, so such a message arrives flagged late and is
        released at once.
-     - Pending: top-level lane failure with messages in flight and a long
-       retrain.
+     - ``dv/top/test_top_det.py::test_top_det_corner[lane_fail_det_pending]``
+       (held messages come out flagged late and counted).
    * - F4
      - After a 255 to 32 commit a blocked source offers every cycle. Messages
        taken in consecutive cycles would queue behind one slot 14 a flit, and
@@ -308,8 +322,7 @@ budget at both lane counts. The six findings are below.
      - serious
      - Covered by the send queue's rate of one message per four flit times
        and the floor of F1, which keep releases at least 8 cycles apart.
-     - Pending: top-level L = 32 at 100 ppm with a 255 to 32 commit in
-       mid-traffic.
+     - ``dv/top/test_top_det.py::test_top_det_commit[det_commit_ppm]``.
    * - F5
      - If link initialisation cleared the receiver's response count while the
        sender replays a flit that continues a descriptor's data, the first
@@ -318,14 +331,18 @@ budget at both lane counts. The six findings are below.
      - The count is cleared exactly when the expected sequence number is
        reset (flush, and link initialisation after a full training). A
        retrain keeps it.
-     - Pending: top-level lane failure between a descriptor and its data.
+     - Not covered by a directed test. ``dv/top/test_top_lane_fail.py``
+       fails lanes under random AXI traffic, where the failure may or may not
+       fall between a descriptor and its data.
    * - F6
      - At 8 lanes a flit handed over in the cycle a nak arrives could go out
        ahead of the replay and push the first replayed beat past 6 cycles.
      - minor
      - Such a flit is written to the replay RAM and goes out in its turn
        within the replay.
-     - Pending: replay unit test with a nak at every offset from a hand-over.
+     - ``dv/unit/replay/test_replay.py::test_replay`` (``nak_offsets_16``,
+       ``nak_offsets_8``). The 8-lane restart misses 6 cycles (README known
+       issues).
 
 The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
