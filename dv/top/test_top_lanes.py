@@ -81,10 +81,10 @@ def test_lanes_retrain():
     run_lanes("tb_lanes_retrain")
 
 
-@pytest.mark.xfail(reason="payload below the 88% target, measured 77.0% and 77.4% of raw for the mixed "
-                          "traffic and 45.0% and 46.0% for 256-byte AXI bursts alone: the packer plans at "
-                          "most three runs a flit and the response stream alternates R descriptors and R "
-                          "data, so AXI flits carry about 7.4 of their 15 slots", strict=False)
+@pytest.mark.xfail(reason="payload below the 88% target, measured 83.8% and 83.7% of raw for the mixed "
+                          "traffic and 77.5% and 80.4% for 256-byte AXI bursts alone: the packer sends "
+                          "sequenced flits in only about 92.5% of flit times under saturated traffic and "
+                          "leaves about 6,000 slots a direction idle in 20,000 cycles", strict=False)
 @pytest.mark.parametrize("case", ["mixed", "axi_256"])
 def test_lanes_efficiency(case):
     run_lanes("tb_lanes_efficiency", testcase=case)
