@@ -13,7 +13,8 @@ from rsp_parse import (KIND_SEQ, RUN_CTRL, RUN_IDLE, RUN_RSP, RUN_WRITE, SC_BDES
 
 HERE = os.path.dirname(__file__)
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
-CHECKERS = [os.path.join(ROOT, "rtl", "checkers", "abd_rxcheck_chk.sv")]
+CHECKERS = [os.path.join(ROOT, "rtl", "checkers", name)
+            for name in ("abd_rxcheck_chk.sv", "abd_rxcheck_prop_chk.sv")]
 MASK = (1 << SLOT_BITS) - 1
 FLIT_LATENCY = 2
 
