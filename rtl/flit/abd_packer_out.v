@@ -17,14 +17,22 @@ module abd_packer_out (
     input  wire                                 rec_first,
     input  wire                                 rec_last,
     input  wire                                 rec_room14,
+    input  wire                                 rec_spare14,
+    input  wire                                 rec_tent,
     input  wire [                          3:0] rec_fill,
     input  wire [                          1:0] rec_runs,
-    input  wire [                        2*4-1:0] rec_run_start,
-    input  wire [                        3*3-1:0] rec_run_type,
+    input  wire [                      2*4-1:0] rec_run_start,
+    input  wire [                      3*3-1:0] rec_run_type,
     input  wire [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] rec_use,
     input  wire [             `ABD_SLOTS_W-1:0] copy_slots,
     input  wire [               `ABD_SLOTS-1:0] copy_mask,
     input  wire [                          3:0] copy_payload,
+    input  wire                                 copy_last_payload,
+    // credit of a tentative slot 14, and what became of it
+    input  wire [                          2:0] tent_class,
+    input  wire                                 tent_unit,
+    output wire                                 tent_take,
+    output wire                                 tent_done,
     // deterministic message
     input  wire                                 det_valid,
     input  wire [               `ABD_DET_W-1:0] det_msg,
@@ -61,40 +69,44 @@ module abd_packer_out (
   localparam [1:0] ST_READY = 2'd2;
 
   // Sequenced flit registers
-  reg  [              1:0] state_reg       [0:1];
-  reg  [ `ABD_SLOTS_W-1:0] slots_reg       [0:1];
-  reg  [              3:0] bound0_reg      [0:1];
-  reg  [              3:0] bound1_reg      [0:1];
-  reg  [            3*3-1:0] types_reg       [0:1];
-  reg                      room14_reg      [0:1];
-  reg                      det_reg         [0:1];
-  reg  [`ABD_RELEASE_W-1:0] release_reg     [0:1];
-  reg  [`ABD_DEADLINE_W-1:0] deadline_reg    [0:1];
-  reg  [           CW-1:0] use_reg         [0:1];
-  reg  [              3:0] payload_reg     [0:1];
-  reg                      build_index_reg;
-  reg                      offer_index_reg;
+  reg  [                    1:0] state_reg                                            [0:1];
+  reg  [       `ABD_SLOTS_W-1:0] slots_reg                                            [0:1];
+  reg  [                    3:0] bound0_reg                                           [0:1];
+  reg  [                    3:0] bound1_reg                                           [0:1];
+  reg  [                3*3-1:0] types_reg                                            [0:1];
+  reg                            room14_reg                                           [0:1];
+  reg                            spare14_reg                                          [0:1];
+  reg                            tent_reg                                             [0:1];
+  reg                            tent_flag_reg                                        [0:1];
+  reg                            det_reg                                              [0:1];
+  reg  [     `ABD_RELEASE_W-1:0] release_reg                                          [0:1];
+  reg  [    `ABD_DEADLINE_W-1:0] deadline_reg                                         [0:1];
+  reg  [                 CW-1:0] use_reg                                              [0:1];
+  reg  [                    3:0] payload_reg                                          [0:1];
+  reg                            build_index_reg;
+  reg                            offer_index_reg;
 
   // Time flit register
-  reg                      time_valid_reg;
+  reg                            time_valid_reg;
   reg  [`ABD_TIME_PAYLOAD_W-1:0] time_payload_reg;
-  reg                      seq_offered_reg;
+  reg                            seq_offered_reg;
 
   // Offer: a time flit goes first unless a sequenced flit is already offered
-  wire                     seq_ready = (state_reg[offer_index_reg] == ST_READY);
-  wire                     offer_time = time_valid_reg && !seq_offered_reg;
-  wire                     offer_seq = !offer_time && seq_ready && !rp_full;
-  wire                     handover = pk_flit_valid && rp_flit_ready;
+  wire                           seq_ready = (state_reg[offer_index_reg] == ST_READY);
+  wire                           offer_time = time_valid_reg && !seq_offered_reg;
+  wire                           offer_seq = !offer_time && seq_ready && !rp_full;
+  wire                           handover = pk_flit_valid && rp_flit_ready;
   assign pk_flit_valid = enable && (offer_time || offer_seq);
   assign seq_handover  = handover && !offer_time;
 
   // Slot 14 of the oldest flit that was opened with it left out, which may be
   // a flit already offered. The first run of such a flit can bring it in.
   reg [1:0] slot_free;
-  integer   i;
+  integer i;
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      slot_free[i] = !det_reg[i] && room14_reg[i] && (state_reg[i] != ST_FREE);
+      slot_free[i] = !det_reg[i] && ((room14_reg[i] && state_reg[i] != ST_FREE) ||
+          (spare14_reg[i] && state_reg[i] == ST_READY));
     end
     if (rec_valid && rec_first) begin
       slot_free[build_index_reg] = rec_room14;
@@ -102,8 +114,8 @@ module abd_packer_out (
   end
 
   // A flit that will take the waiting message, so the planner opens no other
-  assign det_home = (state_reg[0] != ST_FREE && room14_reg[0] && !det_reg[0]) ||
-      (state_reg[1] != ST_FREE && room14_reg[1] && !det_reg[1]);
+  assign det_home = (state_reg[0] != ST_FREE && (room14_reg[0] || spare14_reg[0]) && !det_reg[0]) ||
+      (state_reg[1] != ST_FREE && (room14_reg[1] || spare14_reg[1]) && !det_reg[1]);
 
   wire older_free = slot_free[offer_index_reg];
   wire newer_free = slot_free[!offer_index_reg];
@@ -119,16 +131,23 @@ module abd_packer_out (
         payload_next[i] = (rec_first ? 4'd0 : payload_reg[i]) + copy_payload;
       end
       if (det_placed && det_target == i[0]) begin
-        payload_next[i] = payload_next[i] + 4'd1;
+        payload_next[i] = payload_next[i] + 4'd1 - {3'd0, tent_reg[i] && tent_flag_reg[i]};
       end
     end
   end
 
+  // A flit with a spare slot 14 ends its run map at 15 and ends it at 14 once
+  // a message goes in
+  wire [3:0] bound14_0 = (bound0_reg[det_target] == 4'd15) ? 4'd14 : bound0_reg[det_target];
+  wire [3:0] bound14_1 = (bound1_reg[det_target] == 4'd15) ? 4'd14 : bound1_reg[det_target];
+
   // Run map from the planner's run starts, with idle runs closing a short flit
-  wire [3:0] room = rec_room14 ? 4'd14 : 4'd15;
-  reg  [3:0] map_bound0;
-  reg  [3:0] map_bound1;
-  reg  [8:0] map_types;
+  wire       map_room14 = rec_room14 || (!rec_first && det_reg[build_index_reg]) ||
+      (det_placed && det_target == build_index_reg);
+  wire [3:0] room = map_room14 ? 4'd14 : 4'd15;
+  reg [3:0] map_bound0;
+  reg [3:0] map_bound1;
+  reg [8:0] map_types;
   always @* begin
     map_bound0 = room;
     map_bound1 = room;
@@ -164,6 +183,8 @@ module abd_packer_out (
     if (!rst_n || flush) begin
       state_reg[0]    <= ST_FREE;
       state_reg[1]    <= ST_FREE;
+      tent_reg[0]     <= 1'b0;
+      tent_reg[1]     <= 1'b0;
       det_reg[0]      <= 1'b0;
       det_reg[1]      <= 1'b0;
       build_index_reg <= 1'b0;
@@ -182,8 +203,12 @@ module abd_packer_out (
           build_index_reg <= !build_index_reg;
         end
       end
+      if (rec_valid) begin
+        tent_reg[build_index_reg] <= rec_last && rec_tent;
+      end
       if (det_placed) begin
-        det_reg[det_target] <= 1'b1;
+        det_reg[det_target]  <= 1'b1;
+        tent_reg[det_target] <= 1'b0;
       end
     end
   end
@@ -197,18 +222,24 @@ module abd_packer_out (
           slots_reg[build_index_reg][SW*p+:SW] <= {SW{1'b0}};
         end
       end
-      room14_reg[build_index_reg] <= rec_room14;
+      room14_reg[build_index_reg]  <= rec_room14;
+      spare14_reg[build_index_reg] <= rec_spare14;
       if (rec_last) begin
         bound0_reg[build_index_reg] <= map_bound0;
         bound1_reg[build_index_reg] <= map_bound1;
         types_reg[build_index_reg]  <= map_types;
         use_reg[build_index_reg]    <= rec_use;
+        tent_flag_reg[build_index_reg] <= copy_last_payload;
       end
     end
     if (det_placed) begin
       slots_reg[det_target][SW*`ABD_DET_SLOT+:SW] <= det_msg;
       release_reg[det_target] <= det_release;
       deadline_reg[det_target] <= det_deadline;
+    end
+    if (det_placed && state_reg[det_target] == ST_READY) begin
+      bound0_reg[det_target] <= bound14_0;
+      bound1_reg[det_target] <= bound14_1;
     end
   end
 
@@ -236,24 +267,24 @@ module abd_packer_out (
   // Header of the offered flit, with the credit return filled in on the way
   // out. A message that goes into the offered flit in this cycle is shown at
   // once, because the flit may be handed over in the same cycle.
-  wire               index = offer_index_reg;
-  wire               insert_now = det_placed && (det_target == index) && !offer_time;
-  wire               det_out = det_reg[index] || insert_now;
-  reg [`ABD_HDR_W-1:0] header;
+  wire                  index = offer_index_reg;
+  wire                  insert_now = det_placed && (det_target == index) && !offer_time;
+  wire                  det_out = det_reg[index] || insert_now;
+  reg  [`ABD_HDR_W-1:0] header;
   always @* begin
     header = {`ABD_HDR_W{1'b0}};
     if (offer_time) begin
       header[`ABD_H_KIND] = `ABD_KIND_TIME;
     end else begin
-      header[`ABD_H_KIND]    = `ABD_KIND_SEQ;
-      header[`ABD_H_DETP]    = det_out;
+      header[`ABD_H_KIND] = `ABD_KIND_SEQ;
+      header[`ABD_H_DETP] = det_out;
       header[`ABD_H_RELEASE] = insert_now ? det_release : det_reg[index] ? release_reg[index] :
           {`ABD_RELEASE_W{1'b0}};
-      header[`ABD_H_RB0]     = bound0_reg[index];
-      header[`ABD_H_RB1]     = bound1_reg[index];
-      header[`ABD_H_RT0]     = types_reg[index][0+:3];
-      header[`ABD_H_RT1]     = types_reg[index][3+:3];
-      header[`ABD_H_RT2]     = types_reg[index][6+:3];
+      header[`ABD_H_RB0] = insert_now ? bound14_0 : bound0_reg[index];
+      header[`ABD_H_RB1] = insert_now ? bound14_1 : bound1_reg[index];
+      header[`ABD_H_RT0] = types_reg[index][0+:3];
+      header[`ABD_H_RT1] = types_reg[index][3+:3];
+      header[`ABD_H_RT2] = types_reg[index][6+:3];
       if (cr_ret_valid) begin
         header[`ABD_H_CRCLS] = cr_ret_class;
         header[`ABD_H_CRCNT] = cr_ret_count;
@@ -266,14 +297,28 @@ module abd_packer_out (
   wire [`ABD_SLOTS_W-1:0] out_slots = offer_time ?
       {{(`ABD_SLOTS_W - `ABD_TIME_PAYLOAD_W) {1'b0}}, time_payload_reg} : seq_slots;
 
-  assign pk_flit_kind     = offer_time ? `ABD_KIND_TIME : `ABD_KIND_SEQ;
-  assign pk_flit_data     = {out_slots, header};
+  assign pk_flit_kind = offer_time ? `ABD_KIND_TIME : `ABD_KIND_SEQ;
+  assign pk_flit_data = {out_slots, header};
   assign pk_flit_deadline = insert_now ? det_deadline : (!offer_time && det_reg[index]) ?
       deadline_reg[index] : {`ABD_DEADLINE_W{1'b0}};
-  assign pk_tm_ack        = handover && offer_time;
-  assign pk_cr_use_valid  = seq_handover;
-  assign pk_cr_use        = seq_handover ? use_reg[index] : {CW{1'b0}};
-  assign pk_cr_ret_take   = seq_handover && cr_ret_valid;
-  assign ev_payload_slots = seq_handover ? payload_reg[index] + {3'd0, insert_now} : 4'd0;
+  assign pk_tm_ack = handover && offer_time;
+  // A tentative slot that no message took is charged as it leaves
+  assign tent_take = seq_handover && tent_reg[index] && !insert_now;
+  assign tent_done = tent_take || (det_placed && tent_reg[det_target]);
+
+  reg [CW-1:0] use_out;
+  always @* begin
+    use_out = use_reg[index];
+    if (tent_take) begin
+      use_out[`ABD_CR_USE_W*tent_class+:`ABD_CR_USE_W] =
+          use_reg[index][`ABD_CR_USE_W*tent_class+:`ABD_CR_USE_W] + {4'd0, tent_unit};
+    end
+  end
+
+  assign pk_cr_use_valid = seq_handover;
+  assign pk_cr_use = seq_handover ? use_out : {CW{1'b0}};
+  assign pk_cr_ret_take = seq_handover && cr_ret_valid;
+  assign ev_payload_slots = seq_handover ? payload_reg[index] + {3'd0, insert_now} -
+      {3'd0, insert_now && tent_reg[index] && tent_flag_reg[index]} : 4'd0;
 
 endmodule
