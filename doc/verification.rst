@@ -484,6 +484,13 @@ test_top_write_bandwidth        21.3 GB/s          14.8 GB/s
 test_top_stream_rate            1 message a cycle  0.636 messages a cycle
 ==============================  =================  ==============================
 
+The figures above are from the tree before the packer rework with runs typed
+by source. On the tree with it, ``test_top_write_bandwidth`` reaches 21.36 GB/s
+(64.1 bytes a cycle, 49 writes outstanding at most), each stream class alone
+reaches 1.000 message a cycle and ``test_top_stream_all`` 0.456 a class, while
+``test_top_read_bandwidth`` and both efficiency cases stop early on the bound
+checker assertion ``a_pick_oldest`` of the slave-side tags.
+
 The flit monitor and the statistics registers agree on the payload to within
 20 slots in 72,000. ``test_top_stream_all`` passes: 3,000 messages a class in
 each direction arrive once and in order, at 0.442 messages a cycle a class.

@@ -81,10 +81,10 @@ def test_lanes_retrain():
     run_lanes("tb_lanes_retrain")
 
 
-@pytest.mark.xfail(reason="payload below the 88% target, measured 77.0% and 77.4% of raw for the mixed "
-                          "traffic and 45.0% and 46.0% for 256-byte AXI bursts alone: the packer plans at "
-                          "most three runs a flit and the response stream alternates R descriptors and R "
-                          "data, so AXI flits carry about 7.4 of their 15 slots", strict=False)
+@pytest.mark.xfail(reason="payload below the 88% target, 77.0% and 77.4% of raw for the mixed traffic and "
+                          "45.0% and 46.0% for 256-byte AXI bursts alone before the packer rework; on the tree "
+                          "with the rework the simulation stops early (see the read bandwidth test, bound "
+                          "checker a_pick_oldest of the slave-side tags)", strict=False)
 @pytest.mark.parametrize("case", ["mixed", "axi_256"])
 def test_lanes_efficiency(case):
     run_lanes("tb_lanes_efficiency", testcase=case)

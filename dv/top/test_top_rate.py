@@ -9,7 +9,9 @@ STREAM_SHORT = ("measured 0.636 messages a cycle: a class moves at most 32 messa
                 "trip because its receive buffer holds 32 messages")
 
 
-@pytest.mark.xfail(reason=f"measured 12.6 GB/s (37.8 bytes a cycle) against 21.3 GB/s: {BANDWIDTH_SHORT}", strict=False)
+@pytest.mark.xfail(reason=f"measured 12.6 GB/s (37.8 bytes a cycle) against 21.3 GB/s before the packer "
+                          f"rework: {BANDWIDTH_SHORT}; with the rework the bound checker a_pick_oldest of "
+                          f"the slave-side tags stops the run at about cycle 5,600", strict=False)
 def test_top_read_bandwidth():
     run_lanes("tb_rate", testcase="read_bandwidth")
 

@@ -107,8 +107,8 @@ through the channel model with 8 cycles of latency each way.
 | Payload efficiency, mixed traffic both ways (AXI of random sizes, four stream classes, deterministic at full rate) | 88% | 77.0% and 77.4% | `dv/top/test_top_lanes.py::test_lanes_efficiency[mixed]` (expected failure) |
 | Payload efficiency, 256-byte AXI reads and writes alone both ways | 88% | 45.0% and 46.0% | `test_lanes_efficiency[axi_256]` (expected failure) |
 | Read bandwidth at the host port, 540 ns unloaded round trip, 64 reads outstanding | 21.3 GB/s | 12.6 GB/s (37.8 bytes a cycle) | `dv/top/test_top_rate.py::test_top_read_bandwidth` (expected failure) |
-| Write bandwidth at the host port, 540 ns unloaded round trip | 21.3 GB/s | 14.8 GB/s (44.4 bytes a cycle), at most 36 writes accepted at a time | `test_top_write_bandwidth` (expected failure) |
-| One stream class alone through the link | 1 message a cycle | 0.636 messages a cycle | `test_top_stream_rate` (expected failure) |
+| Write bandwidth at the host port, 540 ns unloaded round trip | 21.3 GB/s | 21.36 GB/s (64.1 bytes a cycle) after the packer rework, 14.8 GB/s before | `test_top_write_bandwidth` (passes, mark still set) |
+| One stream class alone through the link | 1 message a cycle | 1.000 message a cycle after the packer rework, 0.636 before | `test_top_stream_rate` (passes, mark still set) |
 | Four stream classes saturated both ways | none lost or reordered | 3,000 a class each way in order, 0.442 a class a cycle | `test_top_stream_all` |
 | Receive latency, PHY to rxcheck input, 16 lanes | 4 cycles | 3 cycles | `dv/unit/lane/test_lane.py` |
 | Nak out, bad CRC to nak at the lane | 6 cycles | 4 to 5 cycles | `dv/unit/replay/test_replay.py` (`budgets`) |
@@ -155,9 +155,10 @@ weakness found by reasoning, with its reason.
 - The replay restart is 6 to 7 cycles at the PHY against a 6-cycle budget.
 - At 8 lanes a deterministic message can wait up to 8 cycles in the packer,
   against 4 cycles in the 8-lane budget.
-- A stream class moves at most 32 messages per credit round trip, 0.636
-  messages a cycle over the link against one at its port, because the receive
-  buffer is 32 messages. `test_top_stream_rate` is kept as an expected failure.
+- With the packer rework, `test_top_read_bandwidth` and both
+  `test_lanes_efficiency` cases stop early on the bound checker assertion
+  `a_pick_oldest` of the slave-side tags, so their figures are from the tree
+  before the rework.
 - The deterministic target has been measured at the top level only without
   other traffic: zero variation over 10,000 events while the other classes
   run at full random load with maximum skew and one CRC error per 500 flits
