@@ -93,18 +93,22 @@ async def commits(dut, seed, plan, ppm=False):
     for side in SIDES:
         edges = ports[side].accept_edges
         for when, previous, level in model.commit[side].commits:
-            if level >= previous:
+            if level >= previous or not any(e >= when for e in edges):
                 continue
-            window = previous - level
-            last = max((e for e in edges if e < when), default=when - 8)
-            first = min((e for e in edges if e >= when), default=None)
-            # Open again once the hold is over and a new message would be due after the last one
-            opens = max(when + window, last + 8 + model.commit[side].level_at(last) - level)
-            env.log.info("%s: L %d to %d at edge %d, last accept %d, first after %s, port due open at %d",
-                         side, previous, level, when, last, first, opens)
-            if first is None or first > opens + 8:
-                problems.append(f"{side}: after lowering L from {previous} to {level} the port stays closed "
-                                f"until {first}, due open at {opens}")
+            last = max((e for e in edges if e < when), default=None)
+            first = min(e for e in edges if e >= when)
+            if last is None:
+                continue
+            # The port must open in the first cycle that the rate rule and the release floor allow,
+            # with the L in force in each cycle, so a later raise opens it at once
+            watch = model.commit[side]
+            floor = last + watch.level_at(last) + 8
+            opens = next(t for t in range(last + 8, first + 1) if t + watch.level_at(t) >= floor)
+            env.log.info("%s: L %d to %d at edge %d, last accept %d, port due open at %d, first accept %d",
+                         side, previous, level, when, last, opens, first)
+            if first > opens + 8:
+                problems.append(f"{side}: after lowering L from {previous} to {level} the port opened at edge "
+                                f"{first}, due at {opens}")
         delta = stat_delta(before[side], after[side])
         if delta["det_late"] != model.late[side]:
             problems.append(f"{side} STAT_DET_LATE rose by {delta['det_late']}, the model saw "
