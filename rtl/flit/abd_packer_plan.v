@@ -240,9 +240,22 @@ module abd_packer_plan (
   wire [SOURCES-1:0] allowed = (set_debt != 7'd0) ? set_debt : set_zero;
   wire any_candidate = (turn != 7'd0);
 
-  // After the first run of a flit, sources that can fill the rest go first
+  // After the first run of a flit, sources that can fill the rest go first,
+  // and among them those whose deficit covers the rest. A source that could
+  // fill only by overdrawing is passed over while one of those can go, and is
+  // credited a quantum for the turn it missed. Otherwise a small quantum
+  // source just out of debt would fill flit after flit for the others.
+  reg [SOURCES-1:0] fill_within;
+  always @* begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      fill_within[s] = can_fill[s] && (start_value[s] >= $signed({5'd0, room_left}));
+    end
+  end
   wire [SOURCES-1:0] turn_fill = turn & can_fill;
-  wire [SOURCES-1:0] candidates = (open_reg && turn_fill != 7'd0) ? turn_fill : turn;
+  wire [SOURCES-1:0] turn_within = turn_fill & fill_within;
+  wire within_first = open_reg && (turn_within != 7'd0);
+  wire [SOURCES-1:0] candidates = within_first ? turn_within :
+      (open_reg && turn_fill != 7'd0) ? turn_fill : turn;
 
   reg [2:0] pick;
   reg [2:0] distance[0:SOURCES-1];
@@ -268,8 +281,8 @@ module abd_packer_plan (
       end
     end
     for (s = 0; s < SOURCES; s = s + 1) begin
-      passed[s] = ((set_clear != 7'd0) || skip_round) && set_debt[s] && in_debt[s] &&
-          (distance[s] < pick_distance);
+      passed[s] = ((((set_clear != 7'd0) || skip_round) && set_debt[s] && in_debt[s]) ||
+          (within_first && turn_fill[s] && !fill_within[s])) && (distance[s] < pick_distance);
     end
   end
 
