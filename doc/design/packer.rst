@@ -71,8 +71,9 @@ index). Each cycle it decides at most one run:
    loop through the grant state covers one run per cycle.
 #. The run's source is the grant holder at the start of a flit, the last
    run's source if it comes round again, the most suitable source after the
-   first run (one that can fill the rest), or the next one in round-robin
-   order among sources not in debt.
+   first run, or the next one in round-robin order among sources not in
+   debt. After the first run the most suitable source is one that can fill
+   the rest within its deficit, then one that can fill it at all.
 #. The first run is bounded by the deficit while another source could fill
    the rest of the flit, later runs fill it. The flit closes when it is full,
    has three runs, or when nothing more fits and no other flit waits ahead of
@@ -85,6 +86,16 @@ cycles after a hand-over and is complete for the next hand-over two cycles
 later, which is why two runs a flit is the budget. We tried a deficit bound on
 the second run as well. It made the weights exact but left flits part full in
 the two-source test.
+
+Preferring sources whose deficit covers the rest keeps a source with a small
+quantum from overdrawing right after its debt is paid. Take weights 1, 3 and
+3 (quanta 4, 12 and 12). When a flit opens with a run of 3 slots and the
+weight 1 source is next in order, the old rule gave it the other 12 slots,
+8 beyond its deficit, and it did so again a few flits later. Now a weight 3
+source fills the rest within its deficit, and the weight 1 source is credited
+4 slots for the turn it missed, the same as a source that sits out its turn
+in debt. With equal quanta nobody can fill the rest within the deficit, so
+the two-source case is unchanged.
 
 Credits in the planner are ``cr_avail`` of the previous cycle (``credit_reg``)
 less ``held_reg``, the units of the runs planned and not yet handed over.
@@ -176,14 +187,9 @@ Test                               Result   Covers
 ``weight_zero``                    pass     weight 0 served only when others idle
 ``eight_lanes``                    pass     one flit per four cycles, 8-lane wait
 ``reset_in_traffic``               pass     reset in traffic, take in first cycle
-``debt_kept_while_idle``           fail     see below
+``debt_kept_while_idle``           pass     a source at the debt floor, idle
+                                            while others run, then busy again
 =================================  =======  ===========================================
-
-``test_packer_debt.py::debt_kept_while_idle`` fails. After its debt is paid,
-the source that had been driven to the debt floor fills two flits of the
-others in quick succession and is 2.3 slots over the test's allowance of one
-quantum and one flit at flit 43, while its long-run share is right. The
-first-run bound and the fill rule above are the cause.
 
 The credit unit tests (``dv/unit/credit``) compare ``cr_avail``, the units
 waiting and every offer with a register-level Python model under random uses,

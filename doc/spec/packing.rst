@@ -125,10 +125,13 @@ grants. The grants go round in source order (ascending, wrapping from 6 to
   the last flit, if it still has deficit and slots, and otherwise to the next
   eligible source. It places no more than its deficit while another source
   could fill the rest of the flit, and otherwise as much as it can.
-* Every later run fills the flit as far as its source can, even beyond the
-  deficit. Sources that can fill the rest go first. A third run must fill the
-  flit unless it is a control run, and a source that comes round again in the
-  same flit goes on with what is left of its deficit.
+* Every later run fills the flit as far as its source can. Sources that can
+  fill the rest go first, and among them those whose deficit covers the rest.
+  A source that could fill the rest only beyond its deficit is passed over
+  while such a source can go, and it is credited one quantum for that turn.
+  A third run must fill the flit unless it is a control run, and a source
+  that comes round again in the same flit goes on with what is left of its
+  deficit.
 * A grant that ends at the end of a flit with deficit left goes on in the next
   flit. Otherwise a negative deficit is carried as debt, at most 64 slots, and
   a positive one is dropped.
@@ -261,7 +264,7 @@ one W slot, offer to hand-over, idle packer          none         3 cycles      
 flits full, two saturated sources, 16 lanes          all          723 of 723      ``full_flits``
 flits handed over in 1,500 cycles, same test         750          748             ``full_flits``
 slots filled, all seven sources saturated            over 97%     100.0%          ``weights_honoured``
-share error, weights 1,3,2,1,2,4,3, largest          20% of share 0.012           ``weights_honoured``
+share error, weights 1,3,2,1,2,4,3, largest          20% of share 0.031           ``weights_honoured``
 ===================================================  ===========  ==============  =================================
 
 The synthesis figures (cells, worst path) are in the packer design page.
@@ -272,9 +275,6 @@ Known limits
 A flit whose runs need three planning cycles is ready one cycle after the
 replay unit's next slot at 16 lanes, so it costs one flit time. With sources
 at port rate this is rare (748 of 750 flit times used in ``full_flits``).
-After a source has paid off its debt it can fill two flits of the others in
-quick succession, because later runs fill the flit regardless of deficit.
-``test_packer_debt.py`` checks this against one quantum and one flit over
-the source's share and fails by 2.3 slots. The packer misses 3.0 ns at the
+The packer misses 3.0 ns at the
 slow corner by 621 ps in its own synthesis (see the packer design page).
 
