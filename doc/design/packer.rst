@@ -90,12 +90,12 @@ the two-source test.
 Preferring sources whose deficit covers the rest keeps a source with a small
 quantum from overdrawing right after its debt is paid. Take weights 1, 3 and
 3 (quanta 4, 12 and 12). When a flit opens with a run of 3 slots and the
-weight 1 source is next in order, the old rule gave it the other 12 slots,
-8 beyond its deficit, and it did so again a few flits later. Now a weight 3
-source fills the rest within its deficit, and the weight 1 source is credited
-4 slots for the turn it missed, the same as a source that sits out its turn
-in debt. With equal quanta nobody can fill the rest within the deficit, so
-the two-source case is unchanged.
+weight 1 source is next in order, filling from it would place 12 slots, 8
+beyond its deficit, and it would do so again a few flits later. Instead a
+weight 3 source fills the rest within its deficit, and the weight 1 source is
+credited 4 slots for the turn it missed, the same as a source that sits out
+its turn in debt. With equal quanta nobody can fill the rest within the
+deficit, so the two-source case is unchanged.
 
 Credits in the planner are ``cr_avail`` of the previous cycle (``credit_reg``)
 less ``held_reg``, the units of the runs planned and not yet handed over.
@@ -129,7 +129,9 @@ The unit was synthesized alone with the ORFS flow of ``syn/`` (Yosys with
 slang and ABC, ASAP7 RVT slow corner), ``ABD_UNIT=abd_packer``, and timed
 before placement with ``syn/sta.tcl`` at 3.0 ns on data pins only, with the
 600 ps port budgets of ``syn/abd.sdc``. There is no placement, clock tree or
-routing behind these figures.
+routing behind these figures. They predate the later-run preference, which
+adds a deficit comparison per source on the path from the room of the flit to
+the source choice and has not been synthesized yet.
 
 ==========================================  ============  ==================================
 Figure                                      Value         Note
