@@ -2,7 +2,6 @@
 import os
 
 import cocotb
-import pytest
 
 import abd_runner
 from packer_model import CLASSES, SOURCES
@@ -69,9 +68,6 @@ async def debt_kept_while_idle(dut):
     assert abs(got - owed) <= 0.2 * share * total, f"debtor placed {got} of {total}, expected {owed:.1f}"
 
 
-@pytest.mark.xfail(reason="fails since the planner rework: the debtor gets 50 of 649 slots at flit 43 "
-                          "against an allowance of 47.7, because every run after the first fills the flit "
-                          "regardless of deficit", strict=False)
 def test_packer_debt():
     abd_runner.run(
         toplevel="abd_packer",
