@@ -189,11 +189,9 @@ weakness found by reasoning, with its reason.
   register through the choice of the flit that takes a waiting message, the
   room of the flit being built and the run length into `flit_use_reg`. A
   version without the late slot 14 choice met 3.0 ns (2.83 ns) but let a
-  message wait longer at 8 lanes.
-- `dv/unit/packer/test_packer_debt.py` passed before the planner rework and
-  fails now: a source repaying its debt gets 50 of 649 slots at flit 43
-  against an allowance of 47.7, because every run after the first fills the
-  flit regardless of deficit. It is kept as an expected failure.
+  message wait longer at 8 lanes. The later-run rule that keeps a repaying
+  source within its share adds a deficit compare to this path and has not
+  been synthesized.
 - `make synth` has not produced a netlist of the whole adapter. It builds
   every unit and joins them, and the AXI slave side (about 230,000 cells
   before its rework) and the AXI master side did not finish ABC mapping in
