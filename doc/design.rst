@@ -109,7 +109,7 @@ request AW              32 messages     message       1 per 4 cycles
 request AR              32 messages     message       1 per 8 cycles
 data                    320 slots       slot          4.5 slots a cycle
 response                320 slots       slot          4.5 slots a cycle
-stream 0 to 3           32 messages     message       later work
+stream 0 to 3           128 messages    message       1 a cycle
 ======================  ==============  ============  ====================
 
 Efficiency accounting
@@ -126,10 +126,11 @@ Memories
 ======================================  =========================  ==============
 Memory                                  Size per adapter           Kind
 ======================================  =========================  ==============
-replay RAM                              64 flits of 1,984 bits     single-port RAM
-read reorder RAM                        64 tags of 256 bytes       single-port RAM
-W store-and-forward buffer              4 bursts of 256 bytes      single-port RAM
-master-side W buffer                    320 slots                  single-port RAM
+replay RAM                              64 flits of 2,048 bits     single-port RAM
+read reorder RAM                        64 tags of 256 bytes       two-port register files
+W store-and-forward buffer              4 bursts of 256 bytes      two single-port banks
+master-side W buffer                    320 slots                  16 single-port banks
+stream receive buffers                  4 classes of 128 messages  two-port register files
 response staging                        320 slots                  single-port RAM
 R partial slots (master side)           64 x 128 bits              register file
 AW and AR queues                        32 messages each           flops
