@@ -91,7 +91,9 @@ table `doc/design_review.rst`.
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants`. `.ci/run`
-installs the Python packages of `dv/requirements.txt` and calls it.
+installs the Python packages of `dv/requirements.txt` and calls it. On a
+fresh clone it took 29 minutes on 8 cores shared with other builds, about 20
+of them in `make test`.
 Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Python 3.11 must be
 on the path.
 
@@ -138,9 +140,9 @@ through the channel model with 8 cycles of latency each way.
 | Deterministic message wait in the packer, full load | 8 cycles (16 lanes), 4 (8 lanes) | 7 and 3 cycles | `dv/unit/packer/test_packer.py` (`slot14_reserved_and_taken`, `eight_lanes`) |
 | AXI master side, cycles per 256-byte write and read | 4 | 4.00 and 4.03 | `dv/unit/axi_master/test_axi_master.py` (`throughput`) |
 | AXI slave side, cycles per 256-byte read and write | 4 | 4.00 and 4.00 | `dv/unit/axi_slave/test_axi_slave.py` (`read_bandwidth`, `write_bandwidth`) |
-| RTL coverage, unit and top-level tests | 90% of lines and of branches | COVERAGE_FIGURE | `make coverage` |
-| Formal proofs | no failure, no undecided proof | PROOF_FIGURE | `make formal` |
-| Planted faults caught | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| RTL coverage, unit and top-level tests | 90% of lines and of branches | 97.9% of lines, 97.2% of branches, 49 of 49 test plan cover points, 35 of 38 SVA cover properties | `make coverage` |
+| Formal proofs | no failure, no undecided proof | 5 of 5 pass: credit, tags and sideband by induction, replay with rxcheck (16 cycles) and release buffer (12 cycles) bounded | `make formal` |
+| Planted faults caught | 30, at most 2 waived | 29 killed, 1 waived (M34, equivalent by reasoning) | `make mutants` |
 | Replay protocol models | no error | no error, 2.8 million states | `make model` |
 
 Unit synthesis, ASAP7 slow corner (WC), 3.0 ns, before placement, data pins
@@ -222,6 +224,10 @@ weakness found by reasoning, with its reason.
   of both AXI sides only; no top-level test places the failure there.
 - The replay and release-buffer proofs are bounded (16 and 12 cycles) and do
   not reach a sequence-number wrap or a message's full wait.
+- Three SVA cover properties are never hit and `make coverage` only reports
+  them: the slave side's response staging above 200 slots (it now drains
+  eight slots a cycle), a retrain asked for by the replay limit, and, in the
+  rxcheck unit test, a nak sent while one is outstanding.
 - Lane repair stays within 2,000 cycles only with a sideband bit time of 6 or
   less and no lost sideband message; one lost message adds about 1,320 cycles.
 - The two dies can enter ACTIVE up to one sideband resend period apart when an
