@@ -408,65 +408,30 @@ test reached, a total below 90%, or a listed cover point that no test logged,
 and it lists what failed. The SVA cover properties of the checkers are counted
 and the ones never hit are listed.
 
-Results of one ``make test`` run with ``-n 3`` (70 passed, 8 expected
-failures, 68 data files, 1 hour 20 minutes on a shared machine), before the
-corner-case tests of the deterministic class joined the tree:
+Results of the ``make test`` run in ``.ci/run`` on a fresh clone (91 passed,
+4 expected failures, 69 data files, 20 minutes on 8 cores shared with other
+builds):
 
 ================  ===============  ===============
 Unit folder       Lines            Branches
 ================  ===============  ===============
-``rtl/axi``       100.0%           99.1%
+``rtl/axi``       100.0%           99.2%
 ``rtl/common``    100.0%           100.0%
-``rtl/flit``      95.6%            99.2%
+``rtl/flit``      92.9%            99.5%
 ``rtl/lane``      100.0%           95.4%
 ``rtl/link``      98.7%            94.1%
 ``rtl/regs``      100.0%           85.5%
-``rtl/stream``    100.0%           96.2%
+``rtl/stream``    100.0%           97.8%
 ``rtl/time``      98.5%            90.3%
-Total             98.5% (3,573 of  96.9% (3,386 of
-                  3,626)           3,496)
+Total             97.9% (3,691 of  97.2% (3,765 of
+                  3,771)           3,872)
 ================  ===============  ===============
 
-The least covered files are ``abd_crc32.v`` (23% of lines, 12 of 52) and, by
-branches, ``abd_det_commit.v`` (80%), ``abd_time_events.v`` (82%),
-``abd_sideband.v`` (83%) and ``abd_time_servo.v`` (85%). 27 of the 28 SVA
-cover properties were hit (not ``c_retrain`` of the replay checker). 44 of the
-49 test plan cover points were hit, and the five corner cases
-(``seq_wrap_during_replay``, ``nak_during_retrain``,
-``lane_fail_det_pending``, ``time_step_forward_over_event`` and
-``lost_ack_replay_timeout``) were missing from that run because their tests
-were not yet in the tree, so the target failed on them.
-
-Results
--------
-
-The figures below come from one run of ``python -m pytest -n 8 top`` in
-``dv`` with every bound checker built in.
-
-+----------------------------------------+--------------------------------+------------------------------+
-| Quantity                               | Result                         | Measured by                  |
-+========================================+================================+==============================+
-| Cycles from reset to link up, polled   | 3,936                          | test_top_link_basic          |
-| every 256 cycles                       |                                |                              |
-+----------------------------------------+--------------------------------+------------------------------+
-| Unloaded read round trip, 256 bytes,   | 78 cycles                      | test_top_axi_bandwidth       |
-| memory answering at once               |                                |                              |
-+----------------------------------------+--------------------------------+------------------------------+
-| Sustained 256-byte reads at a 540 ns   | 38.1 bytes a cycle (12.7 GB/s),| test_top_axi_bandwidth       |
-| unloaded round trip, 64 outstanding    | loaded round trip 426 cycles   |                              |
-+----------------------------------------+--------------------------------+------------------------------+
-| Replays for 9 damaged flits            | 9 rewinds, 9 naks              | test_top_crc_single          |
-+----------------------------------------+--------------------------------+------------------------------+
-| Longest pause in sequenced flits after | 1,258 cycles, on the tree      | test_top_lane_repair         |
-| a lane fails, detection included       | before the time unit joined    |                              |
-+----------------------------------------+--------------------------------+------------------------------+
-| Top-level suite on 8 idle workers      | about 2 minutes after a build  | pytest -n 8 top              |
-|                                        | of about 4 minutes             |                              |
-+----------------------------------------+--------------------------------+------------------------------+
-
-The requirements ask for 21.3 GB/s of remote reads at a 540 ns round trip.
-The measured rate is well below that. The loaded round trip grows to 426
-cycles, so 64 reads in flight carry only 38 bytes a cycle.
+The least covered files are ``abd_crc32.v`` (23% of lines, 12 of 52),
+``abd_replay.v`` (86% of lines) and, by branches, ``abd_sideband.v`` (83%)
+and ``abd_time_servo.v`` (85%). All 49 test plan cover points were hit. 35 of
+the 38 SVA cover properties were hit; the three never hit are listed in the
+README known issues, and the target reports them without failing.
 
 Status
 ------
@@ -477,23 +442,18 @@ which are kept as expected failures with their figures (README known issues).
 ==============================  =================  ==============================
 Test                            Target             Measured
 ==============================  =================  ==============================
-test_lanes_efficiency[mixed]    88% of raw         77.0% (a to b), 77.4% (b to a)
-test_lanes_efficiency[axi_256]  88% of raw         45.0% (a to b), 46.0% (b to a)
-test_top_read_bandwidth         21.3 GB/s          12.6 GB/s
-test_top_write_bandwidth        21.3 GB/s          14.8 GB/s
-test_top_stream_rate            1 message a cycle  0.636 messages a cycle
+test_lanes_efficiency[mixed]    88% of raw         83.8% (a to b), 83.7% (b to a)
+test_lanes_efficiency[axi_256]  88% of raw         77.5% (a to b), 80.4% (b to a)
+test_top_write_bandwidth        21.3 GB/s          21.30 GB/s (63.9 bytes a cycle)
 ==============================  =================  ==============================
 
-The figures above are from the tree before the packer rework with runs typed
-by source. On the tree with it, ``test_top_write_bandwidth`` reaches 21.36 GB/s
-(64.1 bytes a cycle, 49 writes outstanding at most), each stream class alone
-reaches 1.000 message a cycle and ``test_top_stream_all`` 0.456 a class, while
-``test_top_read_bandwidth`` and both efficiency cases stop early on the bound
-checker assertion ``a_pick_oldest`` of the slave-side tags.
+``test_top_read_bandwidth`` reaches 21.33 GB/s (64.0 bytes a cycle), each
+stream class alone 1.000 message a cycle and ``test_top_stream_all`` 0.456
+messages a cycle a class.
 
 The flit monitor and the statistics registers agree on the payload to within
-20 slots in 72,000. ``test_top_stream_all`` passes: 3,000 messages a class in
-each direction arrive once and in order, at 0.442 messages a cycle a class.
+30 slots in 134,000. ``test_top_stream_all`` passes: 3,000 messages a class in
+each direction arrive once and in order.
 ``doc/verification_link.rst`` lists the lane, training and repair tests.
 ``doc/verification_formal.rst`` describes the formal proofs (``make formal``)
 and the bound checkers that carry their properties into simulation.
