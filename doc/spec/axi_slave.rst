@@ -31,7 +31,7 @@ AW                         the same link conditions, a write tag free, fewer
 
 So requests wait while the link trains or retrains, and they are accepted
 and answered at once while training has failed. The tag number given to a
-request is the lowest free one in this implementation, but a verifier should
+request is the lowest free one in this implementation, but a testbench should
 only rely on two rules: no two outstanding requests of one kind share a tag,
 and a tag is not reused before the response of its previous request has been
 handed to the AXI output stage.
