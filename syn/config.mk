@@ -43,11 +43,10 @@ export SDC_FILE             = $(ABD_ROOT)/syn/abd.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 
-# The largest units keep their submodules, so that ABC maps each of them on
-# its own, because ABC time grows faster than the netlist it is given. Every
-# other unit is flat and its netlist holds one module, so module names can
-# clash only between the units listed here, and these share no module.
-ABD_HIERARCHICAL_UNITS = abd_packer abd_axi_master
+# The largest units keep their larger submodules, so that ABC maps each of
+# them on its own, because ABC time grows faster than the netlist it is given.
+# Every other unit is flat and its netlist holds one module.
+ABD_HIERARCHICAL_UNITS = abd_packer abd_axi_master abd_axi_slave
 export SYNTH_HIERARCHICAL = $(if $(filter $(ABD_UNIT),$(ABD_HIERARCHICAL_UNITS)),1,0)
 
 # FSM extraction is switched off because fsm_extract in this Yosys fails an
