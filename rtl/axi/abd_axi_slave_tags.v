@@ -76,6 +76,10 @@ module abd_axi_slave_tags #(
   wire serve_next_valid = serve_valid && next_valid_reg[serve_tag];
   wire [TAG_W-1:0] serve_next = next_reg[serve_tag];
 
+  // Successor of the released tag, which becomes the head of its ID
+  wire release_next_valid = release_valid && next_valid_reg[release_tag];
+  wire [TAG_W-1:0] release_next = next_reg[release_tag];
+
   // Round robin: tags above the last one served go first
   assign upper_mask = ({TAGS{1'b1}} << last_pick_reg) << 1;
 
@@ -110,15 +114,15 @@ module abd_axi_slave_tags #(
           valid_reg[t]      <= 1'b0;
           tail_reg[t]       <= 1'b0;
           next_valid_reg[t] <= 1'b0;
-          if (next_valid_reg[t]) begin
-            head_reg[next_reg[t]] <= 1'b1;
-          end
         end
         if (alloc_valid && pred_vec[t]) begin
           tail_reg[t]       <= 1'b0;
           next_valid_reg[t] <= 1'b1;
           next_reg[t]       <= alloc_tag;
         end
+      end
+      if (release_next_valid) begin
+        head_reg[release_next] <= 1'b1;
       end
       if (alloc_valid) begin
         valid_reg[alloc_tag]      <= 1'b1;
