@@ -1,5 +1,4 @@
 +incdir+rtl
-rtl/common/abd_ram_sp.v
 rtl/common/abd_ram_1r1w.v
 rtl/common/abd_fifo.v
 rtl/axi/abd_axi_slave_tags.v

@@ -1,7 +1,7 @@
 // W store-and-forward buffer of the slave-side bridge.
 // Each accepted AW becomes a job. The job's W beats are packed (active bytes
-// only) into one of four 256-byte burst buffers held in a double-width
-// single-port RAM, and the packed strobes are analysed on the way. Once the
+// only) into one of four 256-byte burst buffers held in a register file of
+// 128-byte rows, and the packed strobes are analysed on the way. Once the
 // burst is complete its AW message is offered with the strobe range, and after
 // the packer has taken it the data slots (and strobe slots if needed) follow.
 `include "abd_defines.vh"
@@ -223,8 +223,6 @@ module abd_axi_slave_wbuf (
   wire tail_write = tail_pending_reg;
   wire ram_write = row_write || tail_write;
   wire [2:0] ram_waddr = row_write ? {cur_buf_reg, row_reg} : tail_addr_reg;
-  wire [1:0] ram_wbuf = ram_waddr[2:1];
-  wire ram_wbank = ram_waddr[0];
   wire [ROW_W-1:0] ram_wdata = row_write ? combined[ROW_W-1:0] : acc_reg;
 
   // Burst totals at the last beat
@@ -316,50 +314,40 @@ module abd_axi_slave_wbuf (
   wire sneed = buf_sneed_reg[w_buf];
   wire [1:0] strobe_slots = two_rows ? 2'd2 : 2'd1;
   wire row_phase = (phase_reg == PHASE_ROW0) || (phase_reg == PHASE_ROW1);
-  wire read_bank = (phase_reg == PHASE_ROW1);
+  wire read_row = (phase_reg == PHASE_ROW1);
 
   // Room for a whole row behind what is queued and in flight
   wire [5:0] out_claimed = {1'b0, out_count_reg} + (rd_inflight_reg ? {2'd0, rd_push_reg} : 6'd0);
   wire out_room = (out_claimed <= OUT_ROOM[5:0]);
 
-  // A row write wins its bank, and the read waits a cycle
-  wire read_blocked = ram_write && (ram_wbank == read_bank);
-  wire ram_read = w_send && row_phase && !read_blocked && out_room && !flush;
+  wire ram_read = w_send && row_phase && out_room && !flush;
   wire row_last = (phase_reg == PHASE_ROW1) || !two_rows;
   wire [3:0] row_slots = (phase_reg == PHASE_ROW1) ? (nd[3:0] - 4'd8) : (two_rows ? 4'd8 : nd[3:0]);
   wire strb_push = w_send && (phase_reg == PHASE_STRB) && !rd_inflight_reg && out_room && !flush;
   wire buf_done = (ram_read && row_last && !sneed) || strb_push;
   wire buf_free = buf_done || w_skip;
 
-  // Row banks: bank 0 holds the first 128 bytes of every buffer, bank 1
-  // the second
-  wire [ROW_W-1:0] bank_rdata[0:1];
-  reg read_bank_reg;
+  // Burst buffer rows, two per buffer. A row is only read once its burst
+  // is packed, so a read never meets a write of the same row.
+  wire [ROW_W-1:0] ram_rdata;
 
-  genvar r;
-  generate
-    for (r = 0; r < 2; r = r + 1) begin : g_bank
-      wire bank_we = ram_write && (ram_wbank == r);
-      wire bank_re = ram_read && (read_bank == r);
-
-      abd_ram_sp #(
-          .DEPTH(BUFS),
-          .WIDTH(ROW_W),
-          .AW   (2)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (bank_we || bank_re),
-          .we   (bank_we),
-          .addr (bank_we ? ram_wbuf : w_buf),
-          .wdata(ram_wdata),
-          .rdata(bank_rdata[r])
-      );
-    end
-  endgenerate
+  abd_ram_1r1w #(
+      .DEPTH(2 * BUFS),
+      .WIDTH(ROW_W),
+      .AW   (3)
+  ) u_ram (
+      .clk  (clk),
+      .we   (ram_write),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (ram_read),
+      .raddr({w_buf, read_row}),
+      .rdata(ram_rdata)
+  );
 
   // Queue push: a RAM row or the strobe slots, rotated to the write pointer
   wire [3:0] push_count = rd_inflight_reg ? rd_push_reg : (strb_push ? {2'd0, strobe_slots} : 4'd0);
-  wire [ROW_W-1:0] push_src = rd_inflight_reg ? bank_rdata[read_bank_reg] :
+  wire [ROW_W-1:0] push_src = rd_inflight_reg ? ram_rdata :
       {{(ROW_W - 256) {1'b0}}, buf_strb_reg[w_buf]};
   reg [ROW_W-1:0] push_rot;
   always @(*) begin
@@ -408,8 +396,7 @@ module abd_axi_slave_wbuf (
 
   always @(posedge clk) begin
     if (ram_read) begin
-      rd_push_reg   <= row_slots;
-      read_bank_reg <= read_bank;
+      rd_push_reg <= row_slots;
     end
   end
 
