@@ -240,6 +240,11 @@ module abd_top (
   wire                                    pk_cr_ret_take;
   wire [                `ABD_CR_FREE_W-1:0] as_rcv_free;
   wire [                     `ABD_CR_W-1:0] as_rcv_used;
+  // Malformed R descriptors are flagged by the slave side but not yet counted
+  // by the register block, which has no event input for them
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                    as_rsp_err;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              3*`ABD_CR_FREE_W-1:0] am_rcv_free;
   wire [                   3*`ABD_CR_W-1:0] am_rcv_used;
   wire [   `ABD_STREAMS*`ABD_CR_FREE_W-1:0] st_rcv_free;
@@ -625,7 +630,8 @@ module abd_top (
       .rx_flit_slots (rx_flit_slots),
       .rx_flit_types (rx_flit_types),
       .as_rcv_free   (as_rcv_free),
-      .as_rcv_used   (as_rcv_used)
+      .as_rcv_used   (as_rcv_used),
+      .as_rsp_err    (as_rsp_err)
   );
 
   // AXI master-side bridge

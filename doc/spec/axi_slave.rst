@@ -126,11 +126,37 @@ Slots are read in arrival order, which is the order of the response stream.
 A B descriptor entry completes the write with its tag and BRESP. An R
 descriptor entry belongs to the next beat of its read tag, and the R data
 slots that the beat completes (flit format specification, Packed bursts)
-follow the descriptor in entry order, exactly as many as its follow count.
-The bridge relies on that order and does not read the follow count. A
-descriptor slot with count 0 is skipped. Entries for a tag that is not
-outstanding, or beyond AxLEN+1 beats, are protocol errors of the far side and
-their outcome is undefined.
+follow the descriptor in entry order. The R data slots that follow an R
+descriptor are exactly its follow count, because that count is how the
+response stream is parsed. A descriptor slot with count 0 and follow count 0
+is skipped. Entries for a tag that is not outstanding, or beyond AxLEN+1
+beats, are protocol errors of the far side and their outcome is undefined.
+
+Malformed R descriptors
+-----------------------
+
+An R descriptor is malformed when its follow count differs from the number
+of R data slots that its entries complete. This is a fault of the far side,
+and the bridge contains it to the reads that the descriptor names, so the
+descriptors behind it are read correctly and nothing waits forever. The
+entries are paired in order with the slots that actually follow:
+
+* an entry takes the slots its beat completes as long as the follow count
+  has slots left, and an entry that gets fewer than its beat completes
+  marks its read as failed;
+* slots left over after the last entry are dropped, and the read of the
+  last entry is marked as failed (a descriptor with count 0 drops all its
+  slots and marks no read);
+* a failed read is returned like a flushed one, with AxLEN+1 beats of
+  SLVERR, zero data and RLAST on the last, in its turn within its ID;
+* ``as_rsp_err`` is high for one cycle for every malformed descriptor.
+
+Other reads of a malformed descriptor end normally, with the data of the
+slots paired with their entries. For example, a descriptor with two entries
+of 64-byte beats (four slots each) and a follow count of 6 is followed by 6
+slots. The first read gets its four slots, the second gets two of its four
+and ends with SLVERR, and the next descriptor is taken from the slot after
+those 6.
 
 Responses to the host
 ---------------------
@@ -223,12 +249,12 @@ Reset
 -----
 
 While ``rst_n`` is low every ready and valid output of the bridge is low,
-``as_w_count`` and ``as_rcv_free`` are 0, and all tags, queues, buffers and
-the staging buffer are emptied. Transactions outstanding at the reset are
-lost, so the host side must be reset with it. The bridge has one clock and
-one reset, so there is no reset of a single clock domain to describe. A request presented in the
-first cycle after reset is accepted in that cycle when the link conditions
-allow it.
+``as_w_count`` and ``as_rcv_free`` are 0, ``as_rsp_err`` is low, and all
+tags, queues, buffers and the staging buffer are emptied. Transactions
+outstanding at the reset are lost, so the host side must be reset with it.
+The bridge has one clock and one reset, so there is no reset of a single
+clock domain to describe. A request presented in the first cycle after reset
+is accepted in that cycle when the link conditions allow it.
 
 Measured performance
 --------------------

@@ -73,7 +73,9 @@ module abd_axi_slave (
     input  wire [   `ABD_SLOTS*4-1:0] rx_flit_types,
     // response staging credits
     output wire [ `ABD_CR_FREE_W-1:0] as_rcv_free,
-    output wire [      `ABD_CR_W-1:0] as_rcv_used
+    output wire [      `ABD_CR_W-1:0] as_rcv_used,
+    // malformed R descriptor
+    output wire                       as_rsp_err
 );
 
   localparam integer TAGS = `ABD_TAGS;
@@ -237,6 +239,7 @@ module abd_axi_slave (
       .desc_valid  (rdesc_valid),
       .desc_slot   (rdesc_slot),
       .desc_ready  (rdesc_ready),
+      .desc_err    (as_rsp_err),
       .data_count  (data_count),
       .data_slots  (data_slots),
       .data_take   (data_take),

@@ -1,11 +1,12 @@
 // Read reorder engine of the slave-side bridge.
 // Read tags are allocated here and kept in per-ID issue order. R descriptor
 // slots are unpacked one entry a cycle, and each entry advances the tag's
-// packed byte count and queues the R data slots it announces. R data slots are
-// then written at their tag and packed slot index into an 8-bank reorder RAM
-// with a read and a write port per bank. When a tag has all its data and is
-// the oldest of its ID, its beats are read back one a cycle, byte lanes are
-// rebuilt and sent on AXI R.
+// packed byte count and queues the R data slots it announces, never more than
+// the descriptor's follow count still owes. R data slots are then written at
+// their tag and packed slot index into an 8-bank reorder RAM with a read and a
+// write port per bank. When a tag has all its data and is the oldest of its
+// ID, its beats are read back one a cycle, byte lanes are rebuilt and sent on
+// AXI R.
 `include "abd_defines.vh"
 module abd_axi_slave_reorder (
     input  wire                       clk,
@@ -25,6 +26,7 @@ module abd_axi_slave_reorder (
     input  wire                       desc_valid,
     input  wire [    `ABD_SLOT_W-1:0] desc_slot,
     output wire                       desc_ready,
+    output wire                       desc_err,
     // R data slots
     input  wire [                3:0] data_count,
     input  wire [   `ABD_WORD8_W-1:0] data_slots,
@@ -42,9 +44,12 @@ module abd_axi_slave_reorder (
   localparam integer TAG_W = `ABD_TAG_W;
   localparam integer BANKS = 8;
   localparam integer BANK_AW = TAG_W + 1;
-  localparam integer EXP_W = TAG_W + 4 + 3 + 1;
+  localparam integer FOLLOW_W = `ABD_RD_FOLLOW_W;
+  localparam integer EXP_W = TAG_W + 4 + 3 + 1 + FOLLOW_W;
   localparam integer EXP_DEPTH = 16;
-  localparam integer RESP_AW = TAG_W + 5;
+  localparam integer RESP_BEATS = 32;
+  localparam integer RESP_W = 2 * RESP_BEATS;
+  localparam integer RESP_AW = TAG_W + 3;
   localparam integer RQ_W = `ABD_AXI_ID_W + `ABD_AXI_DATA_W + 2 + 1;
   localparam integer RQ_DEPTH = 4;
 
@@ -93,19 +98,23 @@ module abd_axi_slave_reorder (
   reg [1:0] burst_reg[0:TAGS-1];
   reg [7:0] beats_reg[0:TAGS-1];
   reg [8:0] pbytes_reg[0:TAGS-1];
-  reg [15:0] racc_reg[0:TAGS-1];
+  reg [RESP_W-1:0] racc_reg[0:TAGS-1];
 
   // Descriptor entries
   reg [3:0] entry_reg;
+  reg [FOLLOW_W-1:0] owed_reg;
+  reg bad_reg;
   wire [3:0] entry_count = desc_slot[`ABD_DS_COUNT];
+  wire [FOLLOW_W-1:0] follow = desc_slot[`ABD_RD_FOLLOW];
   wire [`ABD_RD_ENTRY_W-1:0] r_entry = desc_slot[8+`ABD_RD_ENTRY_W*entry_reg+:`ABD_RD_ENTRY_W];
   wire [TAG_W-1:0] r_tag = r_entry[5:0];
   wire [1:0] r_resp = r_entry[7:6];
   wire r_last = r_entry[8];
+  wire no_entry = (entry_count == 4'd0);
   wire exp_ready;
-  wire entry_step = desc_valid && (exp_ready || (entry_count == 4'd0));
-  wire entry_final = (entry_count == 4'd0) || (entry_reg == entry_count - 4'd1);
-  wire r_step = entry_step && (entry_count != 4'd0);
+  wire entry_step = desc_valid && (exp_ready || (no_entry && (follow == {FOLLOW_W{1'b0}})));
+  wire entry_final = no_entry || (entry_reg == entry_count - 4'd1);
+  wire r_step = entry_step && !no_entry;
 
   assign desc_ready = entry_step && entry_final;
 
@@ -127,16 +136,41 @@ module abd_axi_slave_reorder (
   wire [8:0] r_pbytes_next = r_pbytes + {2'b00, r_bytes};
   wire [4:0] r_slots = r_pbytes_next[8:4] - r_pbytes[8:4] +
                        {4'd0, r_last && (r_pbytes_next[3:0] != 4'd0)};
-  wire exp_push = r_step && (r_slots != 5'd0);
-  wire [EXP_W-1:0] exp_word = {r_tag, r_pbytes[7:4], r_slots[2:0], r_last};
 
-  // Per-beat RRESP, eight beats to a row of the response RAM
-  reg [15:0] racc_next;
+  // Follow count check. An entry is given at most the slots that its
+  // descriptor still owes, and slots left over after the last entry are
+  // dropped, so a far side that miscounts cannot shift the data of the
+  // descriptors behind it. A read that lost slots ends with SLVERR.
+  wire [FOLLOW_W-1:0] r_owed = (entry_reg == 4'd0) ? follow : owed_reg;
+  wire r_short = !no_entry && ({1'b0, r_slots} > r_owed);
+  wire [2:0] r_grant = no_entry ? 3'd0 : (r_short ? r_owed[2:0] : r_slots[2:0]);
+  wire [FOLLOW_W-1:0] r_left = r_owed - {3'd0, r_grant};
+  wire [FOLLOW_W-1:0] r_drop = no_entry ? follow : (entry_final ? r_left : {FOLLOW_W{1'b0}});
+  wire r_surplus = entry_final && (r_drop != {FOLLOW_W{1'b0}});
+  wire r_bad = r_short || r_surplus;
+  wire exp_push = entry_step && ((r_step && ((r_grant != 3'd0) || r_last)) || (r_drop != {FOLLOW_W{1'b0}}));
+  wire [EXP_W-1:0] exp_word = {r_tag, r_pbytes[7:4], r_grant, r_last && !no_entry, r_drop};
+
+  assign desc_err = entry_step && entry_final && (bad_reg || r_bad);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      owed_reg <= {FOLLOW_W{1'b0}};
+      bad_reg  <= 1'b0;
+    end else if (entry_step) begin
+      owed_reg <= r_left;
+      bad_reg  <= !entry_final && (bad_reg || r_bad);
+    end
+  end
+
+  // Per-beat RRESP, 32 beats to a row of the response RAM so that the
+  // register file is used at its full width
+  reg [RESP_W-1:0] racc_next;
   always @(*) begin
     racc_next = racc_reg[r_tag];
-    racc_next[2*r_beat[2:0]+:2] = r_resp;
+    racc_next[2*r_beat[4:0]+:2] = r_resp;
   end
-  wire resp_we = r_step && ((r_beat[2:0] == 3'd7) || r_last);
+  wire resp_we = r_step && ((r_beat[4:0] == 5'd31) || r_last);
 
   always @(posedge clk) begin
     if (r_step) begin
@@ -203,14 +237,20 @@ module abd_axi_slave_reorder (
     end
   end
 
-  // Data writes into the reorder RAM
+  // Data writes into the reorder RAM, then the slots to drop
   wire [TAG_W-1:0] w_tag = exp_head_reg[EXP_W-1-:TAG_W];
-  wire [3:0] w_start = exp_head_reg[7:4];
-  wire [2:0] w_slots = exp_head_reg[3:1];
-  wire w_last = exp_head_reg[0];
+  wire [3:0] w_start = exp_head_reg[FOLLOW_W+7:FOLLOW_W+4];
+  wire [2:0] w_slots = exp_head_reg[FOLLOW_W+3:FOLLOW_W+1];
+  wire w_last = exp_head_reg[FOLLOW_W];
+  wire [FOLLOW_W-1:0] w_drop = exp_head_reg[FOLLOW_W-1:0];
   reg [2:0] w_done_reg;
+  reg [FOLLOW_W-1:0] dropped_reg;
   wire [2:0] w_left = w_slots - w_done_reg;
-  wire [3:0] w_try = ({1'b0, w_left} < data_count) ? {1'b0, w_left} : data_count;
+  wire [FOLLOW_W-1:0] drop_left = w_drop - dropped_reg;
+  wire writing = (w_left != 3'd0);
+  wire [3:0] w_try = !writing ? 4'd0 : ({1'b0, w_left} < data_count) ? {1'b0, w_left} : data_count;
+  wire [3:0] d_try = writing ? 4'd0 :
+      (drop_left < {2'b00, data_count}) ? drop_left[3:0] : data_count;
   wire [3:0] w_first = w_start + {1'b0, w_done_reg};
   reg [BANKS-1:0] w_mask;
   reg [BANKS-1:0] rd_need;
@@ -224,16 +264,28 @@ module abd_axi_slave_reorder (
     end
   end
   wire w_fire = exp_valid_reg && (w_try != 4'd0) && !flush;
-  wire w_end = w_fire && (w_try == {1'b0, w_left});
+  wire d_fire = exp_valid_reg && (d_try != 4'd0) && !flush;
+  wire w_end = exp_valid_reg && !flush && (writing ?
+      ((w_try == {1'b0, w_left}) && (w_drop == {FOLLOW_W{1'b0}})) :
+      ({2'b00, d_try} == drop_left));
 
-  assign data_take = w_fire ? w_try : 4'd0;
+  assign data_take = w_fire ? w_try : (d_fire ? d_try : 4'd0);
   assign exp_pop   = w_end;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      w_done_reg <= 3'd0;
-    end else if (w_fire) begin
-      w_done_reg <= w_end ? 3'd0 : w_done_reg + w_try[2:0];
+      w_done_reg  <= 3'd0;
+      dropped_reg <= {FOLLOW_W{1'b0}};
+    end else if (w_end) begin
+      w_done_reg  <= 3'd0;
+      dropped_reg <= {FOLLOW_W{1'b0}};
+    end else begin
+      if (w_fire) begin
+        w_done_reg <= w_done_reg + w_try[2:0];
+      end
+      if (d_fire) begin
+        dropped_reg <= dropped_reg + {2'b00, d_try};
+      end
     end
   end
 
@@ -325,6 +377,9 @@ module abd_axi_slave_reorder (
       if (w_end && w_last) begin
         complete_reg[w_tag] <= 1'b1;
       end
+      if (r_step && r_bad) begin
+        err_reg[r_tag] <= 1'b1;
+      end
       if (release_valid) begin
         complete_reg[release_tag] <= 1'b0;
       end
@@ -381,33 +436,32 @@ module abd_axi_slave_reorder (
     end
   endgenerate
 
-  // Response RAM, eight beats of RRESP to a row
-  wire resp_re = issue && !out_err_reg && (out_beat_reg[2:0] == 3'd0);
-  wire [15:0] resp_rdata;
+  // Response RAM
+  wire resp_re = issue && !out_err_reg && (out_beat_reg[4:0] == 5'd0);
+  wire [RESP_W-1:0] resp_rdata;
 
   abd_ram_1r1w #(
-      .DEPTH(TAGS * 32),
-      .WIDTH(16),
+      .DEPTH(TAGS * 8),
+      .WIDTH(RESP_W),
       .AW   (RESP_AW)
   ) u_resp (
       .clk  (clk),
       .we   (resp_we),
-      .waddr({r_tag, r_beat[7:3]}),
+      .waddr({r_tag, r_beat[7:5]}),
       .wdata(racc_next),
       .re   (resp_re),
-      .raddr({out_tag_reg, out_beat_reg[7:3]}),
+      .raddr({out_tag_reg, out_beat_reg[7:5]}),
       .rdata(resp_rdata)
   );
 
-  // Beat pipeline: RAM read, slot alignment, lane placement
+  // Beat pipeline: RAM read and lane placement, then the lane mask
   reg [`ABD_AXI_ID_W-1:0] s1_id_reg;
   reg s1_last_reg;
   reg s1_err_reg;
   reg [5:0] s1_lane_reg;
   reg [6:0] s1_bytes_reg;
-  reg [3:0] s1_offset_reg;
-  reg [2:0] s1_bank_reg;
-  reg [2:0] s1_beat_reg;
+  reg [6:0] s1_rotate_reg;
+  reg [4:0] s1_beat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -425,21 +479,26 @@ module abd_axi_slave_reorder (
     s1_err_reg    <= out_err_reg;
     s1_lane_reg   <= o_lane;
     s1_bytes_reg  <= o_bytes;
-    s1_offset_reg <= o_offset;
-    s1_bank_reg   <= o_slot[2:0];
-    s1_beat_reg   <= out_beat_reg[2:0];
+    s1_rotate_reg <= {o_slot[2:0], o_offset} - {1'b0, o_lane};
+    s1_beat_reg   <= out_beat_reg[4:0];
   end
 
-  reg [5*`ABD_SLOT_W-1:0] window;
+  // The eight banks read as one 128-byte ring, in which the beat starts at
+  // byte 16 * slot + offset. One rotation by that start less the first lane
+  // puts every byte of the beat on its lane, and the mask below clears the
+  // rest. The large steps go first so that the late steps are only as wide as
+  // the beat.
+  reg [BANKS*`ABD_SLOT_W-1:0] ring;
   always @(*) begin
-    for (i = 0; i < 5; i = i + 1) begin
-      window[128*i+:128] = bank_rdata[s1_bank_reg+i[2:0]];
+    for (i = 0; i < BANKS; i = i + 1) begin
+      ring[128*i+:128] = bank_rdata[i];
+    end
+    for (i = 6; i >= 0; i = i - 1) begin
+      if (s1_rotate_reg[i]) begin
+        ring = (ring >> (8 << i)) | (ring << (BANKS * `ABD_SLOT_W - (8 << i)));
+      end
     end
   end
-  // The top slot of the window is only ever shifted down
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [5*`ABD_SLOT_W-1:0] window_shifted = window >> {s1_offset_reg, 3'b000};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [`ABD_AXI_ID_W-1:0] s2_id_reg;
   reg s2_last_reg;
@@ -456,16 +515,15 @@ module abd_axi_slave_reorder (
     s2_lane_reg  <= s1_lane_reg;
     s2_bytes_reg <= s1_bytes_reg;
     s2_resp_reg  <= s1_err_reg ? `ABD_RESP_SLVERR : resp_rdata[2*s1_beat_reg+:2];
-    s2_data_reg  <= window_shifted[`ABD_AXI_DATA_W-1:0];
+    s2_data_reg  <= ring[`ABD_AXI_DATA_W-1:0];
   end
 
   wire [63:0] lane_count = s2_bytes_reg[6] ? {64{1'b1}} : ((64'd1 << s2_bytes_reg[5:0]) - 64'd1);
   wire [63:0] lane_mask = s2_err_reg ? 64'd0 : (lane_count << s2_lane_reg);
-  wire [`ABD_AXI_DATA_W-1:0] lane_data = s2_data_reg << {s2_lane_reg, 3'b000};
   reg [`ABD_AXI_DATA_W-1:0] beat_data;
   always @(*) begin
     for (i = 0; i < 64; i = i + 1) begin
-      beat_data[8*i+:8] = lane_mask[i] ? lane_data[8*i+:8] : 8'h00;
+      beat_data[8*i+:8] = lane_mask[i] ? s2_data_reg[8*i+:8] : 8'h00;
     end
   end
 

@@ -99,6 +99,11 @@ class SlaveTb:
         self.w_slots_max = 0
         self.one_flit = None
         self.forced_kinds = []
+        # Malformed R descriptors: chance per descriptor of a wrong follow
+        # count, and the count the bridge must flag
+        self.miscount = 0.0
+        self.malformed = 0
+        self.flagged = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         bus = AxiBus.from_prefix(dut, "s_axi")
         self.aw = AxiAWSource(bus.write.aw, dut.clk, dut.rst_n, False)
@@ -149,7 +154,7 @@ class SlaveTb:
         dut = self.dut
         for name in ("s_axi_awready", "s_axi_wready", "s_axi_bvalid",
                      "s_axi_arready", "s_axi_rvalid", "as_aw_valid",
-                     "as_ar_valid", "as_w_count", "as_rcv_free"):
+                     "as_ar_valid", "as_w_count", "as_rcv_free", "as_rsp_err"):
             if int(getattr(dut, name).value) != 0:
                 self.fail(f"{name} high in reset")
 
@@ -293,6 +298,7 @@ class SlaveTb:
                 continue
             if int(dut.ls_flush.value):
                 continue
+            self.flagged += int(dut.as_rsp_err.value)
             self.far_requests()
             self.far_execute()
             self.far_respond()
@@ -467,22 +473,70 @@ class SlaveTb:
             del self.b_pending[:count]
             self.stream.append((sm.SC_BDESC, sm.b_desc([(op.tag, op.resp) for op in ops]), ops))
         if self.active_reads and rng.random() < 0.7:
-            entries, data = [], []
+            entries, data, entry_ops, entry_slots = [], [], [], []
             want = rng.randint(1, sm.R_MAX)
             while self.active_reads and len(entries) < want:
                 state = rng.choice(self.active_reads)
                 op, n = state["op"], state["n"]
                 last = int(n == op.len)
                 entries.append((op.tag, op.resps[n], last))
+                entry_ops.append(op)
+                entry_slots.append(len(sm.slots_of_beat(state["layout"], n)))
                 for k in sm.slots_of_beat(state["layout"], n):
                     data.append((sm.SC_RDATA, sm.slot_bytes(state["packed"], k), []))
                 state["n"] = n + 1
                 if last:
                     self.active_reads.remove(state)
                     data[-1][2].append(op)
+            if rng.random() < self.miscount:
+                self.send_miscounted(entries, data, entry_ops, entry_slots)
+                return
             # The R data of a descriptor follows it at once in the stream
             self.stream.append((sm.SC_RDESC, sm.r_desc(entries, len(data)), []))
             self.stream.extend(data)
+
+    def send_miscounted(self, entries, data, entry_ops, entry_slots):
+        """R descriptor whose follow count is wrong, with as many R data slots as it says.
+
+        The bridge pairs the entries in order with the slots that follow. A read
+        whose entry gets fewer slots than its beat completes, and the read of the
+        final entry when slots are left over, end with SLVERR.
+        """
+        rng = self.rng
+        mode = rng.choice(["short", "long", "empty"])
+        if mode == "empty":
+            self.stream.append((sm.SC_RDESC, sm.r_desc(entries, len(data)), []))
+            self.stream.extend(data)
+            junk = rng.randint(1, 8)
+            self.stream.append((sm.SC_RDESC, sm.r_desc([], junk), []))
+            self.stream.extend((sm.SC_RDATA, rng.getrandbits(128), []) for _ in range(junk))
+            self.malformed += 1
+            return
+        follow = len(data)
+        if mode == "short" and follow:
+            follow -= rng.randint(1, min(4, follow))
+        else:
+            follow = min(60, follow + rng.randint(1, 6))
+        sent = list(data[:follow])
+        carried = [op for _, _, ops in data[follow:] for op in ops]
+        sent += [(sm.SC_RDATA, rng.getrandbits(128), []) for _ in range(follow - len(sent))]
+        desc_ops = []
+        if sent:
+            sent[-1] = (sent[-1][0], sent[-1][1], sent[-1][2] + carried)
+        else:
+            desc_ops = carried
+        # Reference pairing of entries and slots
+        owed = follow
+        for op, need in zip(entry_ops, entry_slots):
+            if need > owed:
+                op.killed = True
+            owed -= min(need, owed)
+        if owed:
+            entry_ops[-1].killed = True
+        if follow != len(data):
+            self.malformed += 1
+        self.stream.append((sm.SC_RDESC, sm.r_desc(entries, follow), desc_ops))
+        self.stream.extend(sent)
 
     def far_flit(self):
         dut, rng = self.dut, self.rng

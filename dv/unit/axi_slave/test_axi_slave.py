@@ -81,6 +81,41 @@ async def random_traffic(dut):
 
 
 @cocotb.test()
+async def malformed_follow(dut):
+    """R descriptors with a follow count too small, too large or on no entry."""
+    tb = SlaveTb(dut, seed=31, flit_rate=0.6, take_rate=0.7, bp=0.3)
+    tb.miscount = 0.25
+    await tb.reset()
+    tb.start()
+    rng = tb.rng
+    ids = list(range(6))
+    count = 96
+    writes = []
+    for k in range(count):
+        op = random_op(rng, "w", rng.choice(ids), 0x1000 * k)
+        op.beats = random_beats(rng, op, "full")
+        writes.append(op)
+    await run_ops(tb, writes, 40000)
+    reads = [random_op(rng, "r", rng.choice(ids), 0x1000 * k) for k in range(count)]
+    reads += [random_op(rng, "r", rng.choice(ids), 0x1000 * k) for k in range(count)]
+    await run_ops(tb, reads, 60000)
+    killed = sum(op.killed for op in reads)
+    dut._log.info("%d malformed descriptors sent, %d flagged, %d reads ended with SLVERR",
+                  tb.malformed, tb.flagged, killed)
+    if tb.malformed < 20 or killed == 0:
+        tb.fail(f"too few malformed descriptors ({tb.malformed}) or killed reads ({killed})")
+    if tb.flagged != tb.malformed:
+        tb.fail(f"as_rsp_err pulsed {tb.flagged} times for {tb.malformed} malformed descriptors")
+    # The stream is aligned again: every read of a well-formed far side returns its data
+    tb.miscount = 0.0
+    after = [random_op(rng, "r", rng.choice(ids), 0x1000 * k) for k in range(count)]
+    await run_ops(tb, after, 40000)
+    if any(op.killed for op in after):
+        tb.fail("a read after the malformed descriptors ended with SLVERR")
+    tb.report()
+
+
+@cocotb.test()
 async def same_id_same_address(dut):
     """Same-ID writes to one address land in issue order and read back."""
     tb = SlaveTb(dut, seed=31, flit_rate=0.7, exec_rate=0.8)
