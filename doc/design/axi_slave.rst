@@ -20,7 +20,10 @@ response of a tag leaves, its successor becomes head. A response can only
 start from a head tag whose response is ready, and among those we pick round
 robin from the tag after the last one served. That is all the reorder logic
 needs for AXI order, because the far side completes one ID in order and the
-link never reorders.
+link never reorders. Only one tag is released in a cycle, so its successor is
+read through one 64-way multiplexer of the next pointers and made head, which
+costs a small fraction of the per-tag decode that an update from every tag
+would need.
 
 A tag that is refused (bad burst or failed link) is allocated like any other
 and marked ready with an error at once, so its SLVERR waits behind earlier
@@ -46,13 +49,12 @@ strobe vector, and the first and last strobed byte and a broken flag are kept
 the last beat this gives the AW summary and the number of data and strobe
 slots.
 
-The buffer RAM is two single-port banks of four 128-byte rows: bank 0 holds
-the first row of every buffer and bank 1 the second. At one beat a cycle a
-row is written every other cycle, and the W sender reads a row whenever its
-16-slot output queue has room for eight more slots and the bank it needs is
-not being written in that cycle. A read that meets a write waits a cycle,
-which costs nothing because the other bank is free in the next cycle and the
-reads need only half the cycles.
+The buffer RAM is one 1R1W register file of eight 128-byte rows, two per
+buffer. At one beat a cycle a row is written every other cycle, and the W
+sender reads a row whenever its 16-slot output queue has room for eight more
+slots. A row is read only after its burst is packed and written only while
+its burst is being packed, so a read and a write in one cycle never meet on
+one row and neither ever waits.
 
 The AW sender offers the AW message of the oldest packed buffer. After the
 packer takes it, the W sender reads the buffer's one or two rows into the
@@ -91,18 +93,33 @@ descriptor engine of the reorder block, so writes never slow reads down.
 
 The descriptor engine reads the R entry's tag burst state (first lane, size,
 burst type, beats so far and packed bytes so far), computes the beat's byte
-count, and pushes an expect record (tag, first slot, slot count, last) for
-the R data slots that the beat completes. Records with no slot are not
-pushed. Because the R data of a descriptor follows it in the response
-stream, the expect queue only has to cover one descriptor and holds 16
-records. RRESP is gathered eight beats to a row per tag and written to a
-response RAM when the row is full or the beat is the last.
+count, and pushes an expect record (tag, first slot, slot count, last, drop
+count) for the R data slots that the beat completes. Because the R data of a
+descriptor follows it in the response stream, the expect queue only has to
+cover one descriptor and holds 16 records. RRESP is gathered 32 beats to a
+row per tag and written to a response RAM when the row is full or the beat
+is the last.
+
+The engine also keeps the follow count that the descriptor still owes. An
+entry's slot count is cut to what is owed, and the last entry's record
+carries whatever is still owed as its drop count. So the records of a
+descriptor always add up to its follow count, which is exactly the number of
+R data slots that the parse in rxcheck puts behind it, and a far side that
+miscounts cannot shift the data of later descriptors or leave a record
+waiting for slots that never come. A record is pushed when it has slots, a
+drop count or the last flag. The read of a cut entry, and of the last entry
+of a descriptor with a drop count, gets its error flag, and ``as_rsp_err``
+pulses once for the descriptor. For example, two entries of four slots each
+under a follow count of 6 push records of 4 and 2 slots and flag the second
+read, and a follow count of 10 pushes 4 and 4 slots, a drop count of 2 on the
+second record, and flags the second read.
 
 The data engine takes the head record and writes its slots, at most five, in
 one cycle into the reorder RAM at the tag and packed slot index, once the
 data queue offers them. So it moves one beat a cycle, which matches the
-descriptor engine and the R port. When a record with the last flag is
-written, the tag is complete.
+descriptor engine and the R port. A drop count is taken from the data queue
+after the writes, up to eight slots a cycle, and the slots are discarded.
+When a record with the last flag is done, the tag is complete.
 
 The reorder RAM is eight 1R1W register-file banks, bank ``k`` holding the
 packed slots ``k`` and ``k + 8`` of every tag. A record never touches more
@@ -111,10 +128,12 @@ touches distinct banks, and because every bank has its own read and write
 port, beat reads and data writes never wait for each other. The response RAM
 is 1R1W as well.
 
-The R output engine takes a ready head tag, reads each beat's window of up to
-five slots, shifts it down by the byte offset of the beat within its first
-slot, then shifts it up to the beat's first lane and masks the other lanes.
-These are two pipeline stages after the RAM read. A 4-entry queue decouples
+The R output engine takes a ready head tag and reads each beat's window of
+up to five slots. The eight bank outputs form a 128-byte ring in which the
+beat starts at byte ``16 * slot + offset``, so one rotation of the ring by
+that start less the beat's first lane puts every byte on its lane, and the
+next stage masks the other lanes. These are two pipeline stages after the RAM
+read. A 4-entry queue decouples
 the pipeline from ``s_axi_rready``, and a beat is only issued when the queue
 has room for everything in flight, which with the host ready is every cycle.
 The engine picks the next tag in the cycle the last beat of the current one
@@ -165,23 +184,28 @@ Memories
 =====================  =========================  ==============  =================
 Memory                 Shape                      Bits            Wrapper
 =====================  =========================  ==============  =================
-W burst buffers        2 banks of 4 x 1024        8,192           ``abd_ram_sp``
+W burst buffers        8 x 1024                   8,192           ``abd_ram_1r1w``
 staging buffer         16 banks of 20 x 128       40,960          ``abd_ram_1r1w``
 reorder RAM            8 banks of 128 x 128       131,072         ``abd_ram_1r1w``
-response RAM           2048 x 16                  32,768          ``abd_ram_1r1w``
-expect queue           16 x 14                    224             flops
+response RAM           512 x 64                   32,768          ``abd_ram_1r1w``
+expect queue           16 x 20                    320             flops
 W output queue         16 x 129                   2,064           flops
 R data queue           16 x 128                   2,048           flops
-per-tag state          64 tags                    about 7,000     flops
+RRESP gathering        64 x 64                    4,096           flops
+other per-tag state    64 tags                    about 4,000     flops
 =====================  =========================  ==============  =================
 
 On ASAP7 the wrappers tile the reorder banks onto two ``fakeregfile_128x64``
-each and the W banks onto four ``fakeram7_64x256`` each with 4 of 64 rows
-used. The response RAM takes sixteen ``fakeregfile_128x64`` with 16 of 64
-bits used, and the staging banks three ``fakeregfile_32x46`` each, 48 in
-all. The response RAM and the W banks waste most of their macros, and a
-denser shape (for example a response row of 32 beats held in flops until it
-is full) is left for a later change.
+each and the response RAM onto four, all at their full size. The W buffer
+takes sixteen ``fakeregfile_64x64`` with 8 of 64 rows used, and the staging
+banks two ``fakeregfile_64x64`` each, 32 in all, with 20 of 64 rows used.
+That is 20 ``fakeregfile_128x64`` and 48 ``fakeregfile_64x64``.
+
+The W buffer used to be two single-port banks of ``fakeram7_64x256`` (eight
+macros of about 1,560 um2 each at 4 of 64 rows). The register file tiling is
+about a third of that area and removes the bank conflict. The staging banks
+stay at 20 rows because every bank needs its own write port to take a whole
+flit in one cycle, so their depth cannot be traded for width.
 
 Timing
 ------
