@@ -238,6 +238,11 @@ Test                      What it covers
                           order across IDs, far-side error responses,
                           random flit timing, random W takes of up to 8
                           slots, B and R backpressure
+``malformed_follow``      R descriptors whose follow count is too small,
+                          too large, or on a descriptor with no entry; the
+                          reads they name end as the specification says,
+                          ``as_rsp_err`` pulses once for each, and reads
+                          after them return their data
 ``same_id_same_address``  same-ID writes to one address, read back
 ``narrow_bursts``         256-byte bursts of every size, INCR, WRAP, FIXED
 ``local_errors``          every refused burst kind between same-ID traffic
@@ -259,6 +264,7 @@ Test                      What it covers
 ``reorder_flush``         reorder engine, flushes in mid-traffic
 ========================  ===============================================
 
-Every test passes. The far-side model sends each R descriptor with its follow
-count and its data right behind it, as the flit format specification
-requires.
+Every test passes. Apart from ``malformed_follow``, the far-side model sends
+each R descriptor with its follow count and its data right behind it, as the
+flit format specification requires. The testbench decides which reads end
+with SLVERR from its own pairing of entries and slots, not from the design.
