@@ -178,6 +178,15 @@ descriptor slot a cycle, about 4.1 slots a cycle, so the staging buffer
 drains almost twice as fast as the port needs and the 320 response credits
 cover about 78 cycles of credit round trip at the port rate.
 
+At the top level the write side keeps the port busy. In the write
+bandwidth run (``dv/top/test_top_rate.py::test_top_write_bandwidth``) the
+bridge took the 6,400 W beats of the 1,600 loaded bursts in 6,400
+consecutive cycles, so W runs at 64 bytes a cycle. That test reports 63.9
+bytes a cycle because it measures between B completions, and the far side
+holds B responses for up to 16 cycles to share a descriptor, so they arrive
+in groups of five every 20 cycles. The ends of the measuring window fall
+inside such groups and stretch the span by about nine cycles.
+
 Memories
 --------
 

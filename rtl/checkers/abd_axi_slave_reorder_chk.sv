@@ -12,6 +12,9 @@ module abd_axi_slave_reorder_chk (
     input logic                       exp_push,
     input logic                       exp_ready,
     input logic                       w_fire,
+    input logic                       d_fire,
+    input logic                       desc_err,
+    input logic                       desc_ready,
     input logic [                7:0] w_mask,
     input logic [                7:0] rd_mask,
     input logic                       w_complete,
@@ -73,7 +76,17 @@ module abd_axi_slave_reorder_chk (
   assert property (@(posedge clk) disable iff (!rst_n || flush) w_complete |-> busy[w_tag])
   else $error("R data completed a free read tag");
 
+  // Slots are either written or dropped in a cycle, and a malformed
+  // descriptor is flagged in the cycle it leaves
+  assert property (@(posedge clk) disable iff (!rst_n) !(w_fire && d_fire))
+  else $error("R data slots written and dropped in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) desc_err |-> desc_ready)
+  else $error("malformed descriptor flagged before its last entry");
+
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && (rd_mask != 8'd0));
+  cover property (@(posedge clk) disable iff (!rst_n) d_fire);
+  cover property (@(posedge clk) disable iff (!rst_n) desc_err);
   cover property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && !s_axi_rready);
 
 endmodule
@@ -90,6 +103,9 @@ bind abd_axi_slave_reorder abd_axi_slave_reorder_chk u_chk (
     .exp_push     (exp_push),
     .exp_ready    (exp_ready),
     .w_fire       (w_fire),
+    .d_fire       (d_fire),
+    .desc_err     (desc_err),
+    .desc_ready   (desc_ready),
     .w_mask       (w_mask),
     .rd_mask      (rd_mask),
     .w_complete   (w_end && w_last),
