@@ -216,19 +216,52 @@ about a third of that area and removes the bank conflict. The staging banks
 stay at 20 rows because every bank needs its own write port to take a whole
 flit in one cycle, so their depth cannot be traded for width.
 
-Timing
-------
+Synthesis and timing
+--------------------
 
-The bridge was put through the project's ORFS synthesis
-(``make -C syn synth-unit UNIT=abd_axi_slave``) for this version and for the
-one before it, and neither run finished: ABC was still mapping the flattened
-unit after 65 minutes (earlier version) and 28 minutes (this version) when
-the runs were stopped, so there is no cell count or timing for the bridge
-yet. The paths we expect to be longest are the staging dispatch (the
-eight head classes, the run that fits, and the bank read addresses), the
-descriptor engine (a 64-way read of the tag state, the byte count arithmetic
-and the write back) and the pick of the next tag (the successor of the tag
-being served, two 64-bit priority encoders and the tag state read).
+The bridge is synthesized with its submodules kept, so that ABC maps each one
+on its own. ``make -C syn synth-unit UNIT=abd_axi_slave CORES=2`` finished in
+46 minutes and gave the figures below at the slow corner (WC), 3.0 ns, before
+placement. Every path meets 3.0 ns.
+
+=========================  ====================================================
+Figure                     Result
+=========================  ====================================================
+cells                      238,412
+flops                      23,229
+macros                     20 ``fakeregfile_128x64``, 48 ``fakeregfile_64x64``
+area                       44,715 um2, of which about 16,500 um2 are macros
+worst setup slack          +161 ps, from the R descriptor queue of the
+                           staging buffer through the descriptor engine to
+                           ``as_rsp_err`` (depth 36)
+worst flop-to-flop slack   +562 ps, into the W buffer's strobe summary
+=========================  ====================================================
+
+The table gives the cells of each block in that netlist, with the word-level
+gate count of a quick Yosys run (``synth -noabc``, no ABC and no buffering)
+before and after the rework.
+
+=====================  ============  ==============  ==============
+Block                  Cells (ORFS)  Yosys before    Yosys after
+=====================  ============  ==============  ==============
+``u_stage``            86,982        42,031          42,031
+``u_wbuf``             61,629        35,629          34,588
+``u_reorder``          55,059        23,943          27,253
+``u_reorder.u_rq``     10,872        3,714           3,714
+``u_reorder.u_tags``   8,904         24,913          7,273
+``u_wtags``            8,914         24,913          7,273
+top level and queues   6,052         6,135           6,175
+total                  238,412       161,278         128,307
+=====================  ============  ==============  ==============
+
+Most of the saving is in the tag tables. A released tag used to make its
+successor head through a 64-way decode of every tag's next pointer, and now
+one multiplexer reads the released tag's pointer. The reorder block grew
+because RRESP is now gathered 32 beats at a time in flops (3,072 more flops)
+so that the response RAM takes 4 register files instead of 16, while the beat
+placement shrank by about 3,000 gates. The staging buffer and the W buffer
+are mostly their rotation networks (about 33,000 and 27,000 multiplexers),
+which the one-flit-a-cycle and one-beat-a-cycle rates need.
 
 Verification
 ------------
