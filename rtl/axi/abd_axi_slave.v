@@ -222,6 +222,18 @@ module abd_axi_slave (
   end
 
   // Read reorder
+  wire rsp_err;
+  reg  rsp_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_err_reg <= 1'b0;
+    end else begin
+      rsp_err_reg <= rsp_err;
+    end
+  end
+
+  assign as_rsp_err = rsp_err_reg;
 
   abd_axi_slave_reorder u_reorder (
       .clk         (clk),
@@ -239,7 +251,7 @@ module abd_axi_slave (
       .desc_valid  (rdesc_valid),
       .desc_slot   (rdesc_slot),
       .desc_ready  (rdesc_ready),
-      .desc_err    (as_rsp_err),
+      .desc_err    (rsp_err),
       .data_count  (data_count),
       .data_slots  (data_slots),
       .data_take   (data_take),
