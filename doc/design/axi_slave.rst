@@ -21,9 +21,8 @@ start from a head tag whose response is ready, and among those we pick round
 robin from the tag after the last one served. That is all the reorder logic
 needs for AXI order, because the far side completes one ID in order and the
 link never reorders. Only one tag is released in a cycle, so its successor is
-read through one 64-way multiplexer of the next pointers and made head, which
-costs a small fraction of the per-tag decode that an update from every tag
-would need.
+read through one 64-way multiplexer of the next pointers and made head,
+instead of every tag decoding its own next pointer.
 
 A tag that is refused (bad burst or failed link) is allocated like any other
 and marked ready with an error at once, so its SLVERR waits behind earlier
@@ -52,9 +51,10 @@ slots.
 The buffer RAM is one 1R1W register file of eight 128-byte rows, two per
 buffer. At one beat a cycle a row is written every other cycle, and the W
 sender reads a row whenever its 16-slot output queue has room for eight more
-slots. A row is read only after its burst is packed and written only while
-its burst is being packed, so a read and a write in one cycle never meet on
-one row and neither ever waits.
+slots. A buffer's rows are read only after its AW message has been taken,
+which is at least two cycles after its last beat and one cycle after its
+tail row is written, so a read and a write in one cycle are always on
+different rows and neither ever waits.
 
 The AW sender offers the AW message of the oldest packed buffer. After the
 packer takes it, the W sender reads the buffer's one or two rows into the
@@ -109,7 +109,7 @@ miscounts cannot shift the data of later descriptors or leave a record
 waiting for slots that never come. A record is pushed when it has slots, a
 drop count or the last flag. The read of a cut entry, and of the last entry
 of a descriptor with a drop count, gets its error flag, and ``as_rsp_err``
-pulses once for the descriptor. For example, two entries of four slots each
+pulses once, from a flop, in the cycle after the descriptor leaves. For example, two entries of four slots each
 under a follow count of 6 push records of 4 and 2 slots and flag the second
 read, and a follow count of 10 pushes 4 and 4 slots, a drop count of 2 on the
 second record, and flags the second read.
@@ -133,9 +133,9 @@ up to five slots. The eight bank outputs form a 128-byte ring in which the
 beat starts at byte ``16 * slot + offset``, so one rotation of the ring by
 that start less the beat's first lane puts every byte on its lane, and the
 next stage masks the other lanes. These are two pipeline stages after the RAM
-read. A 4-entry queue decouples
-the pipeline from ``s_axi_rready``, and a beat is only issued when the queue
-has room for everything in flight, which with the host ready is every cycle.
+read. A 4-entry queue decouples the pipeline from ``s_axi_rready``, and a
+beat is only issued when the queue has room for everything in flight, which
+with the host ready is every cycle.
 The engine picks the next tag in the cycle the last beat of the current one
 issues. A tag is only eligible as the head of its ID, and the head moves on
 only when the previous tag is released, so the tag table also offers the
@@ -221,7 +221,7 @@ Synthesis and timing
 
 The bridge is synthesized with its submodules kept, so that ABC maps each one
 on its own. ``make -C syn synth-unit UNIT=abd_axi_slave CORES=2`` on this
-version finished in 31 minutes. The table compares it with the same target
+version finished in about 30 minutes. The table compares it with the same target
 run on the version before the rework, at the slow corner (WC), 3.0 ns, before
 placement. Every path meets 3.0 ns.
 
