@@ -165,30 +165,40 @@ module abd_axi_master_r (
   wire [ `ABD_SLOT_W-1:0] partial = (bypass_valid_reg && (bypass_index_reg == s1_index_reg)) ?
       bypass_slot_reg : ram_slot;
   wire [`ABD_AXI_DATA_W-1:0] active = s1_data_reg >> {s1_lane_reg, 3'd0};
-  reg [5*`ABD_SLOT_W-1:0] joined;
+  wire [`ABD_AXI_STRB_W-1:0] active_keep = ~({`ABD_AXI_STRB_W{1'b1}} << s1_bytes_reg);
+  wire [15:0] partial_keep = ~(16'hffff << s1_shift_reg);
+  reg [`ABD_AXI_DATA_W-1:0] active_bytes;
+  reg [`ABD_SLOT_W-1:0] partial_bytes;
   integer k;
 
   always @(*) begin
-    joined = {(5 * `ABD_SLOT_W) {1'b0}};
-    for (k = 0; k < 16; k = k + 1) begin
-      if (k[3:0] < s1_shift_reg) begin
-        joined[8*k+:8] = partial[8*k+:8];
-      end
+    for (k = 0; k < `ABD_AXI_STRB_W; k = k + 1) begin
+      active_bytes[8*k+:8] = active[8*k+:8] & {8{active_keep[k]}};
     end
-    for (k = 0; k < 64; k = k + 1) begin
-      if (k[6:0] < s1_bytes_reg) begin
-        joined[8*(k+{28'd0, s1_shift_reg})+:8] = active[8*k+:8];
-      end
+    for (k = 0; k < 16; k = k + 1) begin
+      partial_bytes[8*k+:8] = partial[8*k+:8] & {8{partial_keep[k]}};
     end
   end
 
-  wire [              6:0] total = {3'd0, s1_shift_reg} + s1_bytes_reg;
-  wire [              2:0] full_slots = total[6:4];
-  wire                     tail_slot = s1_last_reg && (total[3:0] != 4'd0);
-  wire [5*`ABD_SLOT_W-1:0] joined_shift = joined >> {full_slots, 7'd0};
+  wire [5*`ABD_SLOT_W-1:0] placed = {{`ABD_SLOT_W{1'b0}}, active_bytes} << {s1_shift_reg, 3'd0};
+  wire [5*`ABD_SLOT_W-1:0] joined = placed | {{(4 * `ABD_SLOT_W) {1'b0}}, partial_bytes};
 
-  assign next_partial = joined_shift[`ABD_SLOT_W-1:0];
-  wire [5*`ABD_SLOT_W-`ABD_SLOT_W-1:0] unused_joined = joined_shift[5*`ABD_SLOT_W-1:`ABD_SLOT_W];
+  wire [6:0] total = {3'd0, s1_shift_reg} + s1_bytes_reg;
+  wire [2:0] full_slots = total[6:4];
+  wire tail_slot = s1_last_reg && (total[3:0] != 4'd0);
+  reg [`ABD_SLOT_W-1:0] left_over;
+
+  always @(*) begin
+    case (full_slots)
+      3'd0: left_over = joined[0*`ABD_SLOT_W+:`ABD_SLOT_W];
+      3'd1: left_over = joined[1*`ABD_SLOT_W+:`ABD_SLOT_W];
+      3'd2: left_over = joined[2*`ABD_SLOT_W+:`ABD_SLOT_W];
+      3'd3: left_over = joined[3*`ABD_SLOT_W+:`ABD_SLOT_W];
+      default: left_over = joined[4*`ABD_SLOT_W+:`ABD_SLOT_W];
+    endcase
+  end
+
+  assign next_partial = left_over;
 
   assign beat_take    = take;
   assign retire_valid = take && lookup_hit && beat_last;

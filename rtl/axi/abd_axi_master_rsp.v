@@ -49,6 +49,8 @@ module abd_axi_master_rsp (
   localparam [3:0] B_DESC_LIMIT = 4'd5;
 
   // Queues
+  localparam integer LANES = 8;
+  localparam integer ROWS = DATA_DEPTH / LANES;
   reg [SLOT_W-1:0] data_reg[0:DATA_DEPTH-1];
   reg [4:0] data_head_reg;
   reg [4:0] data_tail_reg;
@@ -103,6 +105,14 @@ module abd_axi_master_rsp (
   wire [3:0] follow_part = ({2'd0, room_after} < head_follow) ? room_after : head_follow[3:0];
   wire [3:0] offer_count = owed_part + (offer_desc ? 4'd1 + follow_part : 4'd0);
 
+  // Queue slot n lives in lane n mod 8, row (n / 8) mod 4. Every lane offers
+  // its oldest slot and a rotation by the head puts them in queue order, so
+  // no offered slot needs a 32-way multiplexer.
+  wire [LANES*SLOT_W-1:0] lane_heads;
+  wire [2*LANES*SLOT_W-1:0] lanes_twice = {lane_heads, lane_heads};
+  wire [2*LANES*SLOT_W-1:0] lanes_rotated = lanes_twice >> {data_head_reg[2:0], 7'd0};
+  wire [(2*LANES-OFFER)*SLOT_W-1:0] unused_rotated = lanes_rotated[2*LANES*SLOT_W-1:OFFER*SLOT_W];
+
   // Slot g after a descriptor is queue slot g-1, so each queue slot is read once
   wire [SLOT_W-1:0] queue_slot[0:OFFER-1];
 
@@ -112,7 +122,7 @@ module abd_axi_master_rsp (
       wire owed_slot = (g[3:0] < owed_part);
       wire is_desc = offer_desc && (g[3:0] == owed_part);
 
-      assign queue_slot[g]   = data_reg[data_head_reg+g[4:0]];
+      assign queue_slot[g]   = lanes_rotated[SLOT_W*g+:SLOT_W];
       assign am_rsp_rdata[g] = (g[3:0] < offer_count) && !is_desc;
       if (g == 0) begin : gen_first
         assign am_rsp_slots[SLOT_W*g+:SLOT_W] = owed_slot ? queue_slot[g] : desc_head;
@@ -143,16 +153,39 @@ module abd_axi_master_rsp (
     end
   end
 
-  genvar e;
+  // Lanes: beat slot i goes to lane (tail + i) mod 8
+  genvar lane;
+  genvar row;
   generate
-    for (e = 0; e < DATA_DEPTH; e = e + 1) begin : gen_data
-      wire [4:0] offset = e[4:0] - data_tail_reg;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : gen_lane
+      wire [3:0] write_gap = {1'b0, lane[2:0]} - {1'b0, data_tail_reg[2:0]};
+      wire [3:0] read_gap = {1'b0, lane[2:0]} - {1'b0, data_head_reg[2:0]};
+      wire [2:0] unused_read_gap = read_gap[2:0];
+      wire [2:0] pick = write_gap[2:0];
+      wire write = r_valid && (pick < r_count);
+      wire [1:0] write_row = data_tail_reg[4:3] + {1'b0, write_gap[3]};
+      wire [1:0] read_row = data_head_reg[4:3] + {1'b0, read_gap[3]};
+      reg [SLOT_W-1:0] write_slot;
 
-      always @(posedge clk) begin
-        if (r_valid && (offset < {2'd0, r_count})) begin
-          data_reg[e] <= r_slots[SLOT_W*offset[2:0]+:SLOT_W];
+      always @(*) begin
+        case (pick)
+          3'd0: write_slot = r_slots[0*SLOT_W+:SLOT_W];
+          3'd1: write_slot = r_slots[1*SLOT_W+:SLOT_W];
+          3'd2: write_slot = r_slots[2*SLOT_W+:SLOT_W];
+          3'd3: write_slot = r_slots[3*SLOT_W+:SLOT_W];
+          default: write_slot = r_slots[4*SLOT_W+:SLOT_W];
+        endcase
+      end
+
+      for (row = 0; row < ROWS; row = row + 1) begin : gen_row
+        always @(posedge clk) begin
+          if (write && (write_row == row[1:0])) begin
+            data_reg[row*LANES+lane] <= write_slot;
+          end
         end
       end
+
+      assign lane_heads[SLOT_W*lane+:SLOT_W] = data_reg[{read_row, lane[2:0]}];
     end
   endgenerate
 
