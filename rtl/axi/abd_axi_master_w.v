@@ -252,17 +252,27 @@ module abd_axi_master_w #(
 
   assign buf_free = issue_last ? job_slots : 5'd0;
 
-  // Window of the beat and, at the first beat, the strobe slots
+  // Window of the beat and, at the first beat, the strobe slots. Each of the
+  // 16 lanes offers its oldest slot and a rotation by the head puts them in
+  // stream order.
   wire [4:0] head = consumed_reg[4:0];
   wire [4:0] strobe_at = head + data_slots_reg;
-  reg [5*`ABD_SLOT_W-1:0] window;
-  integer w;
+  wire [16*`ABD_SLOT_W-1:0] lane_heads;
+  wire [32*`ABD_SLOT_W-1:0] lanes_twice = {lane_heads, lane_heads};
+  wire [32*`ABD_SLOT_W-1:0] lanes_rotated = lanes_twice >> {head[3:0], 7'd0};
+  wire [5*`ABD_SLOT_W-1:0] window = lanes_rotated[5*`ABD_SLOT_W-1:0];
+  wire [27*`ABD_SLOT_W-1:0] unused_rotated = lanes_rotated[32*`ABD_SLOT_W-1:5*`ABD_SLOT_W];
 
-  always @(*) begin
-    for (w = 0; w < 5; w = w + 1) begin
-      window[`ABD_SLOT_W*w+:`ABD_SLOT_W] = pq_reg[head+w[4:0]];
+  genvar lane;
+  generate
+    for (lane = 0; lane < 16; lane = lane + 1) begin : gen_lane
+      wire [4:0] gap = {1'b0, lane[3:0]} - {1'b0, head[3:0]};
+      wire [3:0] unused_gap = gap[3:0];
+      wire read_row = head[4] ^ gap[4];
+
+      assign lane_heads[`ABD_SLOT_W*lane+:`ABD_SLOT_W] = pq_reg[{read_row, lane[3:0]}];
     end
-  end
+  endgenerate
 
   // Stage 1: window to packed bytes
   reg [              3:0] s1_shift_reg;
