@@ -84,7 +84,6 @@ module abd_axi_master (
   localparam [1:0] FL_APPLY = 2'd3;
 
   integer j;
-  integer k;
 
   // Packed data slots of a write burst
   function [4:0] data_slots;
@@ -150,14 +149,13 @@ module abd_axi_master (
 
   // Stage 2: requests to their queues, W data slots to their buffer banks.
   // wr_pos_reg is already final here, because flits come two cycles apart.
-  reg [          8:0] wr_pos_reg;
-  reg [   SLOT_W-1:0] aw_slot    [      0:1];
-  reg [   SLOT_W-1:0] ar_slot    [      0:1];
-  reg [          1:0] aw_found;
-  reg [          1:0] ar_found;
-  reg [          3:0] w_before   [0:SLOTS-1];
-  reg [          3:0] w_total;
-  reg [16*SLOT_W-1:0] w_banked;
+  reg [       8:0] wr_pos_reg;
+  reg [SLOT_W-1:0] aw_slot    [      0:1];
+  reg [SLOT_W-1:0] ar_slot    [      0:1];
+  reg [       1:0] aw_found;
+  reg [       1:0] ar_found;
+  reg [       3:0] w_before   [0:SLOTS-1];
+  reg [       3:0] w_total;
 
   always @(*) begin
     aw_slot[0] = {SLOT_W{1'b0}};
@@ -191,16 +189,54 @@ module abd_axi_master (
         end
       end
     end
-    w_banked = {(16 * SLOT_W) {1'b0}};
-    for (k = 0; k < 16; k = k + 1) begin
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if ((in_types_reg[4*j+:4] == `ABD_SC_WDATA) &&
-            ((wr_pos_reg[3:0] + w_before[j]) == k[3:0])) begin
-          w_banked[SLOT_W*k+:SLOT_W] = in_slots_reg[SLOT_W*j+:SLOT_W];
+  end
+
+  // W data slots are compacted in four shift steps, smallest first, and then
+  // rotated onto their banks. Slot j moves down by the number of other slots
+  // before it, and taking that distance bit by bit never lets two W slots
+  // meet in one place.
+  localparam integer STEPS = 4;
+  wire [SLOTS*SLOT_W-1:0] pack_data[0:STEPS];
+  wire [     SLOTS*4-1:0] pack_gap [0:STEPS];
+  wire [       SLOTS-1:0] pack_live[0:STEPS];
+
+  genvar stage;
+  genvar place;
+  generate
+    for (place = 0; place < SLOTS; place = place + 1) begin : gen_pack_in
+      assign pack_gap[0][4*place+:4] = place[3:0] - w_before[place];
+      assign pack_live[0][place] = (in_types_reg[4*place+:4] == `ABD_SC_WDATA);
+    end
+    assign pack_data[0] = in_slots_reg;
+
+    for (stage = 0; stage < STEPS; stage = stage + 1) begin : gen_pack_stage
+      for (place = 0; place < SLOTS; place = place + 1) begin : gen_place
+        wire stay = pack_live[stage][place] && !pack_gap[stage][4*place+stage];
+        wire from_above;
+
+        if (place + (1 << stage) < SLOTS) begin : gen_above
+          localparam integer ABOVE = place + (1 << stage);
+          assign from_above = pack_live[stage][ABOVE] && pack_gap[stage][4*ABOVE+stage];
+          assign pack_data[stage+1][SLOT_W*place+:SLOT_W] = from_above ?
+              pack_data[stage][SLOT_W*ABOVE+:SLOT_W] : pack_data[stage][SLOT_W*place+:SLOT_W];
+          assign pack_gap[stage+1][4*place+:4] = from_above ?
+              pack_gap[stage][4*ABOVE+:4] : pack_gap[stage][4*place+:4];
+        end else begin : gen_top
+          assign from_above = 1'b0;
+          assign pack_data[stage+1][SLOT_W*place+:SLOT_W] = pack_data[stage][SLOT_W*place+:SLOT_W];
+          assign pack_gap[stage+1][4*place+:4] = pack_gap[stage][4*place+:4];
         end
+        assign pack_live[stage+1][place] = from_above || stay;
       end
     end
-  end
+  endgenerate
+
+  wire [16*SLOT_W-1:0] w_packed = {{SLOT_W{1'b0}}, pack_data[STEPS]};
+  wire [32*SLOT_W-1:0] w_rotated = {w_packed, w_packed} << {wr_pos_reg[3:0], 7'd0};
+  wire [16*SLOT_W-1:0] w_banked = w_rotated[32*SLOT_W-1:16*SLOT_W];
+  wire [16*SLOT_W-1:0] unused_rotated = w_rotated[16*SLOT_W-1:0];
+  wire [SLOTS*4-1:0] unused_pack_gap = pack_gap[STEPS];
+  wire [SLOTS-1:0] unused_pack_live = pack_live[STEPS];
 
   // Claims on the W data stream
   reg [CNT_W-1:0] claim_reg;

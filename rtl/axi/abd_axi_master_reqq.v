@@ -35,9 +35,9 @@ module abd_axi_master_reqq #(
 
   localparam integer HALF = DEPTH / 2;
 
-  reg  [WIDTH-1:0] even_reg                                         [ 0:HALF-1];
-  reg  [WIDTH-1:0] odd_reg                                          [ 0:HALF-1];
-  reg  [CNT_W-1:0] end_reg                                          [0:DEPTH-1];
+  reg  [WIDTH-1:0] even_reg                                                 [ 0:HALF-1];
+  reg  [WIDTH-1:0] odd_reg                                                  [ 0:HALF-1];
+  reg  [CNT_W-1:0] end_reg                                                  [0:DEPTH-1];
   reg  [DEPTH-1:0] old_reg;
   reg  [   AW-1:0] rd_reg;
   reg  [   AW-1:0] wr_reg;
@@ -48,22 +48,27 @@ module abd_axi_master_reqq #(
   wire             do_pop = pop && (count_reg != {(AW + 1) {1'b0}});
   wire [      1:0] pushes = {1'b0, push0} + {1'b0, push0 && push1};
 
-  // Payload banks
+  // Payload banks. The two pushes of a cycle always land in different banks,
+  // so each bank has one write port fed by whichever push falls in it.
+  wire             even_first = !wr_reg[0];
+  wire             even_write = push0 && (even_first || push1);
+  wire             odd_write = push0 && (!even_first || push1);
+  wire [   AW-2:0] even_row = even_first ? wr_reg[AW-1:1] : wr_next[AW-1:1];
+  wire [   AW-2:0] odd_row = even_first ? wr_next[AW-1:1] : wr_reg[AW-1:1];
+  wire [WIDTH-1:0] even_data = even_first ? push0_data : push1_data;
+  wire [WIDTH-1:0] odd_data = even_first ? push1_data : push0_data;
+
   always @(posedge clk) begin
+    if (even_write) begin
+      even_reg[even_row] <= even_data;
+    end
+    if (odd_write) begin
+      odd_reg[odd_row] <= odd_data;
+    end
     if (push0) begin
-      if (wr_reg[0]) begin
-        odd_reg[wr_reg[AW-1:1]] <= push0_data;
-      end else begin
-        even_reg[wr_reg[AW-1:1]] <= push0_data;
-      end
       end_reg[wr_reg] <= push0_end;
     end
     if (push0 && push1) begin
-      if (wr_next[0]) begin
-        odd_reg[wr_next[AW-1:1]] <= push1_data;
-      end else begin
-        even_reg[wr_next[AW-1:1]] <= push1_data;
-      end
       end_reg[wr_next] <= push1_end;
     end
   end
