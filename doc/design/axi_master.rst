@@ -32,9 +32,8 @@ Ingest
 
 A flit is registered in the cycle after ``rx_flit_valid`` (stage 1). In stage
 2 we pick the first two AW and the first two AR slots of the flit and push them
-into their queues, and each W data slot gets its position among the flit's W
-slots from a prefix count, which with the buffer write position gives its
-bank. Stage 2 also computes each AW's slot count (data slots plus strobe
+into their queues, and we line the W data slots up with their buffer banks.
+Stage 2 also computes each AW's slot count (data slots plus strobe
 slots) and its *end count*, the value of the running W slot counter at which
 its data is complete. In stage 3 the W slots are written into the W buffer
 and the written-slot counter advances. So
@@ -42,9 +41,22 @@ an AW is in its queue two cycles after its flit and its data is counted three
 cycles after.
 
 The counters (claims, written slots, freed slots) are 11 bits and compared
-modulo 2048, which is safe because no two live values are more than 640
-apart. The physical buffer position is kept separately as a slot index from 0
-to 319.
+modulo 2048, which is safe because no two live values are more than 640 apart. The physical buffer position is kept separately as a slot index
+from 0 to 319.
+
+The W slots of a flit need not be contiguous, because a write run can come
+twice in one flit with another run between. We first compact them to the
+bottom of the flit and then rotate them by the buffer write position
+(``wr_pos_reg`` mod 16), so that the slot for bank ``b`` ends up in lane
+``b``. A W slot with ``g`` other slots below it moves down by ``g``. The
+move is done in four steps of 1, 2, 4 and 8 places, each taken when the
+matching bit of ``g`` is set. Taking the small steps first means that two W
+slots never want the same place, so each step is one 2:1 multiplexer per bit.
+For example, with W slots in places 2, 3 and 9 (``g`` of 2, 2 and 7), the
+first step moves only the slot in place 9 to place 8, the second moves all
+three down by 2 (to 0, 1 and 6) and the third moves the last one to 2. The
+rotation is four more steps, so a W slot passes through eight multiplexers
+where a free selection would need a 15-way one for every bank.
 
 Request queues
 --------------
@@ -54,7 +66,9 @@ cycle. Entries alternate between an even and an odd bank, so the two pushes
 of one cycle always go to different banks. An AW entry holds the slot bits
 127:4 and the data slot count (129 bits), an AR entry the slot bits 110:4 (107
 bits). Each entry also has its end count and an *old* bit that the flush
-sequence sets.
+sequence sets. Because the two pushes of a cycle always go to different
+banks, each bank has a single write port that takes whichever push falls in
+it.
 
 An AW is issued when it is at the head, its end count has been reached, the
 AW output register is free, the W job FIFO has room and the write ID lists
@@ -82,7 +96,10 @@ cycle in which it was written.
 into a 32-slot prefetch queue in flops. Stream slot ``c`` goes to queue entry
 ``c mod 32``. Because 320 is a multiple of 32 that is also its buffer
 position mod 32, so bank ``b`` only ever feeds entries ``b`` and ``b+16`` and
-no rotation is needed on the way in. Three 11-bit counts track the stream:
+no rotation is needed on the way in. On the way out the queue is read as 16
+lanes of two rows. Every lane presents its oldest slot (the second row for
+lanes below the head's lane), and one rotation by the head's lane puts the
+five window slots in order. Three 11-bit counts track the stream:
 *fetched* (read requested), *landed* (in the queue) and *consumed* (popped
 by the beat sequencer). A read takes ``min(16, written - fetched, room)``
 slots, where ``room`` is 32 less the slots fetched and not yet consumed.
@@ -135,9 +152,13 @@ looks up the beat's transaction, reads that transaction's beat state (current
 address, packed byte count, size, burst, length, 34 bits per entry in flops)
 and steps it, and it starts a read of the transaction's partial slot. The
 partial slots are a 64 x 128 ``abd_ram_1r1w`` indexed by ID list entry. In
-stage 1 the beat's active bytes are shifted down from their lane, appended
-after the bytes already in the partial slot, and every completed slot is
-handed on with the beat's descriptor entry. The new partial slot is written
+stage 1 the beat's active bytes are shifted down from their lane to byte 0,
+the bytes past the beat's byte count are cleared, and a second shifter moves
+them up by the partial slot's fill (0 to 15 bytes) into a five-slot window.
+The window is ORed with the kept bytes of the partial slot, and every
+completed slot is handed on with the beat's descriptor entry. The new
+partial slot is the first window slot that is not complete, picked by the
+number of completed slots. The new partial slot is written
 back. When two beats of one transaction come in back-to-back cycles, the read
 of the second one sees the old value, so stage 1 takes the value written in
 the previous cycle from a bypass register instead.
@@ -152,7 +173,13 @@ Response stream
 ---------------
 
 ``abd_axi_master_rsp`` keeps R data slots and descriptors apart: a 32-slot
-data queue and an 8-entry descriptor queue, both in flops. An R descriptor is
+data queue and an 8-entry descriptor queue, both in flops. The data queue is
+built as eight lanes of four rows, and queue slot ``n`` is in lane ``n mod 8``
+and row ``(n / 8) mod 4``. The up to five slots of a beat go to consecutive
+lanes from the tail's lane, so each lane selects one of five inputs and
+writes it into one row. On the read side every lane presents its oldest slot,
+and a rotation by the head's lane puts the eight lanes in queue order for the
+offer. An R descriptor is
 built in a register while the data slots of its beats go into the data queue.
 It is sealed, with its follow count, and pushed into the descriptor queue when
 it has 12 entries, when 16 or more data slots follow it, or in the first cycle
@@ -204,8 +231,8 @@ W buffer                    16 x 20 x 128    40,960      ``abd_ram_sp``, per ban
 R partial slots             64 x 128         8,192       ``abd_ram_1r1w``
 AW queue                    2 x 16 x 129     4,128       flops, two banks
 AR queue                    2 x 16 x 107     3,424       flops, two banks
-W prefetch queue            32 x 128         4,096       flops
-R data queue                32 x 128         4,096       flops
+W prefetch queue            16 x 2 x 128     4,096       flops, 16 lanes
+R data queue                8 x 4 x 128      4,096       flops, eight lanes
 Descriptor queue            8 x 128          1,024       flops
 R beat state                64 x 34          2,176       flops
 ID lists                    2 x 64 x 24      3,072       flops
@@ -216,38 +243,68 @@ in a cycle, which the write-wins schedule above guarantees. No RAM is read
 and written in one cycle except the R partial slots, which sit behind the
 1R1W wrapper.
 
-Timing
-------
+Size and timing
+---------------
 
-The unit was synthesized on its own with the ORFS synthesis step (the
-``make -C syn`` flow with ``ABD_UNIT=abd_axi_master``) and timed in OpenSTA
-at the slow corner, 3.0 ns, before placement, with ``rst_n`` untimed and the
-port budgets of ``syn/abd.sdc``. It maps to 335,519 cells, 31,992 of them
-flops, plus 32 ``fakeram7_128x64`` macros (the W buffer banks, two per bank)
-and 2 ``fakeregfile_64x64`` (the R partial slots). No path fails.
+``make -C syn synth-unit UNIT=abd_axi_master CORES=2`` synthesizes the unit on
+its own with the ORFS synthesis step (``SYNTH_HIERARCHICAL=1``) and times it
+in OpenSTA at the slow corner, 3.0 ns, before placement, with ``rst_n``
+untimed and the port budgets of ``syn/abd.sdc``. It maps to 271,916 cells,
+32,487 of them flops, plus 32 ``fakeram7_128x64`` macros (the W buffer banks,
+two per bank) and 2 ``fakeregfile_64x64`` (the R partial slots). No path
+fails.
 
 ===============================================  ==========
 Path                                             Slack
 ===============================================  ==========
-``ls_flush`` to ``am_rcv_free`` (port to port)   +571 ps
-register to register, flit types to AW end       +1,039 ps
-counts (ingest stage 2 into the AW queue)
-input port to register (``ls_flush`` to the      +1,182 ps
+``ls_flush`` to ``am_rcv_free`` (port to port)   +728 ps
+input port to register (``ls_flush`` to the      +951 ps
 stale-beat counter)
+register to register, flit types to AW end       +995 ps
+counts (ingest stage 2 into the AW queue)
 ===============================================  ==========
 
 The netlist has no buffer trees yet, so nets with thousands of sinks (the
 stage enables of the 640-bit W window and of the response queues) will cost
 some of this margin after placement. Placement and routing have not been run.
 
-These figures are for the design before two later changes that only remove
-logic: the offer reads each data queue slot once (the slot after a
-descriptor reuses its neighbour's read), and ingest selects each W slot
-straight into its buffer bank instead of compacting the slots and rotating
-them. A generic Yosys mapping of that earlier version put the response stream
-at about 92,000 of the unit's 474,000 generic cells, the W path at 75,000 and
-the top level with ingest at 52,000. The current version has not been
-resynthesized.
+The table below splits the cells by submodule. The ORFS column comes from the
+run above. The generic column is a quick Yosys count (``read_slang`` with
+``--keep-hierarchy``, ``synth -run :fine``, ``memory_map`` and ``techmap``,
+the RAM wrappers as black boxes, no ABC), which we use while designing
+because it takes minutes rather than most of an hour. The earlier version,
+before the changes to the response path, W window and ingest described on
+this page, mapped to 335,519 ORFS cells and 31,992 flops.
+
+=============================  ============  ============  ============
+Submodule                      Generic       Generic       ORFS cells
+                               before        now           now
+=============================  ============  ============  ============
+``abd_axi_master`` (ingest,    54,303        36,675        51,510
+issue, credits)
+``abd_axi_master_r``           210,132       12,724        22,934
+``abd_axi_master_rsp``         30,301        26,399        42,573
+``abd_axi_master_w``           40,557        36,021        67,789
+W output FIFO (``u_w.u_out``)  4,092         4,092         11,988
+``abd_axi_master_reqq`` (AW)   13,857        13,855        27,915
+``abd_axi_master_reqq`` (AR)   12,427        12,425        23,891
+``abd_axi_master_idq`` (two)   16,716        16,716        17,838
+other FIFOs and W buffer       3,100         3,100         5,478
+total                          385,485       162,007       271,916
+=============================  ============  ============  ============
+
+The small FIFOs of W jobs and B responses are counted with their parents in
+the ORFS column and under other FIFOs in the generic one.
+
+The R packing loop was nearly all of the old size. It placed each of the 64
+beat bytes at a variable position with a compare per byte and position,
+which the shifter pair replaces. The ORFS count falls by less than the
+generic one because every flop with an enable maps to the flop and three or
+four gates in ASAP7, and the unit still keeps about 32,000 flops, most of
+them in the AW and AR queues, the W prefetch queue, the response queues and
+the ingest stages. Moving the AW and AR queues into 1R1W register files with
+a registered head would be the next step. It would cost one cycle from a
+request's arrival to its issue.
 
 Measured results
 ----------------
@@ -326,5 +383,10 @@ flush_mid_burst                    six flushes with a W burst and an R burst hal
 throughput                         the measured results above
 =================================  ================================================
 
-The unit has not run at the top level yet, because the top-level tests need
-the packer and slave side of the same interface revision.
+At the top level the unit is exercised by ``dv/top/test_top_axi.py``,
+``test_top_axi_errors.py``, ``test_top_axi_random.py`` and
+``test_top_rate.py``. On the current design all of them pass except
+``test_top_write_bandwidth``, which is an expected failure (63.9 bytes a
+cycle against the 64 of the target). ``test_top_read_bandwidth`` measures
+64.0 bytes a cycle (21.33 GB/s) with an unloaded read round trip of 180
+cycles.
