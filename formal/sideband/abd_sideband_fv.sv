@@ -6,8 +6,13 @@
 //   any cycle, within the rules below, and the transmit side takes and finishes frames at will,
 //   one at a time.
 // * The far requester is a model. It sends copies of its current request or of the last one
-//   delivered, any number of times, never in two cycles running. A new request toggles the tag. When the far die enters
-//   SBINIT, or handles our SBINIT request, its tag restarts at 0 with a new request.
+//   delivered, any number of times, never in two cycles running. A new request, which may be a
+//   flush, takes the next tag. When the far die enters SBINIT its tag restarts, and its first
+//   request carries tag 1. When it handles our SBINIT request it keeps its tag and moves on to
+//   a new request if the current one was sent.
+// * Our own requester runs against any received message, and the harness checks that its tags
+//   step by one per new request and that a request other than a flush is never more than 7
+//   tags past the last matching reply or our own SBINIT.
 // * The line keeps order: an SBINIT request of the far die comes after every copy it sent
 //   before, and the far die sends no register request until one SBINIT request of its own has
 //   arrived. After we enter SBINIT, our session reopens only once the far die has handled our
@@ -18,6 +23,7 @@ module abd_sideband_fv (
     input logic        clk,
     input logic        rst_n,
     input logic        far_new,
+    input logic        far_new_flush,
     input logic        far_enter_sbinit,
     input logic        far_open,
     input logic        far_handle_ours,
@@ -79,7 +85,8 @@ module abd_sideband_fv (
   wire        rx_valid = u_sb.rx_valid;
   wire [63:0] rx_data = u_sb.rx_data;
   wire [ 3:0] rx_type = rx_data[`ABD_SBM_TYPE];
-  wire        rx_tag = rx_data[`ABD_SBM_TAG];
+  wire [ 3:0] rx_tag = rx_data[`ABD_SBM_RW_TAG];
+  wire        rx_flush = rx_data[`ABD_SBM_FLUSH];
   wire        rx_request = rx_valid && rx_type == `ABD_SBM_RW_REQ;
   wire        rx_sbinit = rx_valid && rx_type == `ABD_SBM_SBINIT_REQ;
 
@@ -98,10 +105,12 @@ module abd_sideband_fv (
   end
 
   // Far requester
-  logic current_tag;
+  logic [3:0] current_tag;
+  logic current_flush;
   logic current_sent;
   logic last_valid;
-  logic last_tag;
+  logic [3:0] last_tag;
+  logic last_flush;
   logic last_ran;
   logic last_stale;
   logic far_in_sbinit;
@@ -110,7 +119,8 @@ module abd_sideband_fv (
   logic ours_handled;
   logic rx_valid_q;
 
-  wire sent_tag = send_current ? current_tag : last_tag;
+  wire [3:0] sent_tag = send_current ? current_tag : last_tag;
+  wire sent_flush = send_current ? current_flush : last_flush;
 
   always_ff @(posedge clk) rx_valid_q <= rst_n && rx_valid;
 
@@ -125,6 +135,7 @@ module abd_sideband_fv (
       assume (!rx_sbinit || far_in_sbinit);
       if (rx_request) begin
         assume (rx_tag == sent_tag);
+        assume (rx_flush == sent_flush);
         assume (send_current ? !far_in_sbinit : last_valid);
         assume (send_current || !lt_open || !last_stale);
         assume (!far_new && !far_enter_sbinit && !far_handle_ours);
@@ -136,10 +147,12 @@ module abd_sideband_fv (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      current_tag     <= 1'b1;
+      current_tag     <= 4'd1;
+      current_flush   <= 1'b0;
       current_sent    <= 1'b0;
       last_valid      <= 1'b0;
-      last_tag        <= 1'b0;
+      last_tag        <= 4'd0;
+      last_flush      <= 1'b0;
       last_ran        <= 1'b0;
       last_stale      <= 1'b0;
       far_in_sbinit   <= 1'b1;
@@ -148,12 +161,19 @@ module abd_sideband_fv (
       ours_handled    <= 1'b0;
     end else begin
       if (far_new) begin
-        current_tag  <= !current_tag;
-        current_sent <= 1'b0;
+        current_tag   <= current_tag + 4'd1;
+        current_flush <= far_new_flush;
+        current_sent  <= 1'b0;
       end
-      if (far_enter_sbinit || far_handle_ours) begin
-        current_tag  <= 1'b0;
-        current_sent <= 1'b0;
+      if (far_enter_sbinit) begin
+        current_tag   <= 4'd1;
+        current_flush <= 1'b0;
+        current_sent  <= 1'b0;
+      end
+      if (far_handle_ours && current_sent) begin
+        current_tag   <= current_tag + 4'd1;
+        current_flush <= far_new_flush;
+        current_sent  <= 1'b0;
       end
       if (far_enter_sbinit) begin
         far_in_sbinit   <= 1'b1;
@@ -179,6 +199,7 @@ module abd_sideband_fv (
         current_sent <= 1'b1;
         last_valid   <= 1'b1;
         last_tag     <= current_tag;
+        last_flush   <= current_flush;
         if (!current_sent) begin
           last_ran   <= 1'b0;
           last_stale <= 1'b0;
@@ -216,7 +237,11 @@ module abd_sideband_fv (
               (ours_pending && !ours_handled));
     end
     if (!init && rst_n && current_sent) begin
-      assert (last_valid && last_tag == current_tag && !last_stale && !far_in_sbinit);
+      assert (last_valid && last_tag == current_tag && last_flush == current_flush &&
+              !last_stale && !far_in_sbinit);
+    end
+    if (!init && rst_n && last_flush) begin
+      assert (!last_ran);
     end
     if (!init && rst_n && sb_ra_req_valid) begin
       assert (u_sb.rs_store_valid_reg && u_sb.rs_tag_reg == last_tag || last_stale ||
@@ -241,6 +266,60 @@ module abd_sideband_fv (
   always_comb begin
     if (!init && rst_n) begin
       cover (sb_ra_req_valid && restarted);
+    end
+  end
+
+  // Our requester: one tag step per new request, resends repeat it, and no more than 7 new
+  // tags between a matching reply or our own SBINIT and a request that is not a flush
+  wire       rq_taken = u_sb.accepted[3];
+  wire       rq_first = u_sb.rq_first;
+  wire       rq_out = u_sb.rq_busy_reg && !rq_first;
+  wire [3:0] tx_tag = u_sb.tx_data[`ABD_SBM_RW_TAG];
+  wire       tx_flush = u_sb.tx_data[`ABD_SBM_FLUSH];
+  wire [2:0] give_ups = u_sb.rq_give_ups_reg;
+  logic [3:0] rq_last_tag;
+  logic [3:0] rq_new_tags;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || lt_restart) begin
+      rq_last_tag <= 4'd0;
+      rq_new_tags <= 4'd0;
+    end else if (rq_taken && rq_first) begin
+      rq_last_tag <= tx_tag;
+      rq_new_tags <= (rq_new_tags == 4'd15) ? rq_new_tags : rq_new_tags + 4'd1;
+    end else if (u_sb.rq_match) begin
+      rq_new_tags <= 4'd0;
+    end
+  end
+
+  always_comb begin
+    if (!init && rst_n) begin
+      if (rq_taken && rq_first && !lt_restart) begin
+        assert (tx_tag == rq_last_tag + 4'd1);
+      end
+      if (rq_taken && rq_first && !tx_flush) begin
+        assert (rq_new_tags < 4'd7);
+      end
+      if (rq_taken && !rq_first) begin
+        assert (tx_tag == rq_last_tag);
+      end
+
+      // Why: the count follows the new tags, and a sent request keeps its flush choice
+      assert (rq_last_tag == u_sb.rq_tag_reg);
+      assert (!u_sb.rq_queued_reg || u_sb.rq_busy_reg);
+      assert (u_sb.rq_tries_reg <= 3'd5);
+      assert (!u_sb.rq_queued_reg || u_sb.rq_tries_reg < 3'd5);
+      if (u_sb.rq_busy_reg && rq_first) begin
+        assert (!u_sb.rq_sent_reg && !u_sb.inflight_reg[3]);
+      end
+      if (give_ups != 3'd7) begin
+        assert (rq_new_tags == give_ups + (rq_out ? 3'd1 : 3'd0));
+      end else begin
+        assert (rq_new_tags >= 4'd7 + (rq_out ? 4'd1 : 4'd0));
+      end
+      if (rq_out) begin
+        assert (u_sb.rq_flush_reg == (give_ups == 3'd7));
+      end
     end
   end
 

@@ -1,29 +1,41 @@
 // Assertions for abd_sideband
 `include "abd_defines.vh"
+`include "link/abd_sb_msg.vh"
 module abd_sideband_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       sb_tx,
-    input logic [7:0] bit_time_reg,
-    input logic       rg_rw_req_valid,
-    input logic       sb_rw_req_ready,
-    input logic       sb_rw_rsp_valid,
-    input logic       sb_ra_req_valid,
-    input logic       rg_ra_rsp_valid,
-    input logic       lt_req_valid,
-    input logic       sb_lt_req_ready,
-    input logic       sb_lt_req_done,
-    input logic       lt_rsp_valid,
-    input logic       sb_lt_rsp_ready,
-    input logic       sb_lt_rsp_done,
-    input logic [3:0] inflight_reg,
-    input logic [2:0] rq_tries_reg,
-    input logic       rq_busy_reg,
-    input logic       ev_sb_err,
-    input logic       sb_msg_valid
+    input logic        clk,
+    input logic        rst_n,
+    input logic        sb_tx,
+    input logic [ 7:0] bit_time_reg,
+    input logic        rg_rw_req_valid,
+    input logic        sb_rw_req_ready,
+    input logic        sb_rw_rsp_valid,
+    input logic        sb_ra_req_valid,
+    input logic        rg_ra_rsp_valid,
+    input logic        lt_req_valid,
+    input logic        sb_lt_req_ready,
+    input logic        sb_lt_req_done,
+    input logic        lt_rsp_valid,
+    input logic        sb_lt_rsp_ready,
+    input logic        sb_lt_rsp_done,
+    input logic [ 3:0] inflight_reg,
+    input logic [ 2:0] rq_tries_reg,
+    input logic        rq_busy_reg,
+    input logic        ev_sb_err,
+    input logic        sb_msg_valid,
+    input logic        lt_open,
+    input logic        lt_restart,
+    input logic        rw_req_taken,
+    input logic [63:0] tx_data,
+    input logic        rq_first,
+    input logic        rq_match,
+    input logic [ 2:0] rq_give_ups_reg,
+    input logic        rs_flush,
+    input logic        rs_store_valid_reg
 );
 
   localparam logic [2:0] RW_TRIES = 3'd5;
+  localparam logic [2:0] RW_GIVE_UP_LIMIT = 3'd7;
+  localparam int TAG_W = `ABD_SBM_RW_TAG_W;
   localparam int RESEND_TICKS = 256;
   localparam int FRAME_BITS = 74;
 
@@ -36,7 +48,8 @@ module abd_sideband_chk (
     end
   end
 
-  // Remote requests: one in flight, one response each, in bounded time
+  // Remote requests: one in flight, one response each, in bounded time while
+  // the session is open
   logic        rw_open;
   logic [31:0] rw_age;
   logic        ra_open;
@@ -53,7 +66,7 @@ module abd_sideband_chk (
         rw_age  <= '0;
       end else if (sb_rw_rsp_valid) begin
         rw_open <= 1'b0;
-      end else if (rw_open) begin
+      end else if (rw_open && lt_open) begin
         rw_age <= rw_age + 1;
       end
       if (sb_ra_req_valid) begin
@@ -100,27 +113,78 @@ module abd_sideband_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !took_before |-> rw_open == (rq_busy_reg || sb_rw_rsp_valid));
 
+  // Register tags: one step per new request, resends repeat it, and a request
+  // that is not a flush is at most 7 tags past the last matching reply or our
+  // own SBINIT, so it never meets the far store of an older request.
+  wire  [TAG_W-1:0] sent_tag = tx_data[`ABD_SBM_RW_TAG];
+  wire              sent_flush = tx_data[`ABD_SBM_FLUSH];
+  logic [TAG_W-1:0] last_tag;
+  logic [      3:0] new_tags;
+  always_ff @(posedge clk) begin
+    if (!rst_n || lt_restart) begin
+      last_tag <= '0;
+      new_tags <= '0;
+    end else begin
+      if (rw_req_taken && rq_first) begin
+        last_tag <= sent_tag;
+        new_tags <= rq_match ? 4'd0 : (new_tags == 4'd15 ? new_tags : new_tags + 4'd1);
+      end else if (rq_match) begin
+        new_tags <= '0;
+      end
+    end
+  end
+
+  a_tag_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_req_taken && rq_first && !lt_restart |-> sent_tag == last_tag + 1'b1);
+  a_tag_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_req_taken && !rq_first |-> sent_tag == last_tag);
+  a_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_req_taken && rq_first && !sent_flush |-> new_tags < 4'd7);
+  a_flush_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_req_taken && rq_first |-> sent_flush == (rq_give_ups_reg == RW_GIVE_UP_LIMIT));
+  a_give_ups_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_give_ups_reg <= RW_GIVE_UP_LIMIT);
+
+  // A flush empties the store and runs no access
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_flush |=> !rs_store_valid_reg);
+  a_flush_no_access :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_flush |=> !sb_ra_req_valid);
+
 endmodule
 
 bind abd_sideband abd_sideband_chk u_sideband_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .sb_tx          (sb_tx),
-    .bit_time_reg   (bit_time_reg),
-    .rg_rw_req_valid(rg_rw_req_valid),
-    .sb_rw_req_ready(sb_rw_req_ready),
-    .sb_rw_rsp_valid(sb_rw_rsp_valid),
-    .sb_ra_req_valid(sb_ra_req_valid),
-    .rg_ra_rsp_valid(rg_ra_rsp_valid),
-    .lt_req_valid   (lt_req_valid),
-    .sb_lt_req_ready(sb_lt_req_ready),
-    .sb_lt_req_done (sb_lt_req_done),
-    .lt_rsp_valid   (lt_rsp_valid),
-    .sb_lt_rsp_ready(sb_lt_rsp_ready),
-    .sb_lt_rsp_done (sb_lt_rsp_done),
-    .inflight_reg   (inflight_reg),
-    .rq_tries_reg   (rq_tries_reg),
-    .rq_busy_reg    (rq_busy_reg),
-    .ev_sb_err      (ev_sb_err),
-    .sb_msg_valid   (sb_msg_valid)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sb_tx             (sb_tx),
+    .bit_time_reg      (bit_time_reg),
+    .rg_rw_req_valid   (rg_rw_req_valid),
+    .sb_rw_req_ready   (sb_rw_req_ready),
+    .sb_rw_rsp_valid   (sb_rw_rsp_valid),
+    .sb_ra_req_valid   (sb_ra_req_valid),
+    .rg_ra_rsp_valid   (rg_ra_rsp_valid),
+    .lt_req_valid      (lt_req_valid),
+    .sb_lt_req_ready   (sb_lt_req_ready),
+    .sb_lt_req_done    (sb_lt_req_done),
+    .lt_rsp_valid      (lt_rsp_valid),
+    .sb_lt_rsp_ready   (sb_lt_rsp_ready),
+    .sb_lt_rsp_done    (sb_lt_rsp_done),
+    .inflight_reg      (inflight_reg),
+    .rq_tries_reg      (rq_tries_reg),
+    .rq_busy_reg       (rq_busy_reg),
+    .ev_sb_err         (ev_sb_err),
+    .sb_msg_valid      (sb_msg_valid),
+    .lt_open           (lt_open),
+    .lt_restart        (lt_restart),
+    .rw_req_taken      (accepted[SRC_RW_REQ]),
+    .tx_data           (tx_data),
+    .rq_first          (rq_first),
+    .rq_match          (rq_match),
+    .rq_give_ups_reg   (rq_give_ups_reg),
+    .rs_flush          (rs_flush),
+    .rs_store_valid_reg(rs_store_valid_reg)
 );

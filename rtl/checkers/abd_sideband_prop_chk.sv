@@ -6,17 +6,18 @@ module abd_sideband_prop_chk (
     input logic rst_n,
     input logic restart,
     input logic rx_rw_req,
-    input logic rx_tag,
+    input logic [`ABD_SBM_RW_TAG_W-1:0] rx_tag,
+    input logic rs_flush,
     input logic sb_ra_req_valid
 );
 
   logic ran_valid;
-  logic ran_tag;
-  logic request_tag_q;
+  logic [`ABD_SBM_RW_TAG_W-1:0] ran_tag;
+  logic [`ABD_SBM_RW_TAG_W-1:0] request_tag_q;
 
   always_ff @(posedge clk) begin
     if (rx_rw_req) request_tag_q <= rx_tag;
-    if (!rst_n || restart) begin
+    if (!rst_n || restart || rs_flush) begin
       ran_valid <= 1'b0;
     end else if (sb_ra_req_valid) begin
       ran_valid <= 1'b1;
@@ -24,7 +25,7 @@ module abd_sideband_prop_chk (
     end
   end
 
-  // Copies of the request that ran last, with no SBINIT since, are answered and not run
+  // Copies of the request that ran last, with no SBINIT or flush since, are answered and not run
   a_no_second_run :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rx_rw_req && ran_valid && rx_tag == ran_tag && !sb_ra_req_valid |=>
@@ -38,5 +39,6 @@ bind abd_sideband abd_sideband_prop_chk u_abd_sideband_prop_chk (
     .restart        (restart),
     .rx_rw_req      (rx_rw_req),
     .rx_tag         (rx_tag),
+    .rs_flush       (rs_flush),
     .sb_ra_req_valid(sb_ra_req_valid)
 );

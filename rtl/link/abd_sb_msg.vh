@@ -5,6 +5,9 @@
 // Message type, bits 63:60
 `define ABD_SBM_TYPE        63:60
 `define ABD_SBM_TAG         59
+`define ABD_SBM_RW_TAG      59:56
+`define ABD_SBM_RW_TAG_W    4
+`define ABD_SBM_FLUSH       49
 `define ABD_SBM_FLAG        48
 `define ABD_SBM_CODE        55:48
 `define ABD_SBM_ADDR        43:32

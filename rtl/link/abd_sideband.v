@@ -2,7 +2,7 @@
 // Four sources share the transmit line in fixed priority (training reply,
 // training request, register reply, register request). Training messages go
 // to and from the ltsm unchanged. The register window keeps one request in
-// flight with a one-bit tag, and the responder keeps the last tag and reply so
+// flight with a 4-bit tag, and the responder keeps the last tag and reply so
 // that a resent request is answered from the store and never run twice.
 `include "abd_defines.vh"
 `include "link/abd_sb_msg.vh"
@@ -50,6 +50,8 @@ module abd_sideband (
   localparam [7:0] MIN_BIT_TIME = 8'd2;
   localparam [8:0] RESEND_TICKS = 9'd256;
   localparam [2:0] RW_TRIES = 3'd5;
+  localparam [2:0] RW_GIVE_UP_LIMIT = 3'd7;
+  localparam integer TAG_W = `ABD_SBM_RW_TAG_W;
 
   // Transmit sources in priority order
   localparam integer SRC_LT_RSP = 0;
@@ -117,17 +119,19 @@ module abd_sideband (
   reg                    rq_write_reg;
   reg  [`ABD_APB_AW-1:0] rq_addr_reg;
   reg  [`ABD_APB_DW-1:0] rq_wdata_reg;
-  reg                    rq_tag_reg;
+  reg  [      TAG_W-1:0] rq_tag_reg;
+  reg                    rq_flush_reg;
   reg                    rq_queued_reg;
   reg                    rq_sent_reg;
   reg  [            8:0] rq_timer_reg;
   reg  [            2:0] rq_tries_reg;
+  reg  [            2:0] rq_give_ups_reg;
   reg                    rq_rsp_valid_reg;
   reg  [`ABD_APB_DW-1:0] rq_rsp_rdata_reg;
   reg                    rq_rsp_err_reg;
 
   reg                    rs_store_valid_reg;
-  reg                    rs_tag_reg;
+  reg  [      TAG_W-1:0] rs_tag_reg;
   reg                    rs_pending_reg;
   reg                    rs_err_reg;
   reg  [`ABD_APB_DW-1:0] rs_rdata_reg;
@@ -137,6 +141,13 @@ module abd_sideband (
   reg  [`ABD_APB_AW-1:0] ra_addr_reg;
   reg  [`ABD_APB_DW-1:0] ra_wdata_reg;
 
+  // The tag and the flush choice are taken when a request goes out for the
+  // first time, so a request that waits for the session uses neither.
+  wire                   rq_first = (rq_tries_reg == 3'd0);
+  wire                   rq_closed = (rq_give_ups_reg == RW_GIVE_UP_LIMIT);
+  wire [      TAG_W-1:0] rq_send_tag = rq_first ? rq_tag_reg + 1'b1 : rq_tag_reg;
+  wire                   rq_send_flush = rq_first ? rq_closed : rq_flush_reg;
+
   // Arbiter
   reg  [    SOURCES-1:0] inflight_reg;
   wire                   line_busy = |inflight_reg;
@@ -145,10 +156,11 @@ module abd_sideband (
   wire [           63:0] rw_req_msg;
   wire [           63:0] rw_rsp_msg;
 
-  assign rw_req_msg = {
-    `ABD_SBM_RW_REQ, rq_tag_reg, 10'd0, rq_write_reg, 4'd0, rq_addr_reg, rq_wdata_reg
-  };
-  assign rw_rsp_msg = {`ABD_SBM_RW_RSP, rs_tag_reg, 10'd0, rs_err_reg, 16'd0, rs_rdata_reg};
+  // A flush carries no access
+  assign rw_req_msg = rq_send_flush ?
+      {`ABD_SBM_RW_REQ, rq_send_tag, 6'd0, 1'b1, 49'd0} :
+      {`ABD_SBM_RW_REQ, rq_send_tag, 7'd0, rq_write_reg, 4'd0, rq_addr_reg, rq_wdata_reg};
+  assign rw_rsp_msg = {`ABD_SBM_RW_RSP, rs_tag_reg, 7'd0, rs_err_reg, 16'd0, rs_rdata_reg};
 
   assign offer[SRC_LT_RSP] = lt_rsp_valid;
   assign offer[SRC_LT_REQ] = lt_req_valid;
@@ -185,15 +197,16 @@ module abd_sideband (
   assign sb_lt_req_done  = finished[SRC_LT_REQ];
 
   // Receive dispatch
-  wire [3:0] rx_type = rx_data[`ABD_SBM_TYPE];
-  wire       rx_tag = rx_data[`ABD_SBM_TAG];
-  wire       rx_rw_req = rx_valid && (rx_type == `ABD_SBM_RW_REQ);
-  wire       rx_rw_rsp = rx_valid && (rx_type == `ABD_SBM_RW_RSP);
-  wire       rx_sbinit = rx_valid && (rx_type == `ABD_SBM_SBINIT_REQ);
-  wire       rx_train = rx_valid && (rx_type != 4'h0) && (rx_type <= `ABD_SBM_ALN_RSP);
-  wire       rx_error_msg = rx_valid && (rx_type == `ABD_SBM_ERROR);
-  wire       rx_unknown = rx_valid && !rx_train && !rx_error_msg && !rx_rw_req && !rx_rw_rsp;
-  reg        err_reg;
+  wire [      3:0] rx_type = rx_data[`ABD_SBM_TYPE];
+  wire [TAG_W-1:0] rx_tag = rx_data[`ABD_SBM_RW_TAG];
+  wire             rx_flush = rx_data[`ABD_SBM_FLUSH];
+  wire             rx_rw_req = rx_valid && (rx_type == `ABD_SBM_RW_REQ);
+  wire             rx_rw_rsp = rx_valid && (rx_type == `ABD_SBM_RW_RSP);
+  wire             rx_sbinit = rx_valid && (rx_type == `ABD_SBM_SBINIT_REQ);
+  wire             rx_train = rx_valid && (rx_type != 4'h0) && (rx_type <= `ABD_SBM_ALN_RSP);
+  wire             rx_error_msg = rx_valid && (rx_type == `ABD_SBM_ERROR);
+  wire             rx_unknown = rx_valid && !rx_train && !rx_error_msg && !rx_rw_req && !rx_rw_rsp;
+  reg              err_reg;
 
   assign sb_msg_valid = rx_train || rx_error_msg;
   assign sb_msg       = rx_data;
@@ -208,14 +221,19 @@ module abd_sideband (
 
   assign ev_sb_err = rst_n && err_reg;
 
-  // Either die entering SBINIT restarts the register window on both dies
+  // Either die entering SBINIT empties both register stores. Only our own
+  // entry restarts the requester, because a far SBINIT request can still be
+  // on the line after the far die has run one of our requests.
   wire restart = lt_restart || rx_sbinit;
 
   // Register requester
   wire rq_accept = rg_rw_req_valid && sb_rw_req_ready;
+  wire rq_out = !rq_first || accepted[SRC_RW_REQ];
   wire rq_match = rx_rw_rsp && rq_busy_reg && rq_sent_reg && (rx_tag == rq_tag_reg);
-  wire rq_waiting = rq_busy_reg && !inflight_reg[SRC_RW_REQ];
+  wire rq_waiting = rq_busy_reg && rq_sent_reg && !rq_queued_reg && !inflight_reg[SRC_RW_REQ];
   wire rq_timeout = rq_waiting && sb_tick && (rq_timer_reg == RESEND_TICKS - 9'd1);
+  wire rq_give_up = rq_timeout && (rq_tries_reg == RW_TRIES);
+  wire rq_far_fail = rx_sbinit && rq_busy_reg && rq_out;
 
   assign sb_rw_req_ready = rst_n && !rq_busy_reg && !inflight_reg[SRC_RW_REQ];
   assign sb_rw_rsp_valid = rst_n && rq_rsp_valid_reg;
@@ -228,19 +246,27 @@ module abd_sideband (
       rq_write_reg     <= 1'b0;
       rq_addr_reg      <= {`ABD_APB_AW{1'b0}};
       rq_wdata_reg     <= {`ABD_APB_DW{1'b0}};
-      rq_tag_reg       <= 1'b0;
+      rq_tag_reg       <= {TAG_W{1'b0}};
+      rq_flush_reg     <= 1'b0;
       rq_queued_reg    <= 1'b0;
       rq_sent_reg      <= 1'b0;
       rq_timer_reg     <= 9'd0;
       rq_tries_reg     <= 3'd0;
+      rq_give_ups_reg  <= 3'd0;
       rq_rsp_valid_reg <= 1'b0;
       rq_rsp_rdata_reg <= {`ABD_APB_DW{1'b0}};
       rq_rsp_err_reg   <= 1'b0;
     end else begin
       rq_rsp_valid_reg <= 1'b0;
 
+      // Sends and resend timer
       if (accepted[SRC_RW_REQ]) begin
         rq_queued_reg <= 1'b0;
+        rq_tries_reg  <= rq_tries_reg + 3'd1;
+        if (rq_first) begin
+          rq_tag_reg   <= rq_send_tag;
+          rq_flush_reg <= rq_send_flush;
+        end
       end
       if (finished[SRC_RW_REQ]) begin
         rq_sent_reg  <= 1'b1;
@@ -249,20 +275,20 @@ module abd_sideband (
         rq_timer_reg <= rq_timeout ? 9'd0 : rq_timer_reg + 9'd1;
       end
 
+      // Request and response
       if (rq_accept) begin
         rq_busy_reg   <= 1'b1;
         rq_write_reg  <= rg_rw_req_write;
         rq_addr_reg   <= rg_rw_req_addr;
         rq_wdata_reg  <= rg_rw_req_wdata;
-        rq_tag_reg    <= !rq_tag_reg;
+        rq_flush_reg  <= 1'b0;
         rq_queued_reg <= 1'b1;
         rq_sent_reg   <= 1'b0;
         rq_timer_reg  <= 9'd0;
-        rq_tries_reg  <= 3'd1;
+        rq_tries_reg  <= 3'd0;
       end else if (restart) begin
         // A request that may have run on the far die ends with an error
-        rq_tag_reg <= 1'b0;
-        if (rq_busy_reg && (rq_sent_reg || inflight_reg[SRC_RW_REQ])) begin
+        if (rq_busy_reg && rq_out) begin
           rq_busy_reg      <= 1'b0;
           rq_queued_reg    <= 1'b0;
           rq_rsp_valid_reg <= 1'b1;
@@ -273,19 +299,25 @@ module abd_sideband (
         rq_busy_reg      <= 1'b0;
         rq_queued_reg    <= 1'b0;
         rq_rsp_valid_reg <= 1'b1;
-        rq_rsp_rdata_reg <= rx_data[`ABD_SBM_DATA];
-        rq_rsp_err_reg   <= rx_data[`ABD_SBM_FLAG];
+        rq_rsp_rdata_reg <= rq_flush_reg ? {`ABD_APB_DW{1'b0}} : rx_data[`ABD_SBM_DATA];
+        rq_rsp_err_reg   <= rq_flush_reg || rx_data[`ABD_SBM_FLAG];
+      end else if (rq_give_up) begin
+        rq_busy_reg      <= 1'b0;
+        rq_rsp_valid_reg <= 1'b1;
+        rq_rsp_rdata_reg <= {`ABD_APB_DW{1'b0}};
+        rq_rsp_err_reg   <= 1'b1;
       end else if (rq_timeout) begin
-        if (rq_tries_reg == RW_TRIES) begin
-          rq_busy_reg      <= 1'b0;
-          rq_queued_reg    <= 1'b0;
-          rq_rsp_valid_reg <= 1'b1;
-          rq_rsp_rdata_reg <= {`ABD_APB_DW{1'b0}};
-          rq_rsp_err_reg   <= 1'b1;
-        end else begin
-          rq_tries_reg  <= rq_tries_reg + 3'd1;
-          rq_queued_reg <= 1'b1;
-        end
+        rq_queued_reg <= 1'b1;
+      end
+
+      // Give-ups in a row; a request failed by a far SBINIT counts as one
+      if (lt_restart) begin
+        rq_tag_reg      <= {TAG_W{1'b0}};
+        rq_give_ups_reg <= 3'd0;
+      end else if (rq_match) begin
+        rq_give_ups_reg <= 3'd0;
+      end else if ((rq_give_up || rq_far_fail) && !rq_closed) begin
+        rq_give_ups_reg <= rq_give_ups_reg + 3'd1;
       end
     end
   end
@@ -293,10 +325,13 @@ module abd_sideband (
   // Register responder
   // Requests are served only while our own session is open, so that a resend
   // from before our SBINIT cannot run a second time on a store we emptied.
+  // A flush is served even while a local access is open, empties the store
+  // and is answered with its own tag.
   wire rs_repeat = rs_store_valid_reg && (rx_tag == rs_tag_reg);
-  wire rs_serve = rx_rw_req && lt_open && !rs_pending_reg && !restart;
-  wire rs_run = rs_serve && !rs_repeat;
-  wire rs_resend = rs_serve && rs_repeat;
+  wire rs_serve = rx_rw_req && lt_open && !restart;
+  wire rs_flush = rs_serve && rx_flush;
+  wire rs_run = rs_serve && !rx_flush && !rs_pending_reg && !rs_repeat;
+  wire rs_resend = rs_serve && !rx_flush && !rs_pending_reg && rs_repeat;
 
   assign sb_ra_req_valid = rst_n && ra_valid_reg;
   assign sb_ra_req_write = ra_write_reg;
@@ -306,7 +341,7 @@ module abd_sideband (
   always @(posedge clk) begin
     if (!rst_n) begin
       rs_store_valid_reg <= 1'b0;
-      rs_tag_reg         <= 1'b0;
+      rs_tag_reg         <= {TAG_W{1'b0}};
       rs_pending_reg     <= 1'b0;
       rs_err_reg         <= 1'b0;
       rs_rdata_reg       <= {`ABD_APB_DW{1'b0}};
@@ -322,18 +357,27 @@ module abd_sideband (
         rs_queued_reg <= 1'b0;
       end
 
-      // A local access still running when the store is cleared finishes, and
+      // A local access still running when the store is emptied finishes, and
       // its reply is dropped.
       if (rg_ra_rsp_valid && rs_pending_reg) begin
         rs_pending_reg <= 1'b0;
-        rs_err_reg     <= rg_ra_rsp_err;
-        rs_rdata_reg   <= rg_ra_rsp_rdata;
-        rs_queued_reg  <= rs_store_valid_reg && !restart;
+        if (rs_store_valid_reg && !restart && !rs_flush) begin
+          rs_err_reg    <= rg_ra_rsp_err;
+          rs_rdata_reg  <= rg_ra_rsp_rdata;
+          rs_queued_reg <= 1'b1;
+        end
       end
 
+      // Emptying the store also drops a reply that has not gone out
       if (restart) begin
         rs_store_valid_reg <= 1'b0;
         rs_queued_reg      <= 1'b0;
+      end else if (rs_flush) begin
+        rs_store_valid_reg <= 1'b0;
+        rs_tag_reg         <= rx_tag;
+        rs_err_reg         <= 1'b0;
+        rs_rdata_reg       <= {`ABD_APB_DW{1'b0}};
+        rs_queued_reg      <= 1'b1;
       end else if (rs_run) begin
         rs_store_valid_reg <= 1'b1;
         rs_tag_reg         <= rx_tag;

@@ -52,45 +52,75 @@ class WindowModel:
         self.lost_replies = set()
 
     def requester_restart(self):
-        """Reset, entering SBINIT or receiving an SBINIT request on the requesting die."""
+        """Reset of the requesting die, or its entry into SBINIT."""
         self.tag = 0
         self.give_ups = 0
 
     def responder_restart(self):
-        """Reset, entering SBINIT or receiving an SBINIT request on the responding die."""
+        """The responding die is reset, enters SBINIT or receives an SBINIT request."""
         self.store = None
 
-    def window_closed(self):
+    def flush_next(self):
+        """True when the next request goes out as a flush."""
         return self.give_ups == self.limit
 
     def request(self, write, addr, wdata):
         """Response (rdata, err) to one request taken while the session is open."""
-        if self.window_closed():
-            return 0, 1
+        flush = self.flush_next()
         self.requests += 1
         self.tag = (self.tag + 1) & self.tag_mask
         for _ in range(self.sends):
             frame = self.request_frames
             self.request_frames += 1
-            self.sent.append((frame, self.tag))
+            self.sent.append((frame, self.tag, flush))
             if frame in self.lost_requests:
                 continue
-            if self.store is None or self.store[0] != self.tag:
+            if flush:
+                self.store = None
+            elif self.store is None or self.store[0] != self.tag:
                 rdata, err = self.registers.access(write, addr, wdata)
                 self.store = (self.tag, rdata, err, self.requests)
 
             # The rules must never answer one request with the reply of another
-            assert self.store[3] == self.requests, "answered from the store of an older request"
+            assert flush or self.store[3] == self.requests, "answered from the store of an older request"
 
             frame = self.reply_frames
             self.reply_frames += 1
             if frame in self.lost_replies:
                 continue
             self.give_ups = 0
-            return self.store[1], self.store[2]
+            return (0, 1) if flush else (self.store[1], self.store[2])
+        if not flush:
+            self.give_ups += 1
+        return 0, 1
+
+    def request_failed_by_far_sbinit(self, write, addr, wdata):
+        """A request that runs on the far die, but whose reply comes after an SBINIT request
+        of the far die that fails it. Its reply frame is still sent."""
+        assert not self.flush_next()
+        self.requests += 1
+        self.tag = (self.tag + 1) & self.tag_mask
+        self.sent.append((self.request_frames, self.tag, False))
+        self.request_frames += 1
+        rdata, err = self.registers.access(write, addr, wdata)
+        self.store = (self.tag, rdata, err, self.requests)
+        self.reply_frames += 1
         self.give_ups += 1
         return 0, 1
 
+    def request_failed_by_own_sbinit(self, write, addr, wdata):
+        """A request that runs on the far die, after which the requesting die enters SBINIT
+        before the reply has gone out. The far die drops the reply when its store is emptied."""
+        assert not self.flush_next()
+        self.requests += 1
+        self.tag = (self.tag + 1) & self.tag_mask
+        self.sent.append((self.request_frames, self.tag, False))
+        self.request_frames += 1
+        self.registers.access(write, addr, wdata)
+        self.requester_restart()
+        self.responder_restart()
+        return 0, 1
+
     def line_tags(self):
-        """Tags of the register requests that reach the responder, in order."""
-        return [tag for frame, tag in self.sent if frame not in self.lost_requests]
+        """Tags and flush bits of every register request sent, lost or not, in order."""
+        return [(tag, int(flush)) for _, tag, flush in self.sent]

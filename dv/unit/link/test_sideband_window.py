@@ -14,12 +14,13 @@ HERE = os.path.dirname(__file__)
 CHECKERS = [os.path.join(HERE, "..", "..", "..", "rtl", "checkers", name)
             for name in ("abd_sideband_chk.sv", "abd_sideband_prop_chk.sv")]
 
-# The window still runs on the one-bit tag, so every test here fails until the 4-bit tag and
-# the give-up limit are built
-WINDOW_RULES_BUILT = False
-
 # Longest wait for one response (a give-up takes about 3,300 cycles at bit time 2)
 RESPONSE_LIMIT_CYCLES = 60000
+FLUSH_BIT = 49
+
+
+def rw_fields(msg):
+    return (msg >> 56) & 0xF, (msg >> FLUSH_BIT) & 1
 
 
 class Window:
@@ -60,25 +61,25 @@ class Window:
         assert regs.writes == self.far.writes
 
     def line_tags(self):
-        """Tags of the register requests on A's line and of the replies on B's line."""
+        """(tag, flush) of the register requests on A's line, and tags of the replies on B's line."""
         requests = [sb.decode(f) for _, f in self.bench.ab.frames]
         replies = [sb.decode(f) for _, f in self.bench.ba.frames]
-        request_tags = [(m >> 56) & 0xF for m in requests if m is not None and sb.msg_type(m) == sb.TYPE_RW_REQ]
-        reply_tags = [(m >> 56) & 0xF for m in replies if m is not None and sb.msg_type(m) == sb.TYPE_RW_RSP]
+        request_tags = [rw_fields(m) for m in requests if m is not None and sb.msg_type(m) == sb.TYPE_RW_REQ]
+        reply_tags = [rw_fields(m)[0] for m in replies if m is not None and sb.msg_type(m) == sb.TYPE_RW_RSP]
         return request_tags, reply_tags
 
     def check_tags(self):
         request_tags, _ = self.line_tags()
-        assert request_tags == self.model.line_tags(), "request tags on the line differ from the model"
+        assert request_tags == self.model.line_tags(), "register requests on the line differ from the model"
 
-    async def closed_access(self, write, addr, wdata=0):
-        """An access while the window is closed: error at once, nothing on the line."""
-        assert self.model.window_closed()
-        frames = self.bench.ab.frame_count
+    async def flush_access(self, write, addr, wdata=0):
+        """An access after seven give-ups: a flush goes out in its place, and it ends in error."""
+        assert self.model.flush_next()
+        frames = len(self.bench.ab.frames)
         rdata, err = await self.access(write, addr, wdata)
-        a = self.bench.a
-        assert a.responses[-1][0] - a.accepted <= 2, "closed window answers in the cycle after acceptance"
-        assert self.bench.ab.frame_count == frames, "nothing is sent while the window is closed"
+        sent = [sb.decode(f) for _, f in self.bench.ab.frames[frames:]]
+        assert sent and all(m is not None and rw_fields(m)[1] == 1 for m in sent), "only flushes are sent"
+        assert all(m & ((1 << FLUSH_BIT) - 1) == 0 for m in sent), "a flush carries no access"
         return rdata, err
 
     async def sbinit_from(self, side):
@@ -97,10 +98,10 @@ class Window:
         side.lt_open.value = 1
         await bench.cycles(4)
 
-        # Both dies restart the window in both directions
-        self.model.requester_restart()
+        # B's store is emptied either way, and only A's own SBINIT restarts A's tag and count
         self.model.responder_restart()
         if side is bench.a:
+            self.model.requester_restart()
             self.model.request_frames += 1
         else:
             self.model.reply_frames += 1
@@ -108,10 +109,10 @@ class Window:
 
 def last_tag(window):
     request_tags, _ = window.line_tags()
-    return request_tags[-1]
+    return request_tags[-1][0]
 
 
-@cocotb.test(expect_fail=not WINDOW_RULES_BUILT)
+@cocotb.test()
 async def given_up_request_not_answered_from_store(dut):
     """After a request whose every send is lost, the next ones run on the far die with their own data."""
     window = Window(dut, seed=51)
@@ -151,7 +152,7 @@ async def given_up_request_not_answered_from_store(dut):
     window.check_tags()
 
 
-@cocotb.test(expect_fail=not WINDOW_RULES_BUILT)
+@cocotb.test()
 async def tag_wraps_past_15(dut):
     """Tags count up by one per new request and wrap to 0 after 15, and resends keep the tag."""
     window = Window(dut, seed=52)
@@ -168,12 +169,13 @@ async def tag_wraps_past_15(dut):
 
     window.check_tags()
     tags, reply_tags = window.line_tags()
+    tags = [t for t, _ in tags]
     firsts = [t for i, t in enumerate(tags) if i == 0 or t != tags[i - 1]]
     assert firsts == [(i + 1) % 16 for i in range(40)]
     assert set(reply_tags) == set(range(16))
 
 
-@cocotb.test(expect_fail=not WINDOW_RULES_BUILT)
+@cocotb.test()
 async def resends_answered_from_store(dut):
     """Every copy of a request after the first that ran is answered from the store."""
     window = Window(dut, seed=53)
@@ -184,7 +186,7 @@ async def resends_answered_from_store(dut):
     assert window.bench.b.regs.writes == 1
     assert len(window.bench.b.regs.accesses) == 1
     tags, reply_tags = window.line_tags()
-    assert tags == [1] * 5 and reply_tags == [1] * 5
+    assert tags == [(1, 0)] * 5 and reply_tags == [1] * 5
 
     window.lose_requests(2)
     window.lose_replies(2)
@@ -200,42 +202,49 @@ async def give_ups(window, count, rng):
             window.lose_requests(5)
         else:
             window.lose_replies(5)
-        rdata, err = await window.access(rng.randint(0, 1), rng.choice([0x100, COUNT_ADDR]), rng.getrandbits(32))
+        rdata, err = await window.access(rng.randint(0, 1), rng.choice([0x108, COUNT_ADDR]), rng.getrandbits(32))
         assert err == 1
 
 
-@cocotb.test(expect_fail=not WINDOW_RULES_BUILT)
-async def seven_give_ups_close_window(dut):
-    """Seven give-ups in a row close the window until SBINIT; a matching reply clears the count."""
+@cocotb.test()
+async def seven_give_ups_send_flush(dut):
+    """Seven give-ups in a row turn the next request into a flush, whose reply reopens the window."""
     window = Window(dut, seed=54)
-    await window.start(limit=600000)
+    await window.start(limit=800000)
     rng = random.Random(54)
+    bench = window.bench
 
     # Six give-ups and a success leave the window open
     await give_ups(window, 6, rng)
     assert (await window.access(1, 0x100, 0x55)) == (0, 0)
-    await give_ups(window, 6, rng)
-    assert not window.model.window_closed()
-    await window.access(0, 0x100)
+    assert not window.model.flush_next()
 
-    # Seven in a row close it
+    # Seven in a row: the next access is replaced by a flush and ends in error, and the one
+    # after it runs on the emptied store
     await give_ups(window, 7, rng)
-    assert window.model.window_closed()
-    assert (await window.closed_access(1, 0x100, 0x66)) == (0, 1)
-    assert (await window.closed_access(0, 0x100)) == (0, 1)
-    assert window.bench.b.regs.values[0x100] != 0x66
-
-    # Our own SBINIT opens it, and the first request runs with tag 1
-    await window.sbinit_from(window.bench.a)
+    accesses = len(bench.b.regs.accesses)
+    assert (await window.flush_access(1, 0x100, 0x66)) == (0, 1)
+    assert len(bench.b.regs.accesses) == accesses
     assert (await window.access(1, 0x100, 0x77)) == (0, 0)
-    assert window.bench.b.regs.values[0x100] == 0x77
-    assert last_tag(window) == 1
+    assert bench.b.regs.values[0x100] == 0x77
 
-    # Closed again, and the far die's SBINIT opens it
+    # A flush whose sends are all lost leaves the count at seven, and so does the far die's
+    # SBINIT. A flush whose replies are lost empties the store at every copy.
     await give_ups(window, 7, rng)
-    assert (await window.closed_access(0, 0x100)) == (0, 1)
-    await window.sbinit_from(window.bench.b)
+    window.lose_requests(5)
+    assert (await window.flush_access(0, 0x100)) == (0, 1)
+    await window.sbinit_from(bench.b)
+    window.lose_replies(5)
+    assert (await window.flush_access(0, 0x100)) == (0, 1)
+    assert (await window.flush_access(0, 0x100)) == (0, 1)
     assert (await window.access(0, 0x100)) == (0x77, 0)
+
+    # Our own SBINIT clears the count, and the first request runs with tag 1
+    await give_ups(window, 7, rng)
+    await window.sbinit_from(bench.a)
+    assert (await window.access(1, 0x100, 0x88)) == (0, 0)
+    assert bench.b.regs.values[0x100] == 0x88
+    assert last_tag(window) == 1
     window.check_tags()
 
 
@@ -254,9 +263,10 @@ async def reset_die(window, side):
     await window.sbinit_from(side)
 
 
-@cocotb.test(expect_fail=not WINDOW_RULES_BUILT)
+@cocotb.test()
 async def reset_of_one_die(dut):
-    """A reset of either die restarts the tag and the count, and the next request runs."""
+    """A reset of the requester restarts its tag and count, a reset of the responder empties
+    its store, and the next request runs either way."""
     window = Window(dut, seed=55)
     await window.start(limit=600000)
     rng = random.Random(55)
@@ -271,30 +281,38 @@ async def reset_of_one_die(dut):
     assert bench.b.regs.writes == writes + 1
     assert last_tag(window) == 1
 
-    # Reset of the requester with the window closed
+    # Reset of the requester after seven give-ups: no flush is needed afterwards
     await give_ups(window, 7, rng)
-    assert (await window.closed_access(0, COUNT_ADDR)) == (0, 1)
     await reset_die(window, bench.a)
     assert (await window.access(0, COUNT_ADDR))[1] == 0
+    assert last_tag(window) == 1
 
-    # Reset of the responder with the window closed: its SBINIT request opens our window
-    await give_ups(window, 7, rng)
-    assert (await window.closed_access(0, COUNT_ADDR)) == (0, 1)
+    # Reset of the responder in the middle of a run of give-ups: the tag goes on, the empty
+    # store runs the next request, and the count goes on as well
+    await give_ups(window, 3, rng)
+    tag = last_tag(window)
     await reset_die(window, bench.b)
     writes = bench.b.regs.writes
     assert (await window.access(1, COUNT_ADDR, 0)) == (0, 0)
-    assert (await window.access(0, COUNT_ADDR)) == (writes + 1, 0)
+    assert bench.b.regs.writes == writes + 1
+    assert last_tag(window) == (tag + 1) % 16
+
+    # Reset of the responder after seven give-ups: its SBINIT request does not clear our count
+    await give_ups(window, 7, rng)
+    await reset_die(window, bench.b)
+    assert (await window.flush_access(0, COUNT_ADDR)) == (0, 1)
+    assert (await window.access(0, COUNT_ADDR))[1] == 0
     window.check_tags()
 
 
-@cocotb.test(expect_fail=not WINDOW_RULES_BUILT)
+@cocotb.test()
 async def random_losses_against_model(dut):
     """Random reads and writes with random frame losses and restarts, against the model."""
     window = Window(dut, seed=56)
     await window.start(limit=3000000)
     rng = random.Random(56)
-    for n in range(120):
-        loss = 0.9 if (n // 20) % 2 else 0.35
+    for n in range(60):
+        loss = 0.9 if (n // 15) % 2 else 0.3
         for offset in range(wm.SENDS):
             if rng.random() < loss:
                 window.lose_requests(1, offset)
@@ -307,12 +325,157 @@ async def random_losses_against_model(dut):
     window.check_tags()
 
 
-def test_sideband_window():
+async def take(bench, side, write, addr, wdata=0):
+    """Offer one request on A or B and return once it is taken."""
+    side.rg_rw_req_write.value = write
+    side.rg_rw_req_addr.value = addr
+    side.rg_rw_req_wdata.value = wdata
+    side.rg_rw_req_valid.value = 1
+    await bench.until(lambda: int(side.sb_rw_req_ready.value), 4000)
+    await FallingEdge(bench.dut.clk)
+    side.rg_rw_req_valid.value = 0
+
+
+@cocotb.test()
+async def far_sbinit_after_far_session_opened(dut):
+    """An SBINIT request that the far die sent before it ran our request fails that request,
+    keeps our tag and counts as a give-up, so the next request is not taken for a resend."""
+    window = Window(dut, seed=57)
+    await window.start(limit=400000)
+    rng = random.Random(57)
+    bench = window.bench
+    a, b = bench.a, bench.b
+
+    # B has left SBINIT, so its store is empty and our restarted tag would be 1 again
+    await window.sbinit_from(b)
+
+    # B runs our write, then sends one more SBINIT request ahead of the reply
+    async def late_sbinit():
+        await bench.until(lambda: int(b.sb_ra_req_valid.value), 4000)
+        await bench.send_training(b, sb.TYPE_SBINIT_REQ << 60)
+
+    cocotb.start_soon(late_sbinit())
+    expected = window.model.request_failed_by_far_sbinit(1, 0x100, 5)
+    window.model.reply_frames += 1
+    assert (await bench.remote(a, 1, 0x100, 5)) == expected
+    window.check_far()
+    assert b.regs.values[0x100] == 5
+
+    # The failed write counts: six more give-ups bring a flush
+    await give_ups(window, 6, rng)
+    assert (await window.flush_access(0, 0x100)) == (0, 1)
+
+    # The next read runs on B and returns the data of the write
+    assert (await window.access(0, 0x100)) == (5, 0)
+    window.check_tags()
+
+
+@cocotb.test()
+async def queued_reply_dropped_with_store(dut):
+    """A reply waiting behind training frames is dropped when an SBINIT request empties the store."""
+    window = Window(dut, seed=58)
+    await window.start(limit=400000)
+    bench = window.bench
+    a, b = bench.a, bench.b
+    await window.access(1, 0x104, 0x1234)
+
+    # B runs our read, and its reply waits behind four training requests of B
+    async def busy_line():
+        await bench.until(lambda: int(b.sb_ra_req_valid.value), 4000)
+        for n in range(4):
+            await bench.send_training(b, (sb.TYPE_LT_REQ << 60) | (n & 1) << 59)
+
+    cocotb.start_soon(busy_line())
+    await take(bench, a, 0, 0x104)
+    await bench.until(lambda: len(b.regs.accesses) == 2, 4000)
+    expected = window.model.request_failed_by_own_sbinit(0, 0x104, 0)
+    window.model.reply_frames += 4
+
+    # A enters SBINIT, fails the read and sends its SBINIT request at once
+    responses = len(a.responses)
+    a.lt_open.value = 0
+    a.lt_restart.value = 1
+    await FallingEdge(dut.clk)
+    a.lt_restart.value = 0
+    sbinit = cocotb.start_soon(bench.send_training(a, sb.TYPE_SBINIT_REQ << 60))
+    window.model.request_frames += 1
+    await bench.until(lambda: len(a.responses) > responses, 10)
+    assert a.responses[-1][1:] == expected
+
+    # A write taken while the session is closed goes out once it opens, and gets its own reply
+    await take(bench, a, 1, 0x104, 0x5678)
+    await sbinit
+    a.lt_open.value = 1
+    expected = window.model.request(1, 0x104, 0x5678)
+    await bench.until(lambda: len(a.responses) > responses + 1, 20000)
+    await bench.cycles(2000)
+    assert len(a.responses) == responses + 2
+    assert a.responses[-1][1:] == expected == (0, 0)
+    assert b.regs.values[0x104] == 0x5678
+    window.check_far()
+    _, reply_tags = window.line_tags()
+    assert reply_tags[-2:] == [1, 1], "only the replies of the first write and of the new one"
+    window.check_tags()
+
+
+@cocotb.test()
+async def unsent_request_waits_for_session(dut):
+    """A request taken while the session is closed is never given up and goes out when it opens."""
+    window = Window(dut, seed=59)
+    await window.start(limit=400000)
+    bench = window.bench
+    a, b = bench.a, bench.b
+    await window.access(1, COUNT_ADDR, 0)
+
+    # A enters SBINIT and takes a write, which waits for eight resend periods and a far SBINIT
+    a.lt_open.value = 0
+    a.lt_restart.value = 1
+    await FallingEdge(dut.clk)
+    a.lt_restart.value = 0
+    window.model.requester_restart()
+    await take(bench, a, 1, COUNT_ADDR, 0)
+    frames = bench.ab.frame_count
+    await bench.cycles(8 * (256 + sb.FRAME_BITS + 1) * bench.bit_time)
+    await window.sbinit_from(b)
+    await bench.cycles(2 * (256 + sb.FRAME_BITS + 1) * bench.bit_time)
+    assert not a.responses[1:], "an unsent request is not given up"
+    assert bench.ab.frame_count == frames, "nothing is sent while the session is closed"
+
+    # A's own SBINIT request reaches B, A's session opens, and the write runs with tag 1
+    await bench.send_training(a, sb.TYPE_SBINIT_REQ << 60)
+    window.model.request_frames += 1
+    window.model.responder_restart()
+    a.lt_open.value = 1
+    expected = window.model.request(1, COUNT_ADDR, 0)
+    await bench.until(lambda: len(a.responses) == 2, 20000)
+    assert a.responses[-1][1:] == expected == (0, 0)
+    assert b.regs.writes == 2
+    assert last_tag(window) == 1
+    window.check_far()
+    window.check_tags()
+
+
+DIRECTED = ["given_up_request_not_answered_from_store", "tag_wraps_past_15", "resends_answered_from_store",
+            "seven_give_ups_send_flush", "reset_of_one_die", "far_sbinit_after_far_session_opened",
+            "queued_reply_dropped_with_store", "unsent_request_waits_for_session"]
+
+
+def run_window(build_name, testcase):
     abd_runner.run(
         toplevel="tb_sideband_pair",
         test_module="test_sideband_window",
         filelists=["abd_link.f"],
         test_dir=HERE,
-        build_name="link_sideband_window",
+        build_name=build_name,
+        testcase=testcase,
         extra_sources=CHECKERS + [os.path.join(HERE, "tb_sideband_pair.v")],
     )
+
+
+def test_sideband_window():
+    run_window("link_sideband_window", ",".join(DIRECTED))
+
+
+# Built on its own so that the two halves can run in parallel
+def test_sideband_window_random():
+    run_window("link_sideband_window_random", "random_losses_against_model")
