@@ -58,18 +58,36 @@ Starvation is not a concern, because each source has at most one message
 outstanding and the ltsm sends a training request only when the previous one
 has been answered.
 
-The register requester holds one request with its tag, a sent flag, a 9-bit
-resend timer counted in bit times and a 3-bit send count. A response is
-matched only after the request has been sent at least once, which keeps a late
-reply to an earlier request (from before an SBINIT) from completing a new one
-whose tag happens to match. The responder holds the stored tag and reply, a
-pending flag while the local registers unit is working, and the
-``sb_ra_req_*`` output registers. The register window needs about 180 flops.
+The register requester holds one request, its 4-bit tag, a 9-bit resend
+timer counted in bit times, a 3-bit send count, a sent flag, a flush flag and
+the 3-bit give-up count. The send count doubles as the marker of a request
+that has not gone out yet. While it is zero, the message mux puts the stored
+tag plus one on the line and the flush flag follows the give-up count, and
+both are registered when the arbiter takes the first frame. That way a request
+that waits for the session holds neither a tag nor a flush choice, and an
+SBINIT in the meantime simply sends it as the first request of the new
+session. The timer only runs while the request has been sent, is not queued
+for a resend and is not on the line, so it measures 256 bit times from the
+end of every frame. A reply is matched only after the first frame has ended,
+which keeps a late reply from an earlier session from completing a new
+request whose tag happens to match.
 
-The session restart is the OR of the ltsm's ``lt_restart`` (we entered SBINIT)
-and a received SBINIT request. It clears the responder store and the
-requester tag, and it ends a sent request with an error, because we cannot
-know whether it ran.
+The responder holds the stored tag and reply, a pending flag while the local
+registers unit is working, a queued flag for the reply and the
+``sb_ra_req_*`` output registers. A flush writes its own tag with a zero reply
+into the same registers, clears the store valid flag and queues the reply.
+An access that is still pending then finishes into nothing, because its
+result is written only while the store is valid. The register window needs
+about 190 flops.
+
+The restart has two sources with different effects. ``lt_restart`` (we
+entered SBINIT) empties the store, drops a queued reply, ends a sent request
+with an error and restarts the tag and the give-up count. A received SBINIT
+request does the same to the store and the request, but it keeps the tag and
+adds the failed request to the give-up count. Restarting the tag there would
+be unsafe. The far die can still have one SBINIT request on the line after it
+has left SBINIT and run one of our requests, and a restarted tag would then
+meet that request's tag in the far store.
 
 Training state machine
 ----------------------
@@ -152,9 +170,21 @@ Timing and size
 Every path is short. The longest runs from the received message register
 through a 4-bit type compare and a tag compare to ``state_next``, then to the
 ``enter`` compare and the enables of the ltsm flops, about ten gate levels.
-The map module's popcounts are registered on both sides. A generic Yosys
-synthesis (``synth -flatten`` of ``abd_link``) gives 645 flops and about 3,000
-cells, and the unit has no RAM. It has not been through the ASAP7 flow yet.
+The map module's popcounts are registered on both sides. The register window
+adds a 4-bit increment in front of the transmit mux and 4-bit tag compares
+behind the receive register, which are short next to that path. The unit has
+no RAM.
+
+==============================================  ============================
+``make -C syn synth-unit UNIT=abd_link``        ASAP7, slow corner, 3.0 ns
+==============================================  ============================
+cells                                           4,151
+flops                                           653
+worst setup slack                               +1,510 ps, from
+                                                ``dk_lane_failed[1]`` to the
+                                                ltsm request valid flop,
+                                                depth 12
+==============================================  ============================
 
 Verification
 ------------
@@ -165,9 +195,25 @@ status outputs follow the state, that ``ls_link_init``, ``ls_flush`` and the
 events are single pulses at the right moments, that maps hold while the lanes
 use them and have the right width in ACTIVE, that one frame is on the line at
 a time and the line idles high, that every register request gets exactly one
-response within its bound, and that only one local access is open. A planted
-fault (``ls_link_init`` held for two cycles) was caught by
+response within its bound while the session is open, and that only one local
+access is open. For the register tag they check that a new request takes the
+next tag and a resend repeats it (``a_tag_step``, ``a_tag_repeat``), that a
+request other than a flush is at most 7 tags past the last matching reply or
+our own SBINIT (``a_tag_window``), that a flush goes out exactly when
+the give-up count is 7, and that a flush empties the store and runs no
+access. A planted fault (``ls_link_init`` held for two cycles) was caught by
 ``a_init_on_entry`` in ``train_clean``.
+
+The SymbiYosys proof in ``formal/sideband`` (``make -C formal sideband``,
+k-induction of depth 6) puts the sideband against a far requester model that
+sends copies of its current or last request, flushes included, with the frame
+layer replaced by free inputs. It proves that no register request runs twice
+on our responder outside the stated SBINIT limit, and for our own requester
+the same tag rules as the checkers (one step per new request, resends repeat
+the tag, a request that is not a flush at most 7 tags past the last matching
+reply or our own SBINIT). A copy of
+the RTL that restarts the register tag on a received SBINIT request fails the
+proof in its base case.
 
 All tests run with the checkers bound and ``--assert``.
 
@@ -186,6 +232,27 @@ Test (``dv/unit/link``)                          What it shows
 ``resend_after_restart_not_run_again``           a resend reaching a die after its own SBINIT is
                                                  dropped, the requester ends in error, the write ran
                                                  once
+``test_sideband_window:``                        every send of a write lost, then a write to the same
+``given_up_request_not_answered_from_store``     register takes effect; every send of a read lost,
+                                                 then reads of another and the same register run
+``tag_wraps_past_15``                            40 requests with lost frames, tags 1 to 15 then 0,
+                                                 resends repeat the tag
+``resends_answered_from_store``                  four replies lost, the write runs once and the fifth
+                                                 copy is answered from the store
+``seven_give_ups_send_flush``                    seven give-ups bring a flush that reopens the window,
+                                                 a lost flush and a far SBINIT leave the count at 7,
+                                                 our own SBINIT clears it
+``reset_of_one_die``                             reset of the requester after 17 requests and after
+                                                 seven give-ups, reset of the responder mid-count
+                                                 and after seven give-ups
+``random_losses_against_model``                  60 random accesses with 30 or 90 percent frame loss
+                                                 and random SBINITs of either die
+``far_sbinit_after_far_session_opened``          a far SBINIT request arriving after the far die ran
+                                                 our write fails it, keeps the tag and counts
+``queued_reply_dropped_with_store``              a reply queued behind training frames is dropped when
+                                                 our SBINIT request empties the store
+``unsent_request_waits_for_session``             a request taken in SBINIT waits eight resend periods
+                                                 and a far SBINIT unsent, then runs with tag 1
 ``test_link: train_clean``                       training to ACTIVE on 16 lanes, state sequence
 ``train_with_failed_lanes_and_reversal``         one dead and two noisy lanes, reversal found
 ``train_three_failed_lanes_gives_8``             three bad lanes give 8 lanes in that direction only
@@ -211,6 +278,12 @@ Test (``dv/unit/link``)                          What it shows
 ``random_events_through_lane_units``             eight resets, retrain requests and lane deaths at
                                                  random times
 ===============================================  ====================================================
+
+In ``test_sideband_window`` the expected responses, far accesses and request
+tags come from ``sb_window_model.py``, a message-level model of the register
+window written from the specification, which also checks on its own that no
+request is answered from the store of another. Every test there runs at bit
+time 2 to keep the resend periods short.
 
 In ``test_sideband`` and ``test_link`` a Python lane model stands in for the
 lane units with the rules of the lanes specification as far as the ltsm sees

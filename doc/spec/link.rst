@@ -7,8 +7,9 @@ status machine (ltsm), which drives the lane units and tells the flit layer
 when flits may flow, and the sideband channel, which carries the training
 handshakes, the remote register window and an error message. Every request on
 the sideband has a timeout and is resent, so a lost or corrupted message only
-delays things. A resent request is never run twice, because the responder
-keeps the tag and reply of the last request it ran.
+delays things. A resent request is not run twice, because the responder
+keeps the tag and reply of the last request it ran (see Register window for
+the one exception).
 
 Sideband frame
 --------------
@@ -48,8 +49,10 @@ a resend.
 Messages
 --------
 
-Bits 63:60 of every message hold its type and bit 59 its tag. Fields not
-listed are zero when sent and ignored when received.
+Bits 63:60 of every message hold its type. Training requests and replies
+carry a one-bit tag in bit 59 with bits 58:56 zero, and register requests and
+replies carry a 4-bit tag in bits 59:56. Fields not listed are zero when sent
+and ignored when received.
 
 ======  ================  ===================================================
 Type    Name              Fields
@@ -64,9 +67,10 @@ Type    Name              Fields
 0x6     map reply         tag
 0x7     aligned request   tag; the sender's receiver is aligned
 0x8     aligned reply     tag; both receivers are aligned
-0x9     register request  tag; bit 48 write, bits 43:32 register address,
-                          bits 31:0 write data
-0xA     register reply    tag; bit 48 error, bits 31:0 read data
+0x9     register request  4-bit tag; bit 49 flush, bit 48 write, bits 43:32
+                          register address, bits 31:0 write data (bits 48:0
+                          are zero in a flush)
+0xA     register reply    4-bit tag; bit 48 error, bits 31:0 read data
 0xB     error             bits 55:48 code (0x01 training failed), no tag,
                           no reply
 ======  ================  ===================================================
@@ -76,14 +80,18 @@ Requests, tags and stored replies
 
 The sideband carries two independent request channels in each direction, the
 training channel of the ltsm and the register window. Each has at most one
-request outstanding at a time, its own one-bit tag and, on the responding
-die, its own store of the last tag and reply.
+request outstanding at a time, its own tag and, on the responding die, its
+own store of the last tag and reply.
 
-A requester toggles its tag for every new request and sends the request. If
-no reply with the same type pair and tag has arrived 256 bit times after the
-frame ended, it sends the request again with the same tag. A training request
-is sent at most 8 times and the register window at most 5 times. A reply that
-does not match the outstanding request is ignored.
+A requester gives every new request a new tag. The training channel toggles
+its one-bit tag. The register window adds one to its 4-bit tag, modulo 16,
+when a request is sent for the first time, so the first register request
+after a tag restart carries tag 1. If no reply with the same type pair and tag
+has arrived 256 bit times after the frame ended, the request is sent again
+with the same tag. A training request is sent at most 8 times and a register
+request at most 5 times. A reply matches only the outstanding request, and for
+the register window only once the first frame of that request has been sent.
+Any other reply is ignored.
 
 A responder runs a request whose tag differs from its stored tag, or any
 request while its store is empty, and then stores the tag with the reply. A
@@ -93,11 +101,12 @@ DESKEW) is not answered until the reply is ready.
 
 The SBINIT request carries no tag and can be repeated without harm. A die
 restarts both of its tags and empties both of its stores whenever it enters
-SBINIT. It also empties both stores, and restarts its register tag, whenever
-it receives an SBINIT request. The first request that either die sends after
-an SBINIT is therefore always run. This matters after a reset of
-one die, whose tag restarts from zero while the other die still holds the last
-tag it saw.
+SBINIT. It also empties both stores whenever it receives an SBINIT request,
+but it keeps its tags then. When the register store is emptied, a register
+reply that has not started on the line is dropped as well. The first request
+that a die sends after it enters SBINIT is therefore always run. This matters
+after a reset of one die, whose tag restarts from zero while the other die
+still holds the last tag it saw.
 
 At most one frame is on the line at a time. When the line is free the next
 frame is taken in this order: training reply, training request, register
@@ -111,9 +120,26 @@ The registers unit offers a request on ``rg_rw_req_*``. It is taken when
 outstanding, also in the cycle where the previous response is given and in
 the first cycle after reset. The request is sent only while the sideband
 session is open, that is from the end of SBINIT until the die next enters
-SBINIT, and it waits otherwise. Its resend timer runs in either case. Every
-accepted request is answered exactly once on ``sb_rw_rsp_valid`` with
-``sb_rw_rsp_rdata`` and ``sb_rw_rsp_err``.
+SBINIT. Until then it waits, for as long as the session stays closed. The
+resend timer starts when the first frame has been sent, so a request is never
+given up before it has been sent 5 times. Every accepted request is answered
+exactly once on ``sb_rw_rsp_valid`` with ``sb_rw_rsp_rdata`` and
+``sb_rw_rsp_err``.
+
+The requester counts give-ups in a row, up to 7. A request counts when it
+ends after 5 sends without a matching reply, and also when it had been sent
+and is then failed by a received SBINIT request. A matching reply clears the
+count, and so do reset and entering SBINIT. Receiving an SBINIT request does
+not clear it, because the far die may already have run one of our requests
+after its own SBINIT.
+
+While the count is 7, a request is not sent. A flush goes out in its place
+instead, as a register request with bit 49 set, the next tag and the normal
+resends. The accepted request is answered with an error when the flush is
+answered or given up. A flush reply clears the count, so the next request
+goes out normally. A flush that is given up leaves the count at 7, and the
+next request is replaced by a flush again. Whether a request goes out as a
+flush is decided when it is first sent.
 
 ================================================  ==========================
 Case                                              Response
@@ -121,28 +147,50 @@ Case                                              Response
 far die ran the access                            its read data and error
                                                   flag (write data reads 0)
 no matching reply after 5 sends                   ``err`` = 1, data 0, about
-                                                  1,650 bit times after
-                                                  acceptance
+                                                  1,650 bit times after the
+                                                  first send
+count at 7, flush sent in place of the request    ``err`` = 1, data 0, on the
+                                                  flush reply or after 5
+                                                  sends of the flush
 this die enters SBINIT, or receives an SBINIT     ``err`` = 1, data 0, at
 request, after the request was first sent         once
 the same, before the request was first sent       none yet; the request
-                                                  waits for the next session
+                                                  waits for the session
 ================================================  ==========================
 
 An error response after the request was sent means that the outcome is
 unknown. The write may or may not have taken place on the far die.
+
+These rules keep a request from being answered with the stored reply of
+another one. The far store holds the tag of the last request that the far die
+ran, or it is empty. Every request that we sent after that one has been
+counted, unless our own SBINIT emptied the far store in between. So a request
+that is not a flush is 1 to 8 tags past the stored tag, and a flush is never
+answered from the store. For example, with the far store on tag 14 and seven
+requests lost with tags 15 and 0 to 5, the next request goes out as a flush
+with tag 6, and the request after it finds the far store empty.
 
 On the far die, a register request that is run gives a one-cycle
 ``sb_ra_req_valid`` with ``sb_ra_req_write``, ``sb_ra_req_addr`` and
 ``sb_ra_req_wdata``. The registers unit must answer it exactly once on
 ``rg_ra_rsp_valid`` one or more cycles later, and the reply is sent back and
 stored. Only one local access is open at a time. A new request that arrives
-while one is open is dropped and recovered by its resend. When the store is
-emptied by SBINIT while a local access is open, the access still completes and
-its reply is discarded. The responder serves requests only while its own
-session is open and drops them otherwise. A resend that was on its way when
-the die entered SBINIT can therefore never run again on the emptied store,
-and the requester learns of the restart from the SBINIT request that follows.
+while one is open is dropped and recovered by its resend. A flush is run
+whatever the store holds and even while a local access is open. It empties
+the store, drops an unsent register reply and is answered with a register
+reply that carries the flush tag, with error and data zero. Every copy of a
+flush is run. When the store is emptied by SBINIT or by a flush while a local
+access is open, the access still completes and its reply is discarded. The
+responder serves requests and flushes only while its own session is open and
+drops them otherwise.
+
+A die can leave SBINIT while one of its own SBINIT requests is still on the
+line. A resend of one of our requests that was sent before that SBINIT request
+reached us can then arrive after the far session has opened and run on the
+emptied far store, a second time if the far die had already run it. We will
+have answered the request with an error (outcome unknown) when the SBINIT
+request arrived. This is a known limit, and it matters only for registers
+with a side effect on access, such as a counter that clears on read.
 
 Training
 --------
@@ -330,6 +378,8 @@ repeated request, reply stored                     stored reply sent, request no
 repeated request, reply not ready                  no answer, the requester resends
 training request unanswered 8 times                FAILED in training, RESET in RETRAIN
 register request unanswered 5 times                ``sb_rw_rsp_err``
+seven register requests given up in a row          next request replaced by a flush, which
+                                                   reopens the window when it is answered
 far die reset alone                                SBINIT request arrives, link lost,
                                                    both dies train from SBINIT
 both dies reset together                           both train from SBINIT
@@ -414,6 +464,7 @@ RESET wait                                 16 cycles
 request resend period                      256 bit times after the frame
 training request sends                     8
 register request sends                     5
+register give-ups before a flush           7
 lane test settle, window                   128 cycles, 512 cycles
 lane error limit                           below 4 errors in the window
 alignment hold-off                         4 cycles after entry
