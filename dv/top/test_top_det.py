@@ -42,6 +42,10 @@ def test_top_remote_registers():
     run_case("tb_remote_regs", "remote_registers")
 
 
+def test_top_remote_registers_giveup():
+    run_case("tb_remote_regs_giveup", "remote_regs_giveup")
+
+
 def test_top_write_rate():
     run_case("tb_write_rate", "write_rate")
 
