@@ -246,11 +246,14 @@ Test (``dv/unit/link``)                          What it shows
                                                  seven give-ups, reset of the responder mid-count
                                                  and after seven give-ups
 ``random_losses_against_model``                  60 random accesses with 30 or 90 percent frame loss
-                                                 and random SBINITs of either die
+                                                 and random SBINITs of either die (43 error
+                                                 responses and 7 flushes with seed 56)
 ``far_sbinit_after_far_session_opened``          a far SBINIT request arriving after the far die ran
                                                  our write fails it, keeps the tag and counts
 ``queued_reply_dropped_with_store``              a reply queued behind training frames is dropped when
                                                  our SBINIT request empties the store
+``flush_drops_queued_reply``                     a flush arriving while the stored reply waits behind
+                                                 training frames replaces it with the flush reply
 ``unsent_request_waits_for_session``             a request taken in SBINIT waits eight resend periods
                                                  and a far SBINIT unsent, then runs with tag 1
 ``test_link: train_clean``                       training to ACTIVE on 16 lanes, state sequence

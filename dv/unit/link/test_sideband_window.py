@@ -323,6 +323,11 @@ async def random_losses_against_model(dut):
         addr = rng.choice([0x100, 0x104, COUNT_ADDR, BAD_ADDR])
         await window.access(rng.randint(0, 1), addr, rng.getrandbits(32))
     window.check_tags()
+    flushes = len({tag for _, tag, flush in window.model.sent if flush})
+    errors = sum(err for _, _, err in window.bench.a.responses)
+    dut._log.info("%d requests, %d error responses, %d flush tags, %d far accesses", window.model.requests,
+                  errors, flushes, len(window.far.accesses))
+    assert flushes > 0 and errors > 0
 
 
 async def take(bench, side, write, addr, wdata=0):
@@ -419,6 +424,51 @@ async def queued_reply_dropped_with_store(dut):
 
 
 @cocotb.test()
+async def flush_drops_queued_reply(dut):
+    """A flush that arrives while the stored reply waits behind training frames replaces that reply."""
+    window = Window(dut, seed=60)
+    await window.start(limit=400000)
+    rng = random.Random(60)
+    bench = window.bench
+    a, b = bench.a, bench.b
+    await give_ups(window, 6, rng)
+
+    # B's line is kept busy with training requests, so no reply to the seventh request gets out
+    flooding = True
+
+    async def flood():
+        n = 0
+        while flooding:
+            await bench.send_training(b, (sb.TYPE_LT_REQ << 60) | (n & 1) << 59)
+            n += 1
+
+    cocotb.start_soon(flood())
+    first_reply = window.model.reply_frames
+    window.model.lost_replies.update(range(first_reply, first_reply + wm.SENDS))
+    assert (await window.access(1, 0x108, 0x99)) == (0, 1)
+    seventh = last_tag(window)
+
+    # The flush reaches B while the stored reply is still queued
+    expected = window.model.request(0, 0x108, 0)
+    take_task = cocotb.start_soon(take(bench, a, 0, 0x108))
+    await bench.until(lambda: any(rw_fields(m)[1] for m in map(sb.decode, (f for _, f in bench.ab.frames))
+                                  if m is not None), 20000)
+    flush_at = bench.ab.frames[-1][0] + sb.FRAME_BITS * bench.bit_time
+    await bench.cycles(10)
+    flooding = False
+    await take_task
+    await bench.until(lambda: len(a.responses) == 8, 20000)
+    assert a.responses[-1][1:] == expected == (0, 1)
+
+    # Only the flush reply follows the flush on B's line
+    after = [sb.decode(f) for start, f in bench.ba.frames if start > flush_at]
+    replies = [rw_fields(m)[0] for m in after if m is not None and sb.msg_type(m) == sb.TYPE_RW_RSP]
+    assert replies == [(seventh + 1) % 16], replies
+    assert (await window.access(0, 0x108)) == (0x99, 0)
+    window.check_far()
+
+
+@cocotb.test()
 async def unsent_request_waits_for_session(dut):
     """A request taken while the session is closed is never given up and goes out when it opens."""
     window = Window(dut, seed=59)
@@ -457,7 +507,7 @@ async def unsent_request_waits_for_session(dut):
 
 DIRECTED = ["given_up_request_not_answered_from_store", "tag_wraps_past_15", "resends_answered_from_store",
             "seven_give_ups_send_flush", "reset_of_one_die", "far_sbinit_after_far_session_opened",
-            "queued_reply_dropped_with_store", "unsent_request_waits_for_session"]
+            "queued_reply_dropped_with_store", "flush_drops_queued_reply", "unsent_request_waits_for_session"]
 
 
 def run_window(build_name, testcase):
