@@ -344,6 +344,66 @@ budget at both lane counts. The six findings are below.
        ``nak_offsets_8``). The 8-lane restart misses 6 cycles (README known
        issues).
 
+Review of the register window tags
+----------------------------------
+
+A register request given up after five sends used to toggle the one-bit tag,
+so the far die could answer the next request from the stored reply of an older
+one. The proposed fix (a 4-bit register tag that steps on each first send, and
+at most seven give-ups in a row) was reviewed against the requirements and the
+changed rules alone, before its RTL. The reviewer worked lost requests and
+replies, late replies, crossing resends, resets and SBINIT in mid-request, tag
+wrap and the two channels sharing the line. The four findings are below. The
+cases named are in ``dv/unit/link/test_sideband_window.py::test_sideband_window``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The far die leaves SBINIT while its last SBINIT request is still on the
+       line and runs a new request of ours on its emptied store. That SBINIT
+       request then reaches us, fails the request and restarts our tag, so our
+       next request carries the tag the far die has just stored and is answered
+       with the wrong reply.
+     - serious
+     - Receiving an SBINIT request keeps the register tag, and the request it
+       fails counts as a give-up. Not adopted: an SBINIT tag that would stop a
+       resend sent before the SBINIT from running a second time on the emptied
+       store. That limit is stated in the link specification and listed in the
+       README.
+     - ``far_sbinit_after_far_session_opened``, and ``make formal``
+       (sideband proof, which fails on a copy with the old tag restart).
+   * - S2
+     - Seven give-ups in a row during a burst of sideband errors would close
+       the register window until a reset, because nothing else makes a die
+       enter SBINIT while training is idle.
+     - serious
+     - While seven give-ups stand, the next request is replaced by a flush,
+       which the far die always runs. It empties the far store and its reply
+       clears the count.
+     - ``seven_give_ups_send_flush``,
+       ``dv/top/test_top_det.py::test_top_remote_registers_giveup``.
+   * - S3
+     - A reply waiting behind a training frame when the far store is emptied
+       is sent later and can match our next request.
+     - serious
+     - Emptying a store drops its unsent reply, and a request matches replies
+       only from its first send on.
+     - ``queued_reply_dropped_with_store``, ``flush_drops_queued_reply``.
+   * - S4
+     - The rules did not say whether a request accepted while the session is
+       closed is given up, or whether it counts toward the seven.
+     - minor
+     - The resend timer starts at the first send. An unsent request waits for
+       the session and is never given up.
+     - ``unsent_request_waits_for_session``.
+
 The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
 rules of the architecture once its open points were settled, and the four RTL

@@ -38,7 +38,7 @@ tags       ``abd_axi_slave_tags``, 4 tags,  k-induction,  smtbmc yices        3.
            2-bit IDs                        depth 3
 det        ``abd_det_release`` with         BMC, 12       smtbmc yices        3.7 min     pass
            4-entry RAM                      cycles
-sideband   ``abd_sideband`` responder       k-induction,  smtbmc yices        15 s        pass
+sideband   ``abd_sideband``                 k-induction,  smtbmc yices        15 s        pass
                                             depth 6
 =========  ===============================  ============  ==================  ==========  ========
 
@@ -130,24 +130,31 @@ message bits other than the number are zero. The RAM is reduced to 4 entries
 after arrival is released within the bound, a later one is only shown not to
 leave early. The cover task reaches the fourth release.
 
-Sideband responder
-~~~~~~~~~~~~~~~~~~
+Sideband register window
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The frame layer is replaced by stand-ins whose outputs the solver chooses, so
 any message can arrive in any cycle (never two cycles running) and a frame is
 sent and finished at will, one at a time. The far requester is a model: it
-sends copies of its current request or of the last one received, toggles the
-tag for each new request, and restarts its tag at 0 with a new request when
-it enters SBINIT or handles our SBINIT request. The line keeps order. An
-SBINIT request of the far die comes after every copy it sent before, and it
-sends no register request until one of its SBINIT requests has arrived. After
-this die enters SBINIT, its session reopens only once the far die has handled
-our SBINIT request, and no earlier copy arrives while the session is open.
+sends copies of its current request or of the last one received, and a new
+request, which may be a flush, takes the next 4-bit tag. When it enters
+SBINIT its tag restarts and its first request carries tag 1. When it handles
+our SBINIT request it keeps its tag and moves on to a new request if the
+current one was sent. The line keeps order. An SBINIT request of the far die
+comes after every copy it sent before, and it sends no register request until
+one of its SBINIT requests has arrived. After this die enters SBINIT, its
+session reopens only once the far die has handled our SBINIT request, and no
+earlier copy arrives while the session is open.
 
-Property: a request that has run never runs again. The induction also checks
-why: the request that ran last is in the store with its tag, or its copies
-can no longer arrive in an open session. The cover task reaches a run after
-an earlier run and a restart.
+Properties: a request that has run never runs again, and a flush is never
+answered from the store. The induction also checks why: the request that ran
+last is in the store with its tag, or its copies can no longer arrive in an
+open session. Our own requester runs against any received message, and the
+harness checks that its tag steps by one for each new request, that resends
+repeat it, and that a request other than a flush is never more than 7 tags
+past the last matching reply or our own SBINIT. A copy of the RTL that
+restarts the tag on a received SBINIT request fails the proof. The cover task
+reaches a run after an earlier run and a restart.
 
 Assertions in simulation
 ------------------------

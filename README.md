@@ -213,10 +213,14 @@ weakness found by reasoning, with its reason.
   replay, which L = 96 does not cover, and a few messages are released late
   and flagged (`test_top_det_load_clustered`). The 100 ppm load test sends
   3,000 messages each way, not 10,000.
-- A sideband request given up after five lost sends toggles the one-bit tag
-  back for the next request, which the far side then answers from its stored
-  reply without running it. Found by reasoning, no test yet. The fix needs a
-  wider tag in the sideband message.
+- A register request resent just before the far die enters SBINIT can reach
+  it after its session reopens and run a second time on its emptied store.
+  The requester has already answered it with an error (outcome unknown), so
+  this matters only for registers with a side effect on access. Stated in the
+  link specification, no fix.
+- The training channel of the ltsm still sends a training reply that was
+  waiting for the line when its store was emptied. The register window drops
+  such a reply; the training channel was not changed.
 - A far side that breaks the descriptor-then-data order of the response
   stream can deadlock the slave side against its 16-entry expect queue; the
   follow count is not checked there.
