@@ -36,3 +36,36 @@ def run_top(test_module, testcase=None, seed=1):
         fcntl.flock(handle, fcntl.LOCK_EX)
         abd_runner.run(test_module="tb_build", **common)
     abd_runner.run(test_module=test_module, testcase=testcase, **common)
+
+
+def run_top_case(test_module, testcase, seed=1):
+    """Run one test of a module on the shared build, with its own results and coverage files.
+
+    pytest-xdist may run several tests of one module at once, so each needs a
+    results file of its own.
+    """
+    from cocotb_tools.runner import get_runner
+
+    checkers = checker_sources()
+    build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
+    lock = abd_runner.ROOT / "build" / f"{build_name}.lock"
+    lock.parent.mkdir(exist_ok=True)
+    with open(lock, "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        abd_runner.run(test_module="tb_build", toplevel="abd_tb_top", filelists=["abd.f"],
+                       test_dir=str(TOP_DIR), build_name=build_name,
+                       extra_sources=[TOP_DIR / "abd_tb_top.sv", *checkers],
+                       timescale=TIMESCALE, seed=seed)
+    build_dir = abd_runner.ROOT / "build" / build_name
+    get_runner("verilator").test(
+        hdl_toplevel="abd_tb_top",
+        hdl_toplevel_lang="verilog",
+        test_module=test_module,
+        test_dir=str(TOP_DIR),
+        build_dir=build_dir,
+        seed=seed,
+        testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                  *abd_runner.coverage_plusargs(build_name, test_module, testcase)],
+        results_xml=str(build_dir / f"results_{test_module}_{testcase}.xml"),
+    )
