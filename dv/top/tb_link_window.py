@@ -8,7 +8,7 @@ from abd_tb_det import CTRL_RETRAIN, LS_RETRAIN, R_CTRL, read_stats, stat_delta,
 from abd_tb_env import R_STATUS, SIDES, RandomTraffic, TbEnv, backpressure, watchdog
 from abd_tb_flit import FlitMonitor
 from abd_tb_model import other
-from abd_tb_slots import REPLAY_WINDOW, SlotDecoder, run_map, flit_content
+from abd_tb_slots import SlotDecoder, flit_content, run_map
 
 STATUS_LINK_UP = 1 << 4
 STATUS_TX_WIDTH8 = 1 << 6
@@ -32,6 +32,7 @@ class WindowWatch(SlotDecoder):
         self.kind = None
         self.on_window = None
         self.new_link = False
+        self.new_links = 0
         self.windows = []
 
     def expect_new_link(self):
@@ -43,6 +44,7 @@ class WindowWatch(SlotDecoder):
         fields = run_map(header)
         if fields["kind"] == 1 and self.new_link and fields["seq"] == 0 and self.expected_seq:
             self.new_link = False
+            self.new_links += 1
             self.restart()
         flits = self.flits
         super().flit(beat0, beat1, cycle)
@@ -414,6 +416,10 @@ async def link_lost(dut, seed, host, kind, reset_sender):
         await window.traffic(side, 80)
     await window.finish()
 
+    # The slot streams of the new link were parsed from their first flit
+    for side in SIDES:
+        if window.watch[side].new_links != 1:
+            window.problems.append(f"{side}: {window.watch[side].new_links} new links seen in the flit stream")
     if host != reset_side:
         window.expect_marker(item, SLVERR)
     if kind == "write":
