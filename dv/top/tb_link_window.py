@@ -449,3 +449,80 @@ async def write_reset_writer(dut):
 async def write_reset_receiver(dut):
     """a resets while b holds the W data of its AW: b's write ends SLVERR."""
     await link_lost(dut, 654, "b", "write", reset_sender=False)
+
+
+# Link lost without a reset: a second lane dies during the repair, so the retrain times out
+
+def link_loss_flush(env):
+    """Everything outstanding at either host may now end SLVERR, and its writes may or may not land."""
+    model = env.model
+    for side in SIDES:
+        for write in (False, True):
+            for queue in model.outstanding[(side, write)].values():
+                for item in queue:
+                    item.flushed = True
+                    item.allowed = set(item.allowed) | {SLVERR}
+                    if write and item.remote:
+                        for address in item.touched():
+                            model.unknown[other(side)].add(address & model.mask)
+        for queue in model.far_queues[side].values():
+            for item in queue:
+                item.flushed = True
+
+
+async def retrain_timeout(dut, seed, host):
+    window = Window(dut, seed, host)
+    env = window.env
+    await window.start()
+    lanes = {"read": (5, 9), "write": (6, 10)}
+    losses = []
+
+    def act(kind):
+        first, second = lanes[kind]
+
+        def action(sender):
+            window.link["unsettled"] = True
+            link_loss_flush(env)
+            env.channel[sender].fail_lane(first, "stuck0")
+            losses.append(cocotb.start_soon(second_failure(sender, second)))
+        return action
+
+    async def second_failure(sender, lane):
+        receiver = other(sender)
+        await window.wait_state(receiver, lambda s: s & 0xF == LS_RETRAIN, 8000, "RETRAIN")
+        env.channel[sender].fail_lane(lane, "stuck0")
+        await window.wait_state(receiver, lambda s: not s & STATUS_LINK_UP, 20000, "link down")
+        for watch in window.watch.values():
+            watch.expect_new_link()
+
+    items = []
+    for kind in ("read", "write"):
+        items.append(await window.open_window(kind, act(kind)))
+        for loss in losses:
+            await loss
+        losses.clear()
+        await env.wait_link_up()
+        await env.wait_cycles(500)
+        window.link["unsettled"] = False
+        await env.wait_cycles(1500)
+
+    await window.finish()
+    for item in items:
+        window.expect_marker(item, SLVERR)
+    window.expect_untouched(items[1], window.far)
+    for side in SIDES:
+        if window.watch[side].new_links != 2:
+            window.problems.append(f"{side}: {window.watch[side].new_links} new links seen in the flit stream")
+        if window.delta[side]["train_fail"]:
+            window.problems.append(f"{side}: {window.delta[side]['train_fail']} training failures")
+    window.done()
+
+
+@cocotb.test()
+async def retrain_timeout_host_a(dut):
+    await retrain_timeout(dut, 661, "a")
+
+
+@cocotb.test()
+async def retrain_timeout_host_b(dut):
+    await retrain_timeout(dut, 662, "b")

@@ -12,6 +12,7 @@ def test_top_window_link_kept(case):
 
 
 @pytest.mark.parametrize("case", ["read_reset_responder", "read_reset_requester", "write_reset_writer",
-                                  "write_reset_receiver"])
+                                  "write_reset_receiver", "retrain_timeout_host_a",
+                                  "retrain_timeout_host_b"])
 def test_top_window_link_lost(case):
     run_top_case("tb_link_window", case)
