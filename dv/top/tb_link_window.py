@@ -31,21 +31,30 @@ class WindowWatch(SlotDecoder):
         super().__init__()
         self.kind = None
         self.on_window = None
+        self.monitor = None
         self.new_link = False
         self.new_links = 0
         self.windows = []
 
     def expect_new_link(self):
-        """The next flit numbered 0 opens a new link, and every stream starts again there."""
+        """The next flit numbered 0 opens a new link, and every stream starts again there.
+
+        Call it only once both dies have lost the old link, because flit 0 may
+        also follow flit 255 on the old one.
+        """
         self.new_link = True
+        if self.monitor is not None:
+            self.monitor.eager = True
 
     def flit(self, beat0, beat1, cycle=0):
         header, _ = flit_content(beat0, beat1)
         fields = run_map(header)
-        if fields["kind"] == 1 and self.new_link and fields["seq"] == 0 and self.expected_seq:
+        if fields["kind"] == 1 and self.new_link and fields["seq"] == 0:
             self.new_link = False
             self.new_links += 1
             self.restart()
+            if self.monitor is not None:
+                self.monitor.eager = False
         flits = self.flits
         super().flit(beat0, beat1, cycle)
         if self.flits == flits or self.kind is None:
@@ -62,6 +71,23 @@ class WindowWatch(SlotDecoder):
         if self.burst_left is not None:
             owed += self.burst_left[0]
         return owed
+
+
+class EagerMonitor(FlitMonitor):
+    """Flit monitor that can be told to search every lane order on every beat.
+
+    A full training with a new lane map leaves the plain monitor searching only
+    once in 256 beats, so it would miss the first flits of the new link.
+    """
+
+    def __init__(self, name):
+        super().__init__(name)
+        self.eager = False
+
+    def _orders(self):
+        if self.eager:
+            self.misses = 0
+        return super()._orders()
 
 
 class ReadyHold:
@@ -126,8 +152,9 @@ class Window:
         self.watch = {}
         self.monitor = {}
         for side in SIDES:
-            monitor = FlitMonitor(env.channel[side].name)
+            monitor = EagerMonitor(env.channel[side].name)
             monitor.slots = self.watch[side] = WindowWatch()
+            self.watch[side].monitor = monitor
             env.channel[side].monitor = self.monitor[side] = monitor
             env.gaps[side] = ReadyHold(env.gaps[side])
         self.reads = record_reads(env)
@@ -396,17 +423,19 @@ async def link_lost(dut, seed, host, kind, reset_sender):
 
     def action(sender):
         window.link["unsettled"] = True
-        for watch in window.watch.values():
-            watch.expect_new_link()
         env.gaps[sender].held = True
         resets.append(cocotb.start_soon(env.reset_die(reset_side, cycles=24)))
 
     item = await window.open_window(kind, action)
     await resets[0]
+    survivor = other(reset_side)
     if not reset_sender:
         # The sender keeps its next flit back until it has lost the link itself
         await window.wait_state(sender, lambda s: not s & STATUS_LINK_UP, 20000, "link down")
     env.gaps[sender].held = False
+    await window.wait_state(survivor, lambda s: not s & STATUS_LINK_UP, 20000, "link down")
+    for watch in window.watch.values():
+        watch.expect_new_link()
     await env.wait_link_up()
     await env.wait_cycles(500)
     window.link["unsettled"] = False
