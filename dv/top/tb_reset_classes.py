@@ -173,8 +173,11 @@ class Classes:
         self.sched_queue.append((index, target))
 
     def expected_fire(self, arm_cycle, target):
-        """Cycle of the pulse: the transfer arms in the next cycle, and the timer fires two cycles
-        after the first cycle from the one after the arm whose time has reached the target."""
+        """Cycle of the pulse for a transfer in ``arm_cycle``, from the time seen in every cycle.
+
+        The transfer arms in the next cycle, and the timer fires two cycles after
+        the first cycle from the one after the arm whose time has reached the target.
+        """
         k = arm_cycle + 2
         while k in self.times:
             if self.times[k] >= target:
@@ -211,7 +214,6 @@ async def reset_all_classes(dut, side, seed):
         for s in SIDES:
             now = dies[s].time.get()
             dies[s].schedule(index, now + rng.randint(200, 9000) * 3 * FRACTION)
-    await env.wait_cycles(20)
     await env.wait_cycles(1000)
 
     for generator in generators:
