@@ -9,6 +9,7 @@ from abd_tb_axi import INCR, Burst, Sig, fill_write
 from abd_tb_det import CTRL_TIME_MASTER, R_CTRL, R_EVT_STATUS, quiet_none, wait_locked, write_reg
 from abd_tb_env import ID_VALUE, R_ID, SIDES, RandomTraffic, TbEnv, backpressure, watchdog
 from abd_tb_model import other
+from tb_link_window import unsettled_requests
 
 STREAMS = 4
 STREAM_BITS = 512
@@ -194,6 +195,7 @@ async def reset_all_classes(dut, side, seed):
     flows = {(s, c): Sequence(f"{s} to {other(s)} {'stream ' + str(c) if c != 'det' else 'det'}")
              for s in SIDES for c in list(range(STREAMS)) + ["det"]}
     dies = {s: Classes(env, s, seed * 5 + i, flows) for i, s in enumerate(SIDES)}
+    link = unsettled_requests(env)
     for die in dies.values():
         cocotb.start_soon(die.run())
     await env.start()
@@ -224,6 +226,7 @@ async def reset_all_classes(dut, side, seed):
     for flow in flows.values():
         flow.lossy_from = flow.head
     reset_at = dies[side].cycle
+    link["unsettled"] = True
     await env.reset_die(side, cycles=24)
     dies[side].offer_all(1000 * FRACTION)
     released = env.hosts[side].cycle
@@ -239,6 +242,8 @@ async def reset_all_classes(dut, side, seed):
     for key, flow in flows.items():
         if key[1] != "det":
             flow.cut = len(flow.sent)
+    await env.wait_cycles(500)
+    link["unsettled"] = False
     await wait_locked(env)
     for key, flow in flows.items():
         if key[1] == "det":
