@@ -50,6 +50,7 @@
 #define ABD_R_STAT_PAYLOAD    0x228u
 #define ABD_R_STAT_MARKER_ERR 0x22Cu
 #define ABD_R_STAT_TRAIN_FAIL 0x230u
+#define ABD_R_STAT_RSP_ERR    0x234u
 #define ABD_R_STAT_CLEAR      0x2FCu
 #define ABD_R_REMOTE_ADDR     0x300u
 #define ABD_R_REMOTE_WDATA    0x304u

@@ -93,6 +93,7 @@ Offset  Name                Access  Reset       Fields
 0x228   STAT_PAYLOAD        RO      00000000    payload slots sent
 0x22C   STAT_MARKER_ERR     RO      00000000    bad alignment markers
 0x230   STAT_TRAIN_FAIL     RO      00000000    training failures
+0x234   STAT_RSP_ERR        RO      00000000    malformed R descriptors received
 0x2FC   STAT_CLEAR          WO      00000000    any write clears every counter
 0x300   REMOTE_ADDR         RW      00000000    [11:0] far-die register address
 0x304   REMOTE_WDATA        RW      00000000    [31:0] data for a remote write
@@ -186,6 +187,9 @@ STAT_PAYLOAD        payload slot of a sequenced flit handed from the packer to
                     counted once at hand-over, never for a replay
 STAT_MARKER_ERR     marker position with a bad marker on the deskew output
 STAT_TRAIN_FAIL     entry into FAILED
+STAT_RSP_ERR        R descriptor received by the AXI slave side whose follow
+                    count does not match its data (AXI slave specification,
+                    Malformed R descriptors)
 ==================  ==========================================================
 
 ``STAT_DET_SLACK`` reads the smallest slack of the deterministic class, as

@@ -70,6 +70,7 @@ module abd_regs (
     input  wire [              3:0] ev_payload_slots,
     input  wire                     ev_marker_err,
     input  wire                     ev_train_fail,
+    input  wire                     ev_rsp_err,
     // remote window to the far die
     output wire                     rg_rw_req_valid,
     input  wire                     sb_rw_req_ready,
@@ -95,7 +96,7 @@ module abd_regs (
   localparam [7:0] REMOTE_PAGE = REMOTE_BASE[11:4];
   localparam [`ABD_APB_AW-1:0] LANE_BASE = `ABD_R_LANE_ERR_BASE;
   localparam [4:0] LANE_PAGE = LANE_BASE[11:7];
-  localparam integer STATS = 12;
+  localparam integer STATS = 13;
   localparam integer IRQS = 8;
 
   // Interrupt sources
@@ -121,6 +122,7 @@ module abd_regs (
   localparam integer ST_PAYLOAD = 9;
   localparam integer ST_MARKER_ERR = 10;
   localparam integer ST_TRAIN_FAIL = 11;
+  localparam integer ST_RSP_ERR = 12;
 
   // REMOTE_CTRL bits
   localparam integer RC_GO = 0;
@@ -261,6 +263,7 @@ module abd_regs (
       `ABD_R_STAT_PAYLOAD: read_data = stat_reg[ST_PAYLOAD];
       `ABD_R_STAT_MARKER_ERR: read_data = stat_reg[ST_MARKER_ERR];
       `ABD_R_STAT_TRAIN_FAIL: read_data = stat_reg[ST_TRAIN_FAIL];
+      `ABD_R_STAT_RSP_ERR: read_data = stat_reg[ST_RSP_ERR];
       `ABD_R_STAT_CLEAR: read_data = 32'd0;
       `ABD_R_REMOTE_ADDR: read_data = {20'd0, remote_addr_reg};
       `ABD_R_REMOTE_WDATA: read_data = remote_wdata_reg;
@@ -422,6 +425,7 @@ module abd_regs (
   assign stat_add[ST_PAYLOAD]    = ev_payload_slots;
   assign stat_add[ST_MARKER_ERR] = {3'd0, ev_marker_err};
   assign stat_add[ST_TRAIN_FAIL] = {3'd0, ev_train_fail};
+  assign stat_add[ST_RSP_ERR]    = {3'd0, ev_rsp_err};
 
   genvar g;
   generate

@@ -56,6 +56,7 @@ STATS = {
     0x20C: "ev_timeout", 0x210: "ev_retrain", 0x214: "ev_repair",
     0x218: "ev_sb_err", 0x21C: "ev_det_late", 0x224: "ev_flit_sent",
     0x228: "ev_payload_slots", 0x22C: "ev_marker_err", 0x230: "ev_train_fail",
+    0x234: "ev_rsp_err",
 }
 for off in STATS:
     REGS[off] = ("STAT", 0, 0, "RO")
@@ -345,7 +346,7 @@ async def slverr_cases(dut):
             assert await bench.read(off, err=True) == 0
         else:
             await bench.write(off, bench.rng.getrandbits(32), err=True)
-    for off in (0x094, 0x234, 0x2F8, 0x310, 0x448, 0x3FC, 0xFFC, 0x001, 0x006):
+    for off in (0x094, 0x238, 0x2F8, 0x310, 0x448, 0x3FC, 0xFFC, 0x001, 0x006):
         await bench.read(off, err=True)
     # L below its minimum is refused and the shadow keeps its value
     await bench.write(0x014, 31, err=True)
