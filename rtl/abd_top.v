@@ -240,11 +240,7 @@ module abd_top (
   wire                                    pk_cr_ret_take;
   wire [                `ABD_CR_FREE_W-1:0] as_rcv_free;
   wire [                     `ABD_CR_W-1:0] as_rcv_used;
-  // Malformed R descriptors are flagged by the slave side but not yet counted
-  // by the register block, which has no event input for them
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                    as_rsp_err;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [              3*`ABD_CR_FREE_W-1:0] am_rcv_free;
   wire [                   3*`ABD_CR_W-1:0] am_rcv_used;
   wire [   `ABD_STREAMS*`ABD_CR_FREE_W-1:0] st_rcv_free;
@@ -854,6 +850,7 @@ module abd_top (
       .ev_payload_slots   (ev_payload_slots),
       .ev_marker_err      (ev_marker_err),
       .ev_train_fail      (ev_train_fail),
+      .ev_rsp_err         (as_rsp_err),
       .rg_rw_req_valid    (rg_rw_req_valid),
       .sb_rw_req_ready    (sb_rw_req_ready),
       .rg_rw_req_write    (rg_rw_req_write),
