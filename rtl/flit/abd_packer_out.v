@@ -172,6 +172,17 @@ module abd_packer_out (
     endcase
   end
 
+  // Credit units of the flit being built, one run at a time
+  reg [CW-1:0] use_sum;
+  integer u;
+  always @* begin
+    for (u = 0; u < `ABD_CC_NUM; u = u + 1) begin
+      use_sum[`ABD_CR_USE_W*u+:`ABD_CR_USE_W] = rec_use[`ABD_CR_USE_W*u+:`ABD_CR_USE_W] +
+          (rec_first ? {`ABD_CR_USE_W{1'b0}} :
+           use_reg[build_index_reg][`ABD_CR_USE_W*u+:`ABD_CR_USE_W]);
+    end
+  end
+
   // Register updates
   integer p;
   always @(posedge clk) begin
@@ -227,10 +238,10 @@ module abd_packer_out (
       if (rec_last) begin
         bound0_reg[build_index_reg] <= map_bound0;
         bound1_reg[build_index_reg] <= map_bound1;
-        types_reg[build_index_reg]  <= map_types;
-        use_reg[build_index_reg]    <= rec_use;
+        types_reg[build_index_reg] <= map_types;
         tent_flag_reg[build_index_reg] <= copy_last_payload;
       end
+      use_reg[build_index_reg] <= use_sum;
     end
     if (det_placed) begin
       slots_reg[det_target][SW*`ABD_DET_SLOT+:SW] <= det_msg;

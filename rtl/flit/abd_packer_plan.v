@@ -14,7 +14,7 @@ module abd_packer_plan (
     input  wire                                 link_init,
     input  wire                                 active,
     input  wire                                 width8,
-    // arbitration weights, registered
+    // arbitration weights, registered, which the planner uses a cycle later
     input  wire [                      7*8-1:0] quantum,
     input  wire [                        7-1:0] weighted,
     // send credits, registered copy of cr_avail, and the units handed over last cycle
@@ -81,7 +81,6 @@ module abd_packer_plan (
   reg                         ctrl_done_reg;
   reg        [       2*4-1:0] run_start_reg;
   reg        [       3*3-1:0] run_type_reg;
-  reg        [CLASSES*UW-1:0] flit_use_reg;
   reg        [           1:0] seq_reg;
   reg        [           1:0] pending_reg;
 
@@ -91,6 +90,9 @@ module abd_packer_plan (
   reg signed [           8:0] deficit_reg;
   reg        [           2:0] pointer_reg;
   reg        [ SOURCES*9-1:0] carry_reg;
+  reg        [ SOURCES*9-1:0] start_reg;
+  reg        [ SOURCES*8-1:0] quantum_now_reg;
+  reg        [   SOURCES-1:0] weighted_now_reg;
   reg        [           7:0] st_index_reg;
 
   // Credits held by flits planned and not yet handed over
@@ -185,21 +187,22 @@ module abd_packer_plan (
   wire [3:0] pos_now = open_reg ? pos_reg : 4'd0;
   wire [1:0] runs_now = open_reg ? runs_reg : 2'd0;
   wire [3:0] room_left = room_now - pos_now;
+  wire [3:0] left15 = 4'd15 - pos_now;
   wire ctrl_done_now = open_reg && ctrl_done_reg;
   wire [1:0] pending_limit = width8 ? 2'd0 : 2'd1;
 
-  // Grant start values
+  // Grant start values. start_reg holds quantum plus carry, and skip_value
+  // adds the quantum of a round that every source sat out.
   reg signed [8:0] start_value[0:SOURCES-1];
-  reg signed [9:0] second_value;
+  reg signed [8:0] skip_value[0:SOURCES-1];
   reg [SOURCES-1:0] in_debt;
   reg [SOURCES-1:0] clear_next;
   always @* begin
     for (s = 0; s < SOURCES; s = s + 1) begin
-      start_value[s] = $signed({1'b0, quantum[8*s+:8]}) + $signed(carry_reg[9*s+:9]);
-      second_value = $signed({1'b0, quantum[8*s+:8], 1'b0}) +
-          $signed({carry_reg[9*s+8], carry_reg[9*s+:9]});
+      start_value[s] = $signed(start_reg[9*s+:9]);
+      skip_value[s] = start_value[s] + $signed({1'b0, quantum_now_reg[8*s+:8]});
       in_debt[s] = (start_value[s] < 9'sd1);
-      clear_next[s] = (second_value > 10'sd0);
+      clear_next[s] = (skip_value[s] > 9'sd0);
     end
   end
 
@@ -223,9 +226,9 @@ module abd_packer_plan (
 
   // Round robin over three candidate sets: weighted sources not in debt, then
   // weighted sources in debt (a round that they all sit out), then weight 0.
-  wire [SOURCES-1:0] set_clear = eligible & weighted & ~in_debt;
-  wire [SOURCES-1:0] set_debt = eligible & weighted;
-  wire [SOURCES-1:0] set_zero = eligible & ~weighted;
+  wire [SOURCES-1:0] set_clear = eligible & weighted_now_reg & ~in_debt;
+  wire [SOURCES-1:0] set_debt = eligible & weighted_now_reg;
+  wire [SOURCES-1:0] set_zero = eligible & ~weighted_now_reg;
   // When several weighted sources have slots and every one is in debt, they
   // all sit out a round and get a quantum each. A source alone misses no
   // turn and gets nothing. Later runs of a flit skip this, because there the
@@ -294,9 +297,7 @@ module abd_packer_plan (
   wire               extending = open_reg && eligible[last_run_source_reg] &&
       (runs_now == 2'd2 || pick == last_run_source_reg);
   wire [2:0] source = continuing ? grant_source_reg : extending ? last_run_source_reg : pick;
-  wire signed [8:0] pick_start = start_value[pick] + (skip_round ? $signed(
-      {1'b0, quantum[8*pick+:8]}
-  ) : 9'sd0);
+  wire signed [8:0] pick_start = skip_round ? skip_value[pick] : start_value[pick];
   wire signed [8:0] deficit = continuing ? deficit_reg : extending ? $signed(
       carry_reg[9*last_run_source_reg+:9]
   ) : pick_start;
@@ -342,7 +343,7 @@ module abd_packer_plan (
     end
   end
 
-  wire tent_now = decide && spare14_now && (source != SRC_CTRL) && (pos_now + length == 4'd15);
+  wire tent_now = decide && spare14_now && (source != SRC_CTRL) && (length == left15);
   wire [3:0] used = length - {3'd0, tent_now};
 
   wire [1:0] aw_count = ({2'b00, aw_avail} < length) ? aw_avail : length[1:0];
@@ -363,18 +364,19 @@ module abd_packer_plan (
   wire empty_flit = open_now && !any_candidate;
   wire close = (decide && close_after) || idle_close || empty_flit;
 
-  // Credit units of this run
+  // Credit units of this run. A stream message is charged at its first slot,
+  // and with the phase one less than the message index the starts are the
+  // carries of a single add.
   reg [CLASSES*UW-1:0] use_now;
-  reg [4:0] first_start;
+  reg [1:0] phase;
   reg [4:0] starts;
   integer source_class;
   integer tent_buffer;
   always @* begin
     source_class = {29'd0, source} + 1;
     tent_buffer = {29'd0, tent_source_reg} + 1;
-    first_start = {3'b000, 2'd0 - st_index_reg[2*stream+:2]};
-    starts = ({1'b0, used} > first_start) ?
-        ((({1'b0, used} - first_start - 5'd1) >> 2) + 5'd1) : 5'd0;
+    phase = st_index_reg[2*stream+:2] - 2'd1;
+    starts = ({1'b0, used} + {3'b000, phase}) >> 2;
     use_now = {(CLASSES * UW) {1'b0}};
     consume = {(CLASSES * 5) {1'b0}};
     if (decide) begin
@@ -432,7 +434,6 @@ module abd_packer_plan (
       ctrl_done_reg       <= 1'b0;
       run_start_reg       <= 8'd0;
       run_type_reg        <= 9'd0;
-      flit_use_reg        <= {(CLASSES * UW) {1'b0}};
     end else if (decide || open_now || idle_close) begin
       open_reg      <= !close;
       room14_reg    <= room14_now;
@@ -443,9 +444,6 @@ module abd_packer_plan (
         ctrl_done_reg <= 1'b0;
         run_start_reg <= 8'd0;
         run_type_reg  <= 9'd0;
-        flit_use_reg  <= use_now;
-      end else begin
-        flit_use_reg <= flit_use_reg + use_now;
       end
       if (decide) begin
         last_run_source_reg <= source;
@@ -485,7 +483,8 @@ module abd_packer_plan (
   end
 
   // Arbitration state
-  wire signed [8:0] deficit_left = deficit - $signed({5'd0, length});
+  wire signed [8:0] length_signed = $signed({5'd0, length});
+  wire signed [8:0] deficit_left = deficit - length_signed;
   wire signed [8:0] debt_kept = (deficit_left < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left;
   integer t;
   always @(posedge clk) begin
@@ -503,7 +502,7 @@ module abd_packer_plan (
         pointer_reg <= pick;
         for (t = 0; t < SOURCES; t = t + 1) begin
           if (passed[t]) begin
-            carry_reg[9*t+:9] <= carry_reg[9*t+:9] + {1'b0, quantum[8*t+:8]};
+            carry_reg[9*t+:9] <= carry_reg[9*t+:9] + {1'b0, quantum_now_reg[8*t+:8]};
           end
         end
       end
@@ -522,15 +521,64 @@ module abd_packer_plan (
     end
   end
 
+  // Start values of the next cycle, from the quantum that applies then. The
+  // source of this run restarts from its quantum plus its debt. We add the
+  // quantum to the deficit while the length is still being decided, so that
+  // only one subtract follows the length.
+  wire signed [8:0] source_quantum = $signed({1'b0, quantum[8*source+:8]});
+  wire signed [8:0] source_base = source_quantum + deficit;
+  wire signed [8:0] source_start = (deficit_left >= 9'sd0) ? source_quantum :
+      (deficit_left < DEBT_FLOOR) ? source_quantum + DEBT_FLOOR : source_base - length_signed;
+  wire arbitrate = decide && !(tent_take && tent_source_reg >= 3'd3);
+  wire new_round = arbitrate && !continuing && !extending;
+  reg [SOURCES*9-1:0] start_next;
+  reg [8:0] start_kept;
+  reg [8:0] start_passed;
+  integer i;
+  always @* begin
+    for (i = 0; i < SOURCES; i = i + 1) begin
+      start_kept = {1'b0, quantum[8*i+:8]} + carry_reg[9*i+:9];
+      start_passed = start_kept + {1'b0, quantum_now_reg[8*i+:8]};
+      start_next[9*i+:9] = (new_round && passed[i]) ? start_passed : start_kept;
+      if (arbitrate && source == i[2:0]) begin
+        start_next[9*i+:9] = source_start;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quantum_now_reg  <= {(SOURCES * 8) {1'b0}};
+      weighted_now_reg <= {SOURCES{1'b0}};
+      start_reg        <= {(SOURCES * 9) {1'b0}};
+    end else begin
+      quantum_now_reg  <= quantum;
+      weighted_now_reg <= weighted;
+      if (flush) begin
+        for (t = 0; t < SOURCES; t = t + 1) begin
+          start_reg[9*t+:9] <= {1'b0, quantum[8*t+:8]};
+        end
+      end else begin
+        start_reg <= start_next;
+      end
+    end
+  end
+
   // Credits held, with the hand-over of last cycle, which is when cr_avail drops
   integer h;
+  reg [CLASSES*HW-1:0] held_less;
+  always @* begin
+    for (h = 0; h < CLASSES; h = h + 1) begin
+      held_less[HW*h+:HW] = held_reg[HW*h+:HW] - {2'b00, handed_use[UW*h+:UW]};
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || flush || link_init) begin
       held_reg <= {(CLASSES * HW) {1'b0}};
     end else begin
       for (h = 0; h < CLASSES; h = h + 1) begin
-        held_reg[HW*h+:HW] <= held_reg[HW*h+:HW] + {2'b00, use_now[UW*h+:UW]} -
-            {2'b00, handed_use[UW*h+:UW]};
+        held_reg[HW*h+:HW] <= held_less[HW*h+:HW] + {2'b00, use_now[UW*h+:UW]};
       end
     end
   end
@@ -577,7 +625,7 @@ module abd_packer_plan (
     rec_tent_reg      <= tent_now;
     rec_fill_reg      <= decide ? pos_next : pos_now;
     rec_runs_reg      <= decide ? runs_next : runs_now;
-    rec_use_reg       <= first ? use_now : flit_use_reg + use_now;
+    rec_use_reg       <= use_now;
     rec_run_start_reg <= run_start_reg;
     rec_run_type_reg  <= run_type_reg;
     if (first) begin
