@@ -311,37 +311,49 @@ module abd_packer_plan (
   wire open_now = !open_reg && can_open;
   wire decide = active && !link_init && (open_reg || can_open) && any_candidate;
 
-  // Run length. The deficit bounds the first run of a flit while some other
-  // source could fill what that leaves, and later runs fill.
-  wire fill_mode = open_reg;
-  wire [3:0] deficit_limit = (deficit < 9'sd1) ? 4'd1 : (deficit > 9'sd15) ? 4'd15 : deficit[3:0];
-  wire [3:0] source_avail = avail[4*source+:4];
-  wire [3:0] rest = (deficit_limit < room_left) ? room_left - deficit_limit : 4'd0;
-  reg others_fill;
-  reg others;
+  // Run length of every source as if it were the one chosen, so that the
+  // choice only selects among them. The deficit bounds the first run of a
+  // flit while some other source could fill what that leaves, and later runs
+  // fill. A control run never ends at position 14 of a flit whose slot 14 may
+  // go to a message, because its two buffers cannot take a slot back.
+  reg signed [8:0] trial_deficit;
+  reg [3:0] trial_limit;
+  reg [3:0] trial_rest;
+  reg [3:0] trial_room;
+  reg [3:0] trial_avail;
+  reg trial_fill;
+  reg [SOURCES*4-1:0] trial_length;
+  reg [SOURCES-1:0] trial_others;
+  integer x;
   always @* begin
-    others_fill = 1'b0;
-    others = 1'b0;
-    for (s = 0; s < SOURCES; s = s + 1) begin
-      if (s[2:0] != source && allowed[s]) begin
-        others = 1'b1;
-        if (avail[4*s+:4] >= rest || s[2:0] == SRC_CTRL) begin
-          others_fill = 1'b1;
+    for (x = 0; x < SOURCES; x = x + 1) begin
+      trial_deficit = (first && grant_valid_reg && grant_source_reg == x[2:0]) ? deficit_reg :
+          skip_round ? skip_value[x] : start_value[x];
+      trial_limit = (trial_deficit < 9'sd1) ? 4'd1 : (trial_deficit > 9'sd15) ? 4'd15 :
+          trial_deficit[3:0];
+      trial_rest = (trial_limit < room_left) ? room_left - trial_limit : 4'd0;
+      trial_fill = 1'b0;
+      trial_others[x] = 1'b0;
+      for (s = 0; s < SOURCES; s = s + 1) begin
+        if (s != x && allowed[s]) begin
+          trial_others[x] = 1'b1;
+          if (avail[4*s+:4] >= trial_rest || s[2:0] == SRC_CTRL) begin
+            trial_fill = 1'b1;
+          end
         end
+      end
+      trial_room = (spare14_now && x[2:0] == SRC_CTRL) ? room_left - 4'd1 : room_left;
+      trial_avail = avail[4*x+:4];
+      trial_length[4*x+:4] = (trial_avail < trial_room) ? trial_avail : trial_room;
+      if (!open_reg && trial_fill && trial_limit < trial_length[4*x+:4]) begin
+        trial_length[4*x+:4] = trial_limit;
       end
     end
   end
 
-  // A control run never ends at position 14 of a flit whose slot 14 may go to
-  // a message, because its two buffers cannot take a slot back
-  wire [3:0] source_room = (spare14_now && source == SRC_CTRL) ? room_left - 4'd1 : room_left;
-  reg  [3:0] length;
-  always @* begin
-    length = (source_avail < source_room) ? source_avail : source_room;
-    if (!fill_mode && others_fill && deficit_limit < length) begin
-      length = deficit_limit;
-    end
-  end
+  wire [3:0] source_avail = avail[4*source+:4];
+  wire [3:0] length = trial_length[4*source+:4];
+  wire others = trial_others[source];
 
   wire tent_now = decide && spare14_now && (source != SRC_CTRL) && (length == left15);
   wire [3:0] used = length - {3'd0, tent_now};
