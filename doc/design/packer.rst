@@ -61,9 +61,9 @@ Planner
 -------
 
 ``abd_packer_plan`` keeps the flit being built (position, runs, run starts and
-types, credit units so far) and the arbitration state (grant holder and its
-deficit, a signed carry per source, round-robin pointer, stream message
-index). Each cycle it decides at most one run:
+types) and the arbitration state (grant holder and its deficit, a signed carry
+per source with its start value, round-robin pointer, stream message index).
+Each cycle it decides at most one run:
 
 #. Availability comes from a register loaded in the previous cycle, less the
    run decided in the previous cycle (``correction_reg``). Takes and credit
@@ -103,6 +103,41 @@ less ``held_reg``, the units of the runs planned and not yet handed over.
 cycle as ``credit_reg`` shows the drop of ``cr_avail``, so neither side counts
 a flit twice and no path runs from ``cr_avail`` into the planner loop.
 
+Planner loop timing
+-------------------
+
+The length of one run decides the room left for the next, which in turn
+decides which source gets the next run, so the path from the planner's state
+through the choice and the length back into its state has to close in one
+cycle. We keep everything else off that path:
+
+* ``start_reg`` holds each source's quantum plus its carry, the deficit that a
+  new grant starts from, and ``skip_value`` adds one more quantum for a round
+  that every source sits out. Both used to be adders at the head of the path.
+  The start values are formed at the end of the previous cycle with the
+  quantum that applies in the next one, so the planner follows
+  ``cfg_arb_weight`` one cycle after ``abd_packer`` registers it. For the
+  source of the run, the quantum is added to its deficit while the length is
+  still being decided, and only the subtract of the length comes after it.
+* The run length is formed for all seven sources at once, each as if it were
+  the one chosen, with its own deficit bound, its own room (a control run
+  stops short of a spare slot 14) and its own test whether another source
+  could fill the rest. The choice then selects one of the seven lengths.
+* A stream message is charged at its first slot. With ``phase`` one less than
+  the stream's message index (mod 4), a run of ``n`` slots starts
+  ``(n + phase) / 4`` messages, one 5-bit add instead of a compare, two
+  subtracts and an add.
+* The run record carries the credit units of its own run, and
+  ``abd_packer_out`` adds them per class into the flit register as the runs
+  are copied, one cycle after the decision. The planner keeps no running
+  total, and ``held_reg`` adds the run to a difference formed from registers.
+
+A waiting deterministic message still claims the flit being built in the same
+cycle, from the state of the flit registers. That claim now reaches the room
+of the flit early enough that moving it a cycle earlier was not needed. None
+of these changes alters a decision, so the planner hands over the same flits
+in the same cycles as before, and every unit test figure is unchanged.
+
 Copy stage and flit registers
 -----------------------------
 
@@ -112,47 +147,52 @@ rotates it by the read pointer less the run's start, in four binary steps.
 Entry ``p`` of the result belongs at flit position ``p``, and a mask selects
 the run's positions. Its payload flags are counted on the way.
 
-``abd_packer_out`` holds two sequenced flit registers, used in turn, and a
-time flit register. The copy stage writes the run into the register being
-built, and the first run of a flit clears every other position. The run map
-is written with the last run. A waiting deterministic message goes into
-slot 14 of the oldest flit whose slot 14 is free, and into the flit offered
-in that cycle through a bypass, so the flit handed over in that cycle carries
-it. At 8 lanes the last slot of a full flit is tentative: the planner charges
-it but leaves it in its buffer, and the slot leaves the buffer only with the
-hand-over of its flit, so a message that comes first takes its place.
+``abd_packer_out`` holds two sequenced flit registers, used in turn, and a time
+flit register. The copy stage writes the run into the register being built, and
+the first run of a flit clears every other position. The run map is written
+with the last run, and the credit units of the flit are summed run by run. A
+waiting deterministic message goes into slot 14 of the oldest flit whose slot
+14 is free, and into the flit offered in that cycle through a bypass, so the
+flit handed over in that cycle carries it. At 8 lanes the last slot of a full
+flit is tentative: the planner charges it but leaves it in its buffer, and the
+slot leaves the buffer only with the hand-over of its flit, so a message that
+comes first takes its place.
 
 Area and timing
 ---------------
 
-The unit was synthesized alone with the ORFS flow of ``syn/`` (Yosys with
-slang and ABC, ASAP7 RVT slow corner), ``ABD_UNIT=abd_packer``, and timed
+The unit was synthesized alone with ``make -C syn synth-unit UNIT=abd_packer
+CORES=2``, which runs the ORFS flow of ``syn/`` (Yosys with slang and ABC,
+ASAP7 RVT slow corner, the unit's submodules kept) and times the netlist
 before placement with ``syn/sta.tcl`` at 3.0 ns on data pins only, with the
-600 ps port budgets of ``syn/abd.sdc``. There is no placement, clock tree or
-routing behind these figures. They predate the later-run preference, which
-adds a deficit comparison per source on the path from the room of the flit to
-the source choice and has not been synthesized yet.
+port budgets of ``syn/abd.sdc``. There is no placement, clock tree or routing
+behind these figures.
 
-==========================================  ============  ==================================
+==========================================  ============  ==============================================
 Figure                                      Value         Note
-==========================================  ============  ==================================
-cells after mapping                         137,821       170,190 before the redesign
-flops                                       18,524
-worst setup slack at 3.0 ns                 -621 ps       path 3.57 ns, 74 cells deep
-the same, before the slot 14 changes        +108 ps       138,765 cells, path 2.83 ns
-worst path before the redesign              4.57 ns       after initial placement
-==========================================  ============  ==================================
+==========================================  ============  ==============================================
+cells after mapping                         147,298       145,649 before the loop changes
+flops                                       18,675        18,595 before
+worst setup slack at 3.0 ns                 +88 ps        ``ls_active`` to ``pk_rsp_take[3]``, port to
+                                                          port, 24 cells deep
+worst slack between flops                   +611 ps       ``u_out`` ``state_reg`` through the slot 14
+                                                          claim and the planner into the response
+                                                          buffer's ``data_count_reg``
+worst slack from a port into a flop         +454 ps       ``ls_active`` through a stream buffer's take
+                                                          into the planner's ``avail_reg``
+the same RTL before the loop changes        -462 ps       path 3.41 ns, 71 cells deep, from ``u_out``
+                                                          ``state_reg`` to ``flit_use_reg``
+==========================================  ============  ==============================================
 
-The packer does not meet 3.0 ns as it stands. The worst path runs from
-``det_reg`` of a flit register through ``det_home`` and ``det_claim`` into the
-room of the flit being built, and from there through the candidate choice and
-the run length into ``flit_use_reg``. The planner met timing with 108 ps to
-spare before a waiting message could claim the flit being built and before the
-fill preferences and the tentative slot came in, so the claim has to move a
-cycle earlier (registered from the flit registers' state) to close it again.
-About two thirds of the cells are the flop arrays with their load enables, the
-copy stage's select and rotation and the write ports of the two flit
-registers.
+The worst path left is the take of the W and response buffers, which has to
+follow ``ls_active`` in the same cycle, so that nothing is taken while the link
+is down. After the input and output budgets of 900 ps each it has about 1.15 ns
+of logic. The planner loop, which set the clock before, now has more than 600
+ps to spare. The loop changes added about 1,650 cells, mostly the seven trial
+lengths, and 80 flops net (the start values and the delayed weights, less the
+planner's running total of credit units). About two thirds of the cells are the
+flop arrays with their load enables, the copy stage's select and rotation and
+the write ports of the two flit registers.
 
 Verification
 ------------

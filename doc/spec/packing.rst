@@ -254,20 +254,24 @@ The figures below come from the packer unit testbench (``test_packer.py``) on
 Verilator, with the replay unit model ready every second cycle (16 lanes) or
 every fourth cycle (8 lanes), and from an ORFS synthesis of the unit.
 
-===================================================  ===========  ==============  =================================
-Measure                                              Target       Result          Test or target
-===================================================  ===========  ==============  =================================
-one W slot, offer to hand-over, idle packer          none         3 cycles        ``latency``
-``dt_valid`` to hand-over, idle packer               none         3 cycles        ``latency``
-``dt_valid`` to hand-over, full load, 16 lanes       8 cycles     7 cycles        ``slot14_reserved_and_taken``
-``dt_valid`` to hand-over, full load, 8 lanes        4 cycles     3 cycles        ``eight_lanes``
-flits full, two saturated sources, 16 lanes          all          723 of 723      ``full_flits``
-flits handed over in 1,500 cycles, same test         750          748             ``full_flits``
-slots filled, all seven sources saturated            over 97%     100.0%          ``weights_honoured``
-share error, weights 1,3,2,1,2,4,3, largest          20% of share 0.031           ``weights_honoured``
-===================================================  ===========  ==============  =================================
+===================================================  ============  ==============  =================================
+Measure                                              Target        Result          Test or target
+===================================================  ============  ==============  =================================
+one W slot, offer to hand-over, idle packer          none          3 cycles        ``latency``
+``dt_valid`` to hand-over, idle packer               none          3 cycles        ``latency``
+``dt_valid`` to hand-over, full load, 16 lanes       8 cycles      7 cycles        ``slot14_reserved_and_taken``
+``dt_valid`` to hand-over, full load, 8 lanes        4 cycles      3 cycles        ``eight_lanes``
+flits full, two saturated sources, 16 lanes          all           723 of 723      ``full_flits``
+flits handed over in 1,500 cycles, same test         750           748             ``full_flits``
+slots filled, all seven sources saturated            over 97%      100.0%          ``weights_honoured``
+share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.031           ``weights_honoured``
+worst setup slack at 3.0 ns, slow corner             positive      +88 ps          ``synth-unit UNIT=abd_packer``
+cells after mapping                                  none          147,298         ``synth-unit UNIT=abd_packer``
+===================================================  ============  ==============  =================================
 
-The synthesis figures (cells, worst path) are in the packer design page.
+The synthesis rows come from ``make -C syn synth-unit UNIT=abd_packer
+CORES=2``. The worst path of that run goes from ``ls_active`` to
+``pk_rsp_take[3]``, and the packer design page gives the other paths.
 
 Known limits
 ------------
@@ -275,6 +279,4 @@ Known limits
 A flit whose runs need three planning cycles is ready one cycle after the
 replay unit's next slot at 16 lanes, so it costs one flit time. With sources
 at port rate this is rare (748 of 750 flit times used in ``full_flits``).
-The packer misses 3.0 ns at the
-slow corner by 621 ps in its own synthesis (see the packer design page).
 
