@@ -43,6 +43,9 @@ module abd_packer_chk (
     input logic                                 det_wait_reg,
     input logic [                      8*7-1:0] held_reg,
     input logic [    `ABD_CC_NUM*`ABD_CR_W-1:0] credit_reg,
+    input logic [                      7*9-1:0] start_reg,
+    input logic [                      7*9-1:0] carry_reg,
+    input logic [                      7*8-1:0] quantum_now_reg,
     input logic [           `ABD_CONTENT_W-1:0] pk_flit_data
 );
 
@@ -128,6 +131,16 @@ module abd_packer_chk (
     end
   endgenerate
 
+  // Each start value is the quantum plus the carry of its source
+  genvar q;
+  generate
+    for (q = 0; q < 7; q = q + 1) begin : g_source
+      a_start :
+      assert property (@(posedge clk) disable iff (!rst_n) start_reg[9*q+:9] ==
+                       9'(carry_reg[9*q+:9] + {1'b0, quantum_now_reg[8*q+:8]}));
+    end
+  endgenerate
+
   c_three_runs :
   cover property (@(posedge clk) decide && runs_next == 2'd3 && pos_next == room_now);
   c_slot14_late :
@@ -180,5 +193,8 @@ bind abd_packer abd_packer_chk u_abd_packer_chk (
     .det_wait_reg   (det_wait_reg),
     .held_reg       (u_plan.held_reg),
     .credit_reg     (credit_reg),
+    .start_reg      (u_plan.start_reg),
+    .carry_reg      (u_plan.carry_reg),
+    .quantum_now_reg(u_plan.quantum_now_reg),
     .pk_flit_data   (pk_flit_data)
 );
