@@ -272,6 +272,8 @@ class DetModel:
         self.late_without_flag = Counter()
         self.deviation = {side: Counter() for side in SIDES}
         self.latency = {side: Counter() for side in SIDES}
+        self.excess = {side: Counter() for side in SIDES}
+        self.records = {side: [] for side in SIDES}
         self.wrong_l_rate = 0
         self.serial = Counter()
         self.context = None
@@ -310,6 +312,11 @@ class DetModel:
         deviation = round((instant - predicted) / period)
         self.deviation[receiver][deviation] += 1
         self.latency[receiver][edge - item.accepted] += 1
+
+        # Latency less L in receiver cycles, from the receiver's last edge at or before the acceptance
+        accepted = item.accepted if period == env.period[other(receiver)] else item.accept_fs // period
+        self.excess[receiver][edge - accepted - item.level] += 1
+        self.records[receiver].append((item.accept_fs, instant, deviation, late, item.level))
         self.released[receiver] += 1
         what = (f"{receiver}: message {item.serial} from {other(receiver)} accepted at edge {item.accepted} "
                 f"with L {item.level}, released at edge {edge}")
@@ -339,7 +346,8 @@ class DetModel:
         for side in SIDES:
             lines.append(f"{side}: {self.released[side]} released, {self.late[side]} late, deviation "
                          f"{dict(sorted(self.deviation[side].items()))}, latency "
-                         f"{dict(sorted(self.latency[side].items()))}")
+                         f"{dict(sorted(self.latency[side].items()))}, latency less L "
+                         f"{dict(sorted(self.excess[side].items()))}")
         return "; ".join(lines)
 
 
@@ -424,6 +432,9 @@ class ErrorMonitor(FlitMonitor):
         self.flit_number = 0
         self.last_label = None
         self.det_flits = []
+        self.last_nak_id = None
+        self.id_toggles = 0
+        self.new_naks = 0
 
     def observe(self, word, cycle):
         before = self.position
@@ -447,6 +458,13 @@ class ErrorMonitor(FlitMonitor):
         super()._record(fields, second_ok)
         if fields.get("det"):
             self.det_flits.append(cycle_of(fields))
+
+        # Every nak started toggles the id, but one that ends before the next header is filled in
+        # never shows its nak bit, so the naks are counted from the id of every flit
+        if self.last_nak_id is not None and fields["nak_id"] != self.last_nak_id:
+            self.id_toggles += 1
+            self.new_naks += fields["nak"]
+        self.last_nak_id = fields["nak_id"]
 
 
 def cycle_of(fields):
@@ -503,18 +521,23 @@ def check_error_stats(env, receiver, delta, monitors, allow_timeouts=0):
     if naks > crc:
         problems.append(f"{receiver} started {naks} naks for {crc} bad flits")
     if receiver in monitors and monitors[receiver] is not None:
-        wire_naks = len(monitors[receiver].nak_ids)
-        if naks != wire_naks:
-            problems.append(f"{receiver} STAT_NAK_SENT rose by {naks}, {wire_naks} new nak ids on its lanes")
+        toggles = monitors[receiver].id_toggles
+        wire_naks = monitors[receiver].new_naks
+        if naks != toggles:
+            problems.append(f"{receiver} STAT_NAK_SENT rose by {naks}, the nak id changed {toggles} times "
+                            f"on its lanes")
         replays = delta[sender]["replay"]
         timeouts = delta[sender]["timeout"]
         if replays != wire_naks + timeouts:
-            problems.append(f"{sender} STAT_REPLAY rose by {replays} for {wire_naks} naks and "
+            problems.append(f"{sender} STAT_REPLAY rose by {replays} for {wire_naks} naks on the wire and "
                             f"{timeouts} timeouts")
     if delta[sender]["timeout"] > allow_timeouts:
         problems.append(f"{sender} {delta[sender]['timeout']} replay timeouts")
     env.log.info("%s receives: %d flits and %d markers hit, %d other words, CRC %d, markers %d, naks %d",
                  receiver, flits, markers, unknown, crc, marker, naks)
+    if monitors.get(receiver) is not None:
+        env.log.info("%s lanes: nak id changed %d times, %d of them with the nak bit", receiver,
+                     monitors[receiver].id_toggles, monitors[receiver].new_naks)
     return problems
 
 

@@ -1,6 +1,9 @@
 """Corner cases of the requirements with deterministic messages pending and AXI load."""
+from collections import Counter
+
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
 
 from abd_tb_det import (CTRL_RETRAIN, R_CTRL, R_STATUS, DetModel, DetPort, ErrorMonitor,
                         check_error_stats, cover, log_cover, quiet_none, read_stats, stat_delta,
@@ -214,9 +217,10 @@ async def lane_fail_det_pending(dut):
             problems.append(f"{side} STAT_RETRAIN rose by {corner.delta[side]['retrain']} for one repair")
     # Each sender replays once per nak it saw, once per timeout and at most once after the retrain
     for side in SIDES:
-        naks = len(corner.monitors[other(side)].nak_ids)
+        far = corner.monitors[other(side)]
+        naks = far.new_naks
         extra = corner.delta[side]["replay"] - naks - corner.delta[side]["timeout"]
-        if corner.delta[other(side)]["nak_sent"] != naks or extra not in (0, 1):
+        if corner.delta[other(side)]["nak_sent"] != far.id_toggles or extra not in (0, 1):
             problems.append(f"{side}: {corner.delta[side]['replay']} replays and {corner.delta[side]['timeout']} "
                             f"timeouts for {naks} naks on the far lanes, which counted "
                             f"{corner.delta[other(side)]['nak_sent']}")
@@ -243,4 +247,141 @@ async def lost_ack_timeout(dut):
         problems += check_error_stats(env, side, corner.delta, corner.monitors, allow_timeouts=8)
     if corner.delta["a"]["crc_err"] < 100:
         problems.append(f"a counts {corner.delta['a']['crc_err']} CRC errors for 300 damaged words")
+    corner.done(problems)
+
+
+class WindowDamage:
+    """Damages chosen copies of sequenced flits and, when asked, the first flit that carries a new nak.
+
+    ``plan`` lists (sequence number, copy) in order, copy 0 being the first send after ``arm``.
+    """
+
+    def __init__(self):
+        self.plan = []
+        self.copies = Counter()
+        self.nak = False
+        self.hits = []
+
+    def arm(self, plan):
+        self.plan = list(plan)
+        self.copies.clear()
+
+    def pending(self):
+        return bool(self.plan) or self.nak
+
+    def __call__(self, fields, monitor):
+        if self.nak and fields["nak"] and fields["nak_id"] != monitor.last_nak_id:
+            self.nak = False
+            self.hits.append(("nak", fields["kind"], fields["seq"], get_sim_time("fs")))
+            return True
+        if not self.plan or fields["kind"] != KIND_SEQ:
+            return False
+        seq = fields["seq"]
+        copy = self.copies[seq]
+        self.copies[seq] += 1
+        if (seq, copy) != self.plan[0]:
+            return False
+        self.plan.pop(0)
+        self.hits.append(("seq", copy, seq, get_sim_time("fs")))
+        return True
+
+
+class WindowMonitor(WatchedMonitor):
+    """Also stamps every sequenced flit as new (never sent before) or sent again."""
+
+    def __init__(self, env, side):
+        super().__init__(env, side)
+        self.newest = None
+        self.new_flits = []
+        self.resent = []
+
+    def _record(self, fields, second_ok):
+        super()._record(fields, second_ok)
+        if fields["kind"] != KIND_SEQ:
+            return
+        seq = fields["seq"]
+        if self.newest is None or seq == (self.newest + 1) & 0xFF:
+            self.newest = seq
+            self.new_flits.append(get_sim_time("fs"))
+        else:
+            self.resent.append(get_sim_time("fs"))
+
+
+WINDOW_PATTERNS = {
+    # Both copies of one flit lost, so the receiver naks the same number twice
+    "replay_lost": lambda target: [(target, 0), (target, 1)],
+    # The replay gets the first flit through and loses a later one of the same replay
+    "later_replay_lost": lambda target: [(target, 0), ((target + 2) & 0xFF, 1)],
+    # The flit lost and then the first flit that carries the nak for it the other way
+    "nak_lost": lambda target: [(target, 0)],
+}
+
+
+def window_round(model, sender, start, end, recovered):
+    """Late messages of one round and the messages from ``sender`` due on time after the recovery."""
+    records = [r for r in model.records[other(sender)] if start <= r[0] < end]
+    late = [r for r in records if r[3] or r[2] > 0]
+    after = [r for r in records if r[0] >= recovered]
+    wrong = [r for r in after if r[3] or r[2] != 0]
+    return records, late, after, wrong
+
+
+@cocotb.test()
+async def double_error_window(dut):
+    """Two errors inside one replay window, each way: late only with the flag, on time again after the replays."""
+    corner = Corner(dut, 501, 90000)
+    env = corner.env
+    damage = {side: WindowDamage() for side in SIDES}
+    for side in SIDES:
+        corner.monitors[side] = WindowMonitor(env, side)
+        corner.monitors[side].damage = damage[side]
+        env.channel[side].monitor = corner.monitors[side]
+    await corner.start()
+
+    rounds = []
+    for sender in SIDES:
+        receiver = other(sender)
+        monitor = corner.monitors[sender]
+        for pattern, make_plan in WINDOW_PATTERNS.items():
+            counts = {side: await read_stats(env, side) for side in SIDES}
+            hits = {side: len(damage[side].hits) for side in SIDES}
+            start = get_sim_time("fs")
+            await RisingEdge(env.clock[sender])
+            damage[sender].arm(make_plan((monitor.last_seq + 3) & 0xFF))
+            damage[receiver].nak = pattern == "nak_lost"
+            await wait_until(env, lambda: not damage[sender].pending() and not damage[receiver].pending(),
+                             4000, f"{pattern} from {sender} placed", poll=4)
+            first = min(hit[3] for hit in damage[sender].hits[hits[sender]:])
+            await env.wait_cycles(1500)
+            end = get_sim_time("fs")
+            last_resent = max([t for t in monitor.resent if t >= first], default=first)
+            recovered = min(t for t in monitor.new_flits if t > last_resent)
+            after = {side: await read_stats(env, side) for side in SIDES}
+            delta = {side: stat_delta(counts[side], after[side]) for side in SIDES}
+            rounds.append((sender, pattern, start, end, first, recovered, delta))
+            env.log.info("%s from %s: damaged %s, back to new flits %.0f cycles after the first loss, "
+                         "replays %d, timeouts %d, naks from %s %d", pattern, sender,
+                         damage[sender].hits[hits[sender]:] + damage[receiver].hits[hits[receiver]:],
+                         (recovered - first) / env.period[sender], delta[sender]["replay"],
+                         delta[sender]["timeout"], receiver, delta[receiver]["nak_sent"])
+            await env.wait_cycles(500)
+
+    problems = await corner.finish()
+    for side in SIDES:
+        problems += check_error_stats(env, side, corner.delta, corner.monitors, allow_timeouts=len(WINDOW_PATTERNS))
+    for sender, pattern, start, end, first, recovered, delta in rounds:
+        records, late, after, wrong = window_round(corner.model, sender, start, end, recovered)
+        worst = max((r[2] for r in late), default=0)
+        env.log.info("%s from %s: %d messages, %d late by up to %d cycles, %d accepted after the recovery, "
+                     "%d of them off their cycle", pattern, sender, len(records), len(late), worst,
+                     len(after), len(wrong))
+        cover(env, "det_late_two_errors_one_window", len(late))
+        if pattern != "nak_lost" and delta[sender]["replay"] != 2:
+            problems.append(f"{pattern} from {sender}: {delta[sender]['replay']} replays for two losses")
+        if len(after) < 20:
+            problems.append(f"{pattern} from {sender}: only {len(after)} messages after the recovery")
+        if wrong:
+            problems.append(f"{pattern} from {sender}: {len(wrong)} messages accepted after the replays "
+                            f"ended are off their cycle, the first {(wrong[0][0] - recovered) / env.period[sender]:.0f} "
+                            f"cycles after")
     corner.done(problems)

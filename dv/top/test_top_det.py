@@ -38,6 +38,10 @@ def test_top_det_corner(case):
     run_case("tb_det_corners", case)
 
 
+def test_top_det_double_error():
+    run_case("tb_det_corners", "double_error_window")
+
+
 def test_top_remote_registers():
     run_case("tb_remote_regs", "remote_registers")
 
