@@ -28,6 +28,10 @@ def test_top_time_hold():
     run_case("tb_time_hold", "time_hold")
 
 
+def test_top_time_load():
+    run_case("tb_time_load", "time_load")
+
+
 def test_top_time_step_events():
     run_case("tb_time_step", "time_step_events")
 
