@@ -313,8 +313,8 @@ class DetModel:
         self.deviation[receiver][deviation] += 1
         self.latency[receiver][edge - item.accepted] += 1
 
-        # Latency less L in receiver cycles, from the receiver's last edge at or before the acceptance
-        accepted = item.accepted if period == env.period[other(receiver)] else item.accept_fs // period
+        # Latency less L in receiver cycles, from the receiver's first edge at or after the acceptance
+        accepted = item.accepted if period == env.period[other(receiver)] else -(-item.accept_fs // period)
         self.excess[receiver][edge - accepted - item.level] += 1
         self.records[receiver].append((item.accept_fs, instant, deviation, late, item.level))
         self.released[receiver] += 1

@@ -1,12 +1,16 @@
 """Deterministic class at its full rate under full random load, skew and CRC errors."""
+import os
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from abd_tb_det import (DET_L_DEFAULT, R_RX_MAP, R_STATUS, STATUS_RX_WIDTH8,
+from abd_tb_det import (DET_L_DEFAULT, R_DET_COMMIT, R_DET_L, R_RX_MAP, R_STATUS, STATUS_RX_WIDTH8,
                         STATUS_TX_WIDTH8, DetModel, DetPort, ErrorMonitor, ModelStep,
                         check_error_stats, cover, log_cover, quiet_none, read_stats,
-                        set_time_master, spaced_errors, start_die_clocks, stat_delta, wait_locked, wait_until)
-from abd_tb_env import SIDES, RandomTraffic, TbEnv, backpressure, soak, watchdog
+                        set_time_master, spaced_errors, start_die_clocks, stat_delta, wait_locked, wait_until,
+                        write_reg)
+from abd_tb_channel import MAX_SKEW
+from abd_tb_env import PERIOD_FS, SIDES, RandomTraffic, TbEnv, backpressure, soak, watchdog
 from abd_tb_model import other
 from tb_classes import StreamPort
 
@@ -16,6 +20,12 @@ class StreamStep:
 
     def step(self, edge, instant):
         self.port.step(edge)
+
+
+def message_count(default):
+    """ABD_DET_COUNT overrides the messages sent each way, ABD_SOAK multiplies them by four."""
+    count = int(os.environ.get("ABD_DET_COUNT", default))
+    return 4 * count if soak() else count
 
 
 def describe_errors(env, sender):
@@ -109,14 +119,19 @@ def check_det_stats(env, model, delta, slack, level=DET_L_DEFAULT):
     return problems
 
 
-async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False):
+async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False, level=DET_L_DEFAULT,
+                    lenient=None):
     quiet_none()
     env = TbEnv(dut, seed=seed, ppm=ppm, max_latency=60000)
     for side in SIDES:
         env.channel[side].random_skew()
+        skew = env.channel[side].skew
+        if max(skew) - min(skew) != MAX_SKEW:
+            env._fail(f"{side}: lane skew {skew} does not reach {MAX_SKEW} words, choose another seed")
     per_message = 16 if degrade else 8
-    cocotb.start_soon(watchdog(env, 60000 + 14 * per_message * count + (60000 if degrade else 0)))
-    model = DetModel(env, master="a", tolerance=1 if ppm else 0, lenient=clustered)
+    cocotb.start_soon(watchdog(env, 60000 + 14 * per_message * count + (80000 if degrade else 0)))
+    lenient = clustered if lenient is None else lenient
+    model = DetModel(env, master="a", tolerance=1 if ppm else 0, lenient=lenient)
     ports = {side: DetPort(env, side, model, count, seed * 100 + i) for i, side in enumerate(SIDES)}
     load = Load(env, seed)
     monitors = {}
@@ -126,25 +141,32 @@ async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False)
             env.channel[side].monitor = monitors[side]
     model.context = lambda receiver, item: describe_errors(env, other(receiver))
     await bring_up(env, model, ports, load)
+    if level != DET_L_DEFAULT:
+        for side in SIDES:
+            await write_reg(env, side, R_DET_L, level)
+            await write_reg(env, side, R_DET_COMMIT, 1)
     load.start()
 
     if degrade:
-        for lane in (2, 9, 14):
-            await env.wait_cycles(2500)
-            env.log.info("lane %d from a fails at cycle %d", lane, env.cycles["a"])
-            env.channel["a"].fail_lane(lane, "stuck0")
+        for sender, lanes in (("a", (2, 9, 14)), ("b", (3, 10, 13))):
+            for lane in lanes:
+                await env.wait_cycles(2500)
+                env.log.info("lane %d from %s fails at cycle %d", lane, sender, env.cycles["a"])
+                env.channel[sender].fail_lane(lane, "stuck0")
         start = env.cycles["a"]
         while True:
             status = {side: await env.read_reg(side, R_STATUS) for side in SIDES}
-            if (status["a"] & 0xF) == 5 and (status["b"] & 0xF) == 5 and status["a"] & STATUS_TX_WIDTH8:
+            if all((status[side] & 0xF) == 5 and status[side] & STATUS_TX_WIDTH8 for side in SIDES):
                 break
             if env.cycles["a"] - start > 20000:
-                env._fail(f"no 8-lane link a to b, STATUS {status}")
+                env._fail(f"no 8-lane link both ways, STATUS {status}")
             await env.wait_cycles(64)
-        assert status["b"] & STATUS_RX_WIDTH8 and not status["b"] & STATUS_TX_WIDTH8
-        rx_map = await env.read_reg("b", R_RX_MAP)
-        env.channel["a"].error_lanes = [lane for lane in range(18) if rx_map >> lane & 1]
-        env.log.info("a to b at 8 lanes on %s from cycle %d", env.channel["a"].error_lanes, env.cycles["a"])
+        for side in SIDES:
+            assert status[side] & STATUS_RX_WIDTH8, status
+            rx_map = await env.read_reg(other(side), R_RX_MAP)
+            env.channel[side].error_lanes = [lane for lane in range(18) if rx_map >> lane & 1]
+            env.log.info("%s sends at 8 lanes on %s from cycle %d", side, env.channel[side].error_lanes,
+                         env.cycles["a"])
         cover(env, "det_at_8_lanes")
         # The replay after the last retrain holds the packer for a while at 8 lanes
         await env.wait_cycles(3000)
@@ -152,13 +174,13 @@ async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False)
     before = {side: await read_stats(env, side) for side in SIDES}
     for side in SIDES:
         env.channel[side].error_log.clear()
-        words_per_flit = 4 if degrade and side == "a" else 2
+        words_per_flit = 4 if degrade else 2
         if clustered:
             env.channel[side].error_rate = 1 / (500 * words_per_flit)
         else:
             spaced_errors(env.channel[side], env.rng, 2 * per_message * count + 4000,
                           block=500 * words_per_flit)
-    await run_messages(env, model, ports, count, {"a": per_message, "b": 8})
+    await run_messages(env, model, ports, count, {side: per_message for side in SIDES})
     for side in SIDES:
         env.channel[side].error_words.clear()
         env.channel[side].error_rate = 0
@@ -173,7 +195,7 @@ async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False)
     for side in SIDES:
         env.log.info("%s statistics over the run: %s", side, delta[side])
     slack = {side: after[side]["det_slack"] for side in SIDES}
-    problems = check_det_stats(env, model, delta, slack)
+    problems = check_det_stats(env, model, delta, slack, level)
     for side in SIDES:
         if not degrade:
             problems += check_error_stats(env, side, delta, monitors, allow_timeouts=2 if clustered else 0)
@@ -189,18 +211,30 @@ async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False)
     log_cover(env)
     spread = {side: sorted(model.deviation[side]) for side in SIDES}
     env.log.info("release deviation from the model's cycle: %s", spread)
+
+    # Latency against L: one value with a shared clock, one cycle either way with the clocks apart
+    allowed = 1 if ppm else 0
+    for side in SIDES:
+        excess = model.excess[side]
+        span = [(instant - accepted) / PERIOD_FS - level for accepted, instant, _, _, level in model.records[side]]
+        env.log.info("%s receives: latency less L %s in cycles, %.2f to %.2f cycles of 3 ns from edge to edge",
+                     side, dict(sorted(excess.items())), min(span), max(span))
+        if min(excess) < -allowed or (not lenient and max(excess) > allowed):
+            problems.append(f"{side} receives with latency less L from {min(excess)} to {max(excess)} cycles")
+        if len(model.records[side]) != count:
+            problems.append(f"{side} received {len(model.records[side])} messages, {count} sent")
     if problems:
         env._fail("; ".join(problems))
 
 
 @cocotb.test()
 async def det_load_16(dut):
-    await full_load(dut, 401, 40000 if soak() else 10000)
+    await full_load(dut, 401, message_count(10000))
 
 
 @cocotb.test()
 async def det_load_8(dut):
-    await full_load(dut, 411, 1000, degrade=True)
+    await full_load(dut, 411, message_count(3000), degrade=True)
 
 
 @cocotb.test()
@@ -210,5 +244,11 @@ async def det_load_random_errors(dut):
 
 
 @cocotb.test()
+async def det_load_random_errors_l128(dut):
+    """The same errors at random words with L = 128, which covers two replays in one window."""
+    await full_load(dut, 461, 2500, clustered=True, level=128, lenient=False)
+
+
+@cocotb.test()
 async def det_load_ppm(dut):
-    await full_load(dut, 421, 10000 if soak() else 3000, ppm=True)
+    await full_load(dut, 421, message_count(10000), ppm=True)

@@ -15,6 +15,10 @@ def test_top_det_load_clustered():
     run_case("tb_det_load", "det_load_random_errors")
 
 
+def test_top_det_load_clustered_l128():
+    run_case("tb_det_load", "det_load_random_errors_l128")
+
+
 def test_top_det_load_ppm():
     run_case("tb_det_load", "det_load_ppm")
 
