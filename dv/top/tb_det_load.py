@@ -234,7 +234,7 @@ async def det_load_16(dut):
 
 @cocotb.test()
 async def det_load_8(dut):
-    await full_load(dut, 411, message_count(3000), degrade=True)
+    await full_load(dut, 411, message_count(4500), degrade=True)
 
 
 @cocotb.test()
