@@ -8,15 +8,39 @@ reference model of the deterministic class (``dv/lib/abd_tb_det.py``). AXI
 traffic from both hosts runs against the AXI reference model in every test,
 so nothing that the deterministic class or a time event does may disturb it.
 
+Targets
+-------
+
+The requirements give these targets, and the tests below are checked against
+them as written.
+
++-------------------------------+------------------------------------------------------------+
+| Quantity                      | Target                                                     |
++===============================+============================================================+
+| Deterministic latency, shared | zero variation over 10,000 events while the other classes  |
+| reference clock               | run at full random load with maximum skew and one CRC      |
+|                               | error per 500 flits                                        |
++-------------------------------+------------------------------------------------------------+
+| Deterministic latency, clocks | within one cycle of L                                      |
+| 100 ppm apart                 |                                                            |
++-------------------------------+------------------------------------------------------------+
+| Time lock                     | within 20,000 cycles                                       |
++-------------------------------+------------------------------------------------------------+
+| Offset between the dies'      | within one cycle (3 ns) after lock, clocks 100 ppm apart   |
+| counters                      |                                                            |
++-------------------------------+------------------------------------------------------------+
+
+We read "maximum skew" as the largest lane-to-lane skew the deskew takes (two
+words), and "both lane counts" as 16 lanes and 8 lanes in both directions.
+
 Reference model
 ---------------
 
-The model follows the release rule of the changed specification. A message
-accepted on one die gets the release time ``launch + 48 * L``, where the
-launch is that die's monotonic time in the acceptance cycle rounded up to
-1/16 ns and L is the sending die's committed L in that cycle. The receiver
-must release it in its first cycle whose monotonic time reaches the release
-time.
+The model follows the release rule of the specification. A message accepted
+on one die gets the release time ``launch + 48 * L``, where the launch is that
+die's monotonic time in the acceptance cycle rounded up to 1/16 ns and L is
+the sending die's committed L in that cycle. The receiver must release it in
+its first cycle whose monotonic time reaches the release time.
 
 The master's monotonic time advances by exactly 3 ns a cycle and nothing but
 reset moves it, so the model anchors it once on one master edge after lock and
@@ -25,6 +49,11 @@ shared clock the slave's time equals the master's at every edge, so the model
 predicts each release to the cycle (acceptance cycle plus L). With the clocks
 100 ppm apart the model places the release on the master's time line and
 allows one cycle either way.
+
+The model also counts the latency of each message in the receiver's cycles,
+from the receiver's first edge at or after the acceptance to the release.
+With a shared clock every message must show exactly L, and with the clocks
+100 ppm apart L - 1 to L + 1.
 
 Commits of L are taken from the APB signals of each die. A write to
 ``DET_COMMIT`` whose access phase ends on edge ``n`` gives the new L to every
@@ -36,151 +65,278 @@ needs.
 
 Each release is compared with the head of the far die's queue, so a lost,
 duplicated or reordered message fails at once. A release away from the model's
-cycle fails, except in the corner tests, where a message may come later only
-with ``m_det_late`` set, and never earlier. ``STAT_DET_LATE`` must rise by the
-number of late releases the model saw.
+cycle fails, except in the tests marked lenient below, where a message may
+come later only with ``m_det_late`` set, never earlier, and an on-time message
+must not carry the flag. ``STAT_DET_LATE`` must rise by the number of late
+releases the model saw.
 
 For the statistics, the channel logs the word of every bit error it injects and
 a flit monitor on the same lanes labels each word as a marker, a flit or
 another word. ``STAT_CRC_ERR`` must equal the number of flits hit (plus any hit
-word that is neither), ``STAT_MARKER_ERR`` the markers hit, ``STAT_NAK_SENT``
-the new nak ids on the receiver's lanes, and ``STAT_REPLAY`` of the sender
-those naks plus its own timeouts.
+word that is neither) and ``STAT_MARKER_ERR`` the markers hit. Every nak that
+a receiver starts toggles its nak id, so ``STAT_NAK_SENT`` must equal the
+number of id changes in the headers on its lanes. ``STAT_REPLAY`` of the sender
+must equal the id changes that come with the nak bit set, plus its own
+timeouts. We count id changes rather than nak bits because a nak started by a
+damaged null flit can end before the next header is filled in, so no flit
+ever shows it and the far side does not replay.
 
-Errors are injected one per 500 flits, at a random word of each block of 1,000
-words (2,000 at 8 lanes) and never within 250 words of the previous error.
-L = 96 covers one replay, so two errors inside one replay window may make a
-message late by design. The spacing keeps the rate and leaves that case to
-the corner tests.
+Error placement
+---------------
+
+In the load tests errors are injected one per 500 flits, at a random word of
+each block of 1,000 words (2,000 at 8 lanes), never within 250 words of the
+previous error. This keeps the rate of the target and places one error in each
+replay window. Errors at fully random words at the same rate are covered by
+separate tests, because two of them can then fall inside one replay window.
+
+The specification gives L no replay budget. For two errors inside one replay
+window it promises the following, and the tests check each point.
+
+* No message is released before its release time, which is fixed at
+  acceptance.
+* A message is released exactly in the first cycle that reaches its release
+  time when it arrives without the late bit at least 6 cycles before that
+  cycle and the two messages ahead of it are out of the way. Any other message
+  is released later, with ``m_det_late`` set and one ``ev_det_late`` pulse,
+  and ``STAT_DET_LATE`` counts it once. It must come no later than its arrival
+  plus 6 cycles or the release ahead of it plus 3, whichever is later, but the
+  arrival cycle cannot be seen at the ports, so the tests do not check this
+  bound.
+* A replayed flit lost again costs a second nak with a new id and a second
+  replay, or a timeout when no later flit shows the loss. The replay unit sets
+  the late bit of a flit that leaves after its release time, and the receiver
+  drops copies it already has, so a message is never delivered twice.
+
+From the second point it follows that the messages sent after the replays
+have ended arrive in time and are released on their cycle again. The tests
+take the first flit on the sender's lanes that was never sent before, after
+the last resent flit, as the end of the replays, and require every message
+accepted from then on to be on its cycle without the flag.
+
+At L = 96 one replay fits, with a smallest slack of 15 to 28 cycles at full
+load, but two replays of one window do not, and a few messages are then late
+by up to 13 cycles. With L = 128 the same random errors leave every message on
+its cycle (``test_top_det_load_clustered_l128``).
 
 Tests
 -----
 
 All tests are in ``dv/top/test_top_det.py``. Each runs from Verilator's random
-initial state with every bound checker and a cycle watchdog.
+initial state with every bound checker and a cycle watchdog. The load of
+every load test is AXI both ways with random bursts and backpressure and all
+four stream classes at random valid and ready, with the deterministic port
+offering a message in every cycle, so it runs at its full rate.
 
-+-----------------------------+-------------------------------------------------------------+
-| Test                        | Stimulus and checks                                         |
-+=============================+=============================================================+
-| test_top_det_load_16        | 10,000 messages each way at the full rate, AXI both ways    |
-|                             | and four stream classes with random backpressure, random    |
-|                             | skew up to two words on every lane, one CRC error per 500   |
-|                             | flits each way. Every release on the model's cycle, none    |
-|                             | late, statistics as above.                                  |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_det_load_8         | The same after three lanes from a fail under load, so a to  |
-|                             | b runs at 8 lanes. 1,000 messages each way.                 |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_det_load_clustered | 2,500 messages each way under the same load with errors at  |
-|                             | random words, so two can fall within one replay window. A   |
-|                             | message may then be late, only with its flag, and every     |
-|                             | late one is counted in STAT_DET_LATE.                       |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_det_load_ppm       | The same load with die b's clock 100 ppm slower, 3,000      |
-|                             | messages each way, every release within one cycle.          |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_det_commit         | Commits on both dies in mid-traffic to 150, 40, 255, 32,    |
-|                             | 200 and 96 (two of them 100 cycles apart) and to 64, 255,   |
-|                             | 120, 32 and 96. No message early, none on time but flagged  |
-|                             | late, every message on its own L, the release floor kept    |
-|                             | after a lowering, ``DET_L[15:8]`` showing the new L. Two    |
-|                             | more cases lower L twice back to back (255, 100, 32) and go |
-|                             | from 255 to 32 with the clocks 100 ppm apart.               |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_time_hold          | Clocks 100 ppm apart, skew on one direction only. Lock      |
-|                             | within 20,000 cycles of link up, then 100,000 cycles of     |
-|                             | AXI traffic with one CRC error per 500 flits and six        |
-|                             | damaged time flits (one, two in a row, one with the flit    |
-|                             | after it). The offset between the dies' ``tp_time`` stays   |
-|                             | within 3 ns, ``tp_locked`` never falls, ``TIME_OFFSET``     |
-|                             | reads within 3 ns.                                          |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_time_step_events   | Seven timers armed on both dies, by the timing port and by  |
-|                             | ``EVT_CTRL``, one in the past and one cancelled. The master |
-|                             | steps forward over one, steps back below two that fired,    |
-|                             | and is set past another. Every ``tp_event`` pulse on the    |
-|                             | model's cycle and once, the master's ``tp_time`` checked    |
-|                             | every cycle, the slave's offset always one the master had,  |
-|                             | deterministic messages at full rate still on their cycle.   |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_det_corner         | ``seq_wrap_replay``: flit 255 and its replay damaged.       |
-|                             | ``nak_during_retrain``: a retrain of a 0 to 10 cycles after |
-|                             | a nak from b leaves its lanes. ``lane_fail_det_pending``: a |
-|                             | lane from a fails with messages pending both ways.          |
-|                             | ``lost_ack_timeout``: 300 words from b damaged, so a times  |
-|                             | out. Messages on their cycle or late and flagged, never     |
-|                             | early, lost or duplicated, statistics against the model.    |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_remote_registers   | Remote reads and writes of SCRATCH and ID under traffic,    |
-|                             | the far window refused, an access during a retrain, a       |
-|                             | remote ``STAT_CLEAR`` with its reply lost and with its      |
-|                             | request damaged (the far counter falls once), and a read    |
-|                             | refused with ``err`` while the far die is held in reset.    |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_write_rate         | 600 writes of 256 bytes from a alone, steady rate against   |
-|                             | the 64 bytes a cycle of the W port.                         |
-+-----------------------------+-------------------------------------------------------------+
-| test_top_stream_reset       | b's stream consumer stalled until its buffers are full,     |
-|                             | then a reset alone. Messages b held come out in order,      |
-|                             | then every message sent after the reset, none lost.         |
-+-----------------------------+-------------------------------------------------------------+
++-----------------------------------+-------------------------------------------------------------+
+| Test                              | Stimulus and checks                                         |
++===================================+=============================================================+
+| test_top_det_load_16              | 10,000 messages each way at 16 lanes under the load,        |
+|                                   | random skew of 0 to 2 words on every lane (both ends of the |
+|                                   | range used), one CRC error per 500 flits each way, spaced.  |
+|                                   | Every release on the model's cycle, latency exactly L for   |
+|                                   | every message, none late, statistics as above.              |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_load_8               | The same after three lanes fail in each direction under     |
+|                                   | load, so both directions run at 8 lanes. 4,500 messages     |
+|                                   | each way, 10,000 with ``ABD_DET_COUNT=10000``.              |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_load_ppm             | The same as test_top_det_load_16 with die b's clock 100 ppm |
+|                                   | slower, 10,000 messages each way. Every release within one  |
+|                                   | cycle of the model and latency within one cycle of L.       |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_load_clustered       | 2,500 messages each way under the same load with errors at  |
+|                                   | fully random words (one per 500 flits), lenient.            |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_load_clustered_l128  | The same errors with L = 128 committed on both dies. Zero   |
+|                                   | variation is required.                                      |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_double_error         | Two errors placed inside one replay window, each way, under |
+|                                   | AXI load with messages at the full rate: a flit and its     |
+|                                   | first replayed copy, a flit and a later flit of the same    |
+|                                   | replay, and a flit and the first far flit that carries the  |
+|                                   | nak for it. Lenient, two replays and no timeout for the two |
+|                                   | losses in one direction, and every message accepted after   |
+|                                   | the end of the replays on its cycle.                        |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_commit               | Commits on both dies in mid-traffic to 150, 40, 255, 32,    |
+|                                   | 200 and 96 (two of them 100 cycles apart) and to 64, 255,   |
+|                                   | 120, 32 and 96. No message early, none on time but flagged  |
+|                                   | late, every message on its own L, the release floor kept    |
+|                                   | after a lowering, ``DET_L[15:8]`` showing the new L. Two    |
+|                                   | more cases lower L twice back to back (255, 100, 32) and go |
+|                                   | from 255 to 32 with the clocks 100 ppm apart.               |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_time_hold                | Clocks 100 ppm apart, skew on one direction only. Lock      |
+|                                   | within 20,000 cycles of link up, then 100,000 cycles of     |
+|                                   | AXI traffic with one CRC error per 500 flits and six        |
+|                                   | damaged time flits (one, two in a row, one with the flit    |
+|                                   | after it). The offset between the dies' ``tp_time`` stays   |
+|                                   | within 3 ns, ``tp_locked`` never falls, ``TIME_OFFSET``     |
+|                                   | reads within 3 ns.                                          |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_time_load                | Clocks 100 ppm apart, random skew both ways, the full load  |
+|                                   | with the deterministic class from lock on, one CRC error    |
+|                                   | per 500 flits at random words from link up, and a mapped    |
+|                                   | lane from a failing halfway through a window of 40,000      |
+|                                   | cycles, so the link retrains onto a spare. Lock within      |
+|                                   | 20,000 cycles of link up, offset within 3 ns at every edge  |
+|                                   | from lock to the end, ``tp_locked`` never falls, one repair |
+|                                   | and one retrain, deterministic messages lenient.            |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_time_step_events         | Seven timers armed on both dies, by the timing port and by  |
+|                                   | ``EVT_CTRL``, one in the past and one cancelled. The master |
+|                                   | steps forward over one, steps back below two that fired,    |
+|                                   | and is set past another. Every ``tp_event`` pulse on the    |
+|                                   | model's cycle and once, the master's ``tp_time`` checked    |
+|                                   | every cycle, the slave's offset always one the master had,  |
+|                                   | deterministic messages at full rate still on their cycle.   |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_corner               | ``seq_wrap_replay``: flit 255 and its replay damaged.       |
+|                                   | ``nak_during_retrain``: a retrain of a 0 to 10 cycles after |
+|                                   | a nak from b leaves its lanes. ``lane_fail_det_pending``: a |
+|                                   | lane from a fails with messages pending both ways.          |
+|                                   | ``lost_ack_timeout``: 300 words from b damaged, so a times  |
+|                                   | out. Lenient, statistics against the model.                 |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_remote_registers         | Remote reads and writes of SCRATCH and ID under traffic,    |
+|                                   | the far window refused, an access during a retrain, a       |
+|                                   | remote ``STAT_CLEAR`` with its reply lost and with its      |
+|                                   | request damaged (the far counter falls once), and a read    |
+|                                   | refused with ``err`` while the far die is held in reset.    |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_write_rate               | 600 writes of 256 bytes from a alone, steady rate against   |
+|                                   | the 64 bytes a cycle of the W port.                         |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_stream_reset             | b's stream consumer stalled until its buffers are full,     |
+|                                   | then a reset alone. Messages b held come out in order,      |
+|                                   | then every message sent after the reset, none lost.         |
++-----------------------------------+-------------------------------------------------------------+
+
+``ABD_DET_COUNT`` sets the number of messages of the three long load tests,
+and ``ABD_SOAK`` multiplies it by four.
 
 Results
 -------
 
-The figures come from one run of ``python -m pytest -n 2 top/test_top_det.py``
-in ``dv`` on a shared machine, where 15 tests passed and ``test_top_write_rate``
-failed as expected (at 44 bytes a cycle). The testbench ran at 150 to 350 cycles a second, so the
-longest tests took 4 to 9 minutes.
+The figures below come from single runs of ``python3 -m pytest -s -q
+top/test_top_det.py::<test>`` in ``dv``, two at a time, on a machine shared
+with other builds (load average 17 to 30 on 8 cores). The simulator got from a
+third of a core to nearly a whole one, so the run times below also give the
+CPU time, which is close to what a run takes on an idle machine.
 
-+---------------------------------------------+------------------------------------+----------------------------+
-| Quantity                                    | Result                             | Measured by                |
-+=============================================+====================================+============================+
-| Deterministic latency, shared clock, full   | 96 cycles for all 10,000 messages  | test_top_det_load_16       |
-| load, 16 lanes                              | each way, none late, 80 CRC errors |                            |
-|                                             | each way, smallest slack 27 cycles |                            |
-+---------------------------------------------+------------------------------------+----------------------------+
-| The same at 8 lanes from a to b, 1,000      | 96 cycles for every message, none  | test_top_det_load_8        |
-| messages each way                           | late, smallest slack 15 cycles     |                            |
-+---------------------------------------------+------------------------------------+----------------------------+
-| Errors at random words, 2,500 messages each | 7 messages each way late by 1 to   | test_top_det_load_clustered|
-| way                                         | 15 cycles, flagged and counted     |                            |
-+---------------------------------------------+------------------------------------+----------------------------+
-| Release against the model, 100 ppm          | -1 to +1 cycle, none late          | test_top_det_load_ppm      |
-+---------------------------------------------+------------------------------------+----------------------------+
-| Commits of L in mid-traffic, 32 to 255,     | every message released on its own  | test_top_det_commit        |
-| shared clock and 100 ppm                    | L, none late, the port open again  |                            |
-|                                             | on the cycle the floor allows      |                            |
-+---------------------------------------------+------------------------------------+----------------------------+
-| Time lock after link up, 100 ppm            | 1,305 cycles                       | test_top_time_hold         |
-+---------------------------------------------+------------------------------------+----------------------------+
-| Offset between the dies over 100,000        | -0.96 to +1.50 ns                  | test_top_time_hold         |
-| cycles, traffic, errors, damaged time flits |                                    |                            |
-+---------------------------------------------+------------------------------------+----------------------------+
-| Slave following a master step or set        | 100 to 269 cycles                  | test_top_time_step_events  |
-+---------------------------------------------+------------------------------------+----------------------------+
-| Remote access under traffic, with a lost    | 616 to 618 cycles, 1,948 cycles    | test_top_remote_registers  |
-| or damaged frame, refused at a far reset    | (one clear), 4,853 cycles          |                            |
-+---------------------------------------------+------------------------------------+----------------------------+
-| Late messages after a lane repair           | 37, all flagged and counted        | test_top_det_corner        |
-+---------------------------------------------+------------------------------------+----------------------------+
-| 256-byte writes alone, reworked slave side  | 64.1 bytes a cycle, 3.99 cycles a  | test_top_write_rate        |
-|                                             | write (target 64 bytes a cycle)    |                            |
-+---------------------------------------------+------------------------------------+----------------------------+
++-------------------------------------+--------------------------------------+------------------------------------+
+| Quantity                            | Result                               | Measured by                        |
++=====================================+======================================+====================================+
+| Deterministic latency, shared clock,| 96 cycles for every message, none    | test_top_det_load_16               |
+| full load, 16 lanes, 10,000 each way| late, 80 CRC errors each way, one    |                                    |
+|                                     | replay each, smallest slack 28 cycles|                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| The same at 8 lanes both ways,      | 96 cycles for every message, none    | test_top_det_load_8 with           |
+| 10,000 messages each way            | late, 80 and 79 CRC errors, smallest | ``ABD_DET_COUNT=10000``            |
+|                                     | slack 17 and 15 cycles               |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Clocks 100 ppm apart, 10,000        | L - 1 to L + 1 receiver cycles, -1   | test_top_det_load_ppm              |
+| messages each way                   | to +1 cycle from the model, none     |                                    |
+|                                     | late, smallest slack 25 and 26       |                                    |
+|                                     | cycles                               |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Errors at random words, L = 96,     | 6 messages each way late by 3 to 13  | test_top_det_load_clustered        |
+| 2,500 messages each way             | cycles, each flagged and counted     |                                    |
+|                                     | once, none early, 3 replay windows   |                                    |
+|                                     | with two errors                      |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| The same errors with L = 128        | 128 cycles for every message, none   | test_top_det_load_clustered_l128   |
+|                                     | late, smallest slack 24 cycles,      |                                    |
+|                                     | 3 replay windows with two errors     |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Two errors placed in one replay     | 2 to 4 messages late by 1 to 12      | test_top_det_double_error          |
+| window, L = 96                      | cycles when both losses are in one   |                                    |
+|                                     | direction, none when the nak is      |                                    |
+|                                     | lost, each flagged and counted once, |                                    |
+|                                     | 2 replays and no timeout, new flits  |                                    |
+|                                     | 116 to 120 cycles after the first    |                                    |
+|                                     | loss, every one of the 178 to 182    |                                    |
+|                                     | messages accepted after that on its  |                                    |
+|                                     | cycle                                |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Commits of L in mid-traffic, 32 to  | every message released on its own    | test_top_det_commit                |
+| 255, shared clock and 100 ppm       | L, none late, the port open again    |                                    |
+|                                     | on the cycle the floor allows        |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Time lock after link up, 100 ppm,   | 1,307 cycles                         | test_top_time_load                 |
+| full load and CRC errors            |                                      |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Offset between the dies from lock   | -0.77 to +1.47 ns, ``TIME_OFFSET``   | test_top_time_load                 |
+| over 40,000 cycles, full load, CRC  | reads 1 and -2 ns at the end,        |                                    |
+| errors, lane repair, 100 ppm        | ``tp_locked`` never low              |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Late messages around that repair    | 15 and 31, all flagged and counted,  | test_top_time_load                 |
+|                                     | late by up to 1,638 cycles           |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Time lock after link up, 100 ppm,   | 1,305 cycles                         | test_top_time_hold                 |
+| AXI traffic only                    |                                      |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Offset over 100,000 cycles, AXI     | -0.96 to +1.50 ns                    | test_top_time_hold                 |
+| traffic, errors, damaged time flits |                                      |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Slave following a master step or set| 100 to 269 cycles                    | test_top_time_step_events          |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Remote access under traffic, with a | 616 to 618 cycles, 1,948 cycles      | test_top_remote_registers          |
+| lost or damaged frame, refused at a | (one clear), 4,853 cycles            |                                    |
+| far reset                           |                                      |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Late messages after a lane repair   | 43 (7 and 36), all flagged and       | test_top_det_corner                |
+|                                     | counted                              | [lane_fail_det_pending]            |
++-------------------------------------+--------------------------------------+------------------------------------+
+
+The rows for the commit, time hold, step, remote register and write rate
+tests were not run again on this tree and repeat the figures of their last
+run. ``test_top_write_rate`` measured 64.1 bytes a cycle (3.99 cycles a
+256-byte write) in that run.
+
+Run times
+---------
+
+=========================================  ==========  ==========
+Test                                       CPU time    Wall time
+=========================================  ==========  ==========
+test_top_det_load_16, 10,000 each way      3 min 57 s  4 min 30 s
+test_top_det_load_ppm, 10,000 each way     6 min 8 s   9 min 50 s
+test_top_det_load_8, 10,000 each way       8 min 48 s  16 min 41 s
+test_top_time_load                         3 min 32 s  11 min 3 s
+test_top_det_double_error                  49 s        2 min 32 s
+test_top_det_load_clustered and _l128      1 min 27 s  3 min 20 s
+=========================================  ==========  ==========
+
+The 8-lane test does not fit in five minutes at 10,000 messages, so it sends
+4,500 by default, which is about the most that does. The 100 ppm test runs
+slower than the 16-lane one because the two clocks no longer share edges. It
+keeps the 10,000 messages of the target at six minutes, where about 7,500
+would fit in five.
+
+With the clocks apart, a message is accepted on an edge of one clock and
+released on an edge of the other, so the time from edge to edge carries up to
+one cycle of rounding on top of any offset between the dies. We therefore
+count the latency in receiver cycles as above. In time the same run gives
+L - 0.41 to L + 1.41 cycles of 3 ns from the acceptance edge to the release
+edge.
 
 Known failures
 --------------
 
-None. ``test_top_write_rate`` failed at 44 bytes a cycle on the tree of the run
-above and passes at 64.1 bytes a cycle (3.99 cycles a write) since the AXI
-slave side was reworked. Every test but ``test_top_time_hold`` and
-``test_top_stream_reset`` was run again on that tree and passes.
+None in the tests above. The target of zero variation at one CRC error per 500
+flits holds at the default L = 96 only when the errors are spaced one replay
+window apart. With errors at fully random words a few messages are late, as the
+specification allows, and L = 128 removes them in the runs above.
 
 Not covered
 -----------
 
-Errors closer together than one replay window are left out of the zero-variation
-tests and covered only by ``test_top_det_load_clustered``.
-The 100 ppm load test runs 3,000 messages rather than 10,000 to stay within
-the time budget. The flit monitor does not follow 8-lane frames, so the 8-lane
-test checks only that the CRC count does not exceed the errors injected.
+The 8-lane test runs 10,000 messages only when ``ABD_DET_COUNT`` asks for it.
+The flit monitor does not follow 8-lane frames, so the 8-lane test checks only
+that the CRC count does not exceed the errors injected. The double-error test
+places the second loss on a replayed copy or on the nak, and leaves a second
+loss on a new flit sent right after the replay to the random-error tests.
+Three or more errors in one window are not placed on purpose. The time tests
+run with die b's clock slow and a as the master, never the other way round.
