@@ -250,7 +250,7 @@ CPU time, which is close to what a run takes on an idle machine.
 |                                     | late, smallest slack 24 cycles,      |                                    |
 |                                     | 3 replay windows with two errors     |                                    |
 +-------------------------------------+--------------------------------------+------------------------------------+
-| Two errors placed in one replay     | 2 to 4 messages late by 1 to 12      | test_top_det_double_error          |
+| Two errors placed in one replay     | 2 to 5 messages late by 1 to 12      | test_top_det_double_error          |
 | window, L = 96                      | cycles when both losses are in one   |                                    |
 |                                     | direction, none when the nak is      |                                    |
 |                                     | lost, each flagged and counted once, |                                    |

@@ -318,7 +318,12 @@ WINDOW_PATTERNS = {
 
 
 def window_round(model, sender, start, end, recovered):
-    """Late messages of one round and the messages from ``sender`` due on time after the recovery."""
+    """Late messages of one round and the messages from ``sender`` due on time after the recovery.
+
+    A message accepted up to L cycles before the round can still be in flight when the first flit is
+    damaged, so the round takes messages from 200 cycles before its start.
+    """
+    start -= 200 * model.env.period[sender]
     records = [r for r in model.records[other(sender)] if start <= r[0] < end]
     late = [r for r in records if r[3] or r[2] > 0]
     after = [r for r in records if r[0] >= recovered]
@@ -369,8 +374,10 @@ async def double_error_window(dut):
     problems = await corner.finish()
     for side in SIDES:
         problems += check_error_stats(env, side, corner.delta, corner.monitors, allow_timeouts=len(WINDOW_PATTERNS))
+    placed = 0
     for sender, pattern, start, end, first, recovered, delta in rounds:
         records, late, after, wrong = window_round(corner.model, sender, start, end, recovered)
+        placed += len(late)
         worst = max((r[2] for r in late), default=0)
         env.log.info("%s from %s: %d messages, %d late by up to %d cycles, %d accepted after the recovery, "
                      "%d of them off their cycle", pattern, sender, len(records), len(late), worst,
@@ -384,4 +391,6 @@ async def double_error_window(dut):
             problems.append(f"{pattern} from {sender}: {len(wrong)} messages accepted after the replays "
                             f"ended are off their cycle, the first {(wrong[0][0] - recovered) / env.period[sender]:.0f} "
                             f"cycles after")
+    if placed != sum(corner.model.late.values()):
+        problems.append(f"{sum(corner.model.late.values())} late messages, {placed} of them in a round")
     corner.done(problems)
