@@ -126,7 +126,9 @@ All tests are in ``dv/top/test_top_det.py``. Each runs from Verilator's random
 initial state with every bound checker and a cycle watchdog. The load of
 every load test is AXI both ways with random bursts and backpressure and all
 four stream classes at random valid and ready, with the deterministic port
-offering a message in every cycle, so it runs at its full rate.
+offering a message in every cycle, so it runs at its full rate. In
+``test_top_det_load_16`` sequenced flits took 93% of the flit times each way,
+about the share the packer reaches under saturated traffic.
 
 +-----------------------------------+-------------------------------------------------------------+
 | Test                              | Stimulus and checks                                         |
@@ -304,6 +306,7 @@ Test                                       CPU time    Wall time
 test_top_det_load_16, 10,000 each way      3 min 57 s  4 min 30 s
 test_top_det_load_ppm, 10,000 each way     6 min 8 s   9 min 50 s
 test_top_det_load_8, 10,000 each way       8 min 48 s  16 min 41 s
+test_top_det_load_8, 4,500 each way        4 min 23 s  8 min 12 s
 test_top_time_load                         3 min 32 s  11 min 3 s
 test_top_det_double_error                  49 s        2 min 32 s
 test_top_det_load_clustered and _l128      1 min 27 s  3 min 20 s
