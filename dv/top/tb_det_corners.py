@@ -9,7 +9,7 @@ from abd_tb_det import (CTRL_RETRAIN, R_CTRL, R_STATUS, DetModel, DetPort, Error
                         check_error_stats, cover, log_cover, quiet_none, read_stats, stat_delta,
                         wait_until, write_reg)
 from abd_tb_env import SIDES, RandomTraffic, TbEnv, backpressure, watchdog
-from abd_tb_flit import KIND_SEQ
+from abd_tb_flit import FRAME_WORDS_MAX, KIND_SEQ, LANE_BITS, LANE_MASK, looks_like_marker
 from abd_tb_model import other
 from tb_det_load import bring_up, check_det_stats
 
@@ -393,4 +393,58 @@ async def double_error_window(dut):
                             f"cycles after")
     if placed != sum(corner.model.late.values()):
         problems.append(f"{sum(corner.model.late.values())} late messages, {placed} of them in a round")
+    corner.done(problems)
+
+
+class FillerMonitor(WatchedMonitor):
+    """Flips one bit of the first filler slot on the mapped lanes once armed."""
+
+    def __init__(self, env, side):
+        super().__init__(env, side)
+        self.filler_armed = False
+        self.filler_hits = []
+
+    def observe(self, word, cycle):
+        position = self.position
+        if (self.filler_armed and self.order is not None and position is not None
+                and 0 <= position < FRAME_WORDS_MAX and position % 2 == 0
+                and not looks_like_marker(word & LANE_MASK)
+                and not self._logical(word ^ self.keys[position], self.order)):
+            self.filler_armed = False
+            word ^= 1 << (LANE_BITS * self.order[0] + 9)
+            self.filler_hits.append((position, get_sim_time("fs")))
+        return super().observe(word, cycle)
+
+
+@cocotb.test()
+async def filler_bit_error(dut):
+    """One bit error in a filler slot that a replay leaves: recovered by replay, none early or lost."""
+    corner = Corner(dut, 511, 60000)
+    env = corner.env
+    monitor = FillerMonitor(env, "a")
+    corner.monitors["a"] = monitor
+    env.channel["a"].monitor = monitor
+    damage = DamageSeq([])
+    monitor.damage = damage
+    await corner.start()
+    for _ in range(3):
+        monitor.filler_armed = True
+        damage.plan = [(monitor.last_seq + 3) & 0xFF]
+        damage.armed = True
+        await wait_until(env, lambda: not monitor.filler_armed, 4000, "a filler slot from a damaged", poll=4)
+        env.log.info("filler word %d of its frame damaged", monitor.filler_hits[-1][0])
+        await env.wait_cycles(1500)
+    problems = await corner.finish()
+    cover(env, "filler_bit_error", len(monitor.filler_hits))
+
+    # The lanes page lets a damaged filler beat upset the rest of its frame, so the CRC count is open
+    naks = corner.monitors["b"].new_naks
+    replays = corner.delta["a"]["replay"]
+    env.log.info("b counts %d CRC errors for 3 damaged flits and 3 damaged filler slots, a replays %d times "
+                 "for %d naks and %d timeouts", corner.delta["b"]["crc_err"], replays, naks,
+                 corner.delta["a"]["timeout"])
+    if replays != naks + corner.delta["a"]["timeout"]:
+        problems.append(f"a STAT_REPLAY rose by {replays} for {naks} naks on b's lanes")
+    if corner.delta["b"]["crc_err"] < 3:
+        problems.append(f"b counts {corner.delta['b']['crc_err']} CRC errors for three damaged flits")
     corner.done(problems)

@@ -13,22 +13,21 @@ LOCK_LIMIT = 20000
 OFFSET_LIMIT_NS = 3.0
 
 
-@cocotb.test()
-async def time_load(dut):
+async def time_under_load(dut, master, seed):
     quiet_none()
     window = 160000 if soak() else 40000
-    env = TbEnv(dut, seed=451, ppm=True, max_latency=60000)
+    env = TbEnv(dut, seed=seed, ppm=True, max_latency=60000)
     for side in SIDES:
         env.channel[side].random_skew()
     cocotb.start_soon(watchdog(env, 60000 + LOCK_LIMIT + 2 * window))
-    model = DetModel(env, master="a", tolerance=1, lenient=True)
-    ports = {side: DetPort(env, side, model, 1_000_000, 4510 + i) for i, side in enumerate(SIDES)}
-    load = Load(env, 451)
+    model = DetModel(env, master=master, tolerance=1, lenient=True)
+    ports = {side: DetPort(env, side, model, 1_000_000, seed * 10 + i) for i, side in enumerate(SIDES)}
+    load = Load(env, seed)
     watches = {side: LockWatch(env, side) for side in SIDES}
     start_die_clocks(env, {side: [ModelStep(model.commit[side]), StreamStep(load.streams[side]), ports[side],
                                   watches[side]] for side in SIDES})
     await env.start()
-    await set_time_master(env, "a")
+    await set_time_master(env, master)
     await env.wait_link_up(poll=16)
     link_up = env.cycles["a"] - 16
 
@@ -46,7 +45,7 @@ async def time_load(dut):
                  watches["a"].lock_edge, watches["b"].lock_edge, lock - link_up)
 
     # Deterministic messages at the full rate once time is locked
-    await RisingEdge(env.clock["a"])
+    await RisingEdge(env.clock[master])
     model.time.take_anchor()
     for port in ports.values():
         port.sending = True
@@ -108,3 +107,14 @@ async def time_load(dut):
     log_cover(env)
     if problems:
         env._fail("; ".join(problems))
+
+
+@cocotb.test()
+async def time_load(dut):
+    await time_under_load(dut, "a", 451)
+
+
+@cocotb.test()
+async def time_load_master_slow(dut):
+    """Die b, whose clock is the slow one, is the time master."""
+    await time_under_load(dut, "b", 452)
