@@ -161,6 +161,10 @@ about the share the packer reaches under saturated traffic.
 |                                   | losses in one direction, and every message accepted after   |
 |                                   | the end of the replays on its cycle.                        |
 +-----------------------------------+-------------------------------------------------------------+
+| test_top_det_filler_error         | One bit flipped in the first word of the filler slot that a |
+|                                   | replay start leaves on a's lanes, three times. Lenient, no  |
+|                                   | checker may fire, replays matching the naks.                |
++-----------------------------------+-------------------------------------------------------------+
 | test_top_det_commit               | Commits on both dies in mid-traffic to 150, 40, 255, 32,    |
 |                                   | 200 and 96 (two of them 100 cycles apart) and to 64, 255,   |
 |                                   | 120, 32 and 96. No message early, none on time but flagged  |
@@ -184,7 +188,8 @@ about the share the packer reaches under saturated traffic.
 |                                   | cycles, so the link retrains onto a spare. Lock within      |
 |                                   | 20,000 cycles of link up, offset within 3 ns at every edge  |
 |                                   | from lock to the end, ``tp_locked`` never falls, one repair |
-|                                   | and one retrain, deterministic messages lenient.            |
+|                                   | and one retrain, deterministic messages lenient. Two cases: |
+|                                   | a as the time master, and b, whose clock is the slow one.   |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_time_step_events         | Seven timers armed on both dies, by the timing port and by  |
 |                                   | ``EVT_CTRL``, one in the past and one cancelled. The master |
@@ -328,10 +333,30 @@ edge.
 Known failures
 --------------
 
-None in the tests above. The target of zero variation at one CRC error per 500
-flits holds at the default L = 96 only when the errors are spaced one replay
-window apart. With errors at fully random words a few messages are late, as the
-specification allows, and L = 128 removes them in the runs above.
+Two tests are kept as expected failures, both on the same bound checker.
+
++-------------------------------------------+------------------------------------------------------------+
+| Test                                      | Failure                                                    |
++===========================================+============================================================+
+| test_top_det_filler_error                 | ``a_flit_pairs`` of ``abd_lane_rx_chk`` in die b fails at  |
+|                                           | 18,867 ns, 126 cycles after the damaged filler word, which |
+|                                           | is the first beat after the next marker.                   |
++-------------------------------------------+------------------------------------------------------------+
+| test_top_time_load[time_load_master_slow] | The same assertion at 116,697 ns, about 14,000 cycles      |
+|                                           | after the lane repair, under random bit errors.            |
++-------------------------------------------+------------------------------------------------------------+
+
+The lanes page lets a damaged filler word through as a beat and restarts the
+first and second beat alternation after every marker, while the checker
+carries it across markers. A frame with an odd number of beats therefore trips
+the checker, although the receiver follows the specification. The same page
+also means that one damaged filler word mispairs every beat up to the next
+marker, so a whole frame of flits can be lost to one bit error.
+
+The target of zero variation at one CRC error per 500 flits holds at the
+default L = 96 only when the errors are spaced one replay window apart. With
+errors at fully random words a few messages are late, as the specification
+allows, and L = 128 removes them in the runs above.
 
 Not covered
 -----------
@@ -341,5 +366,6 @@ The flit monitor does not follow 8-lane frames, so the 8-lane test checks only
 that the CRC count does not exceed the errors injected. The double-error test
 places the second loss on a replayed copy or on the nak, and leaves a second
 loss on a new flit sent right after the replay to the random-error tests.
-Three or more errors in one window are not placed on purpose. The time tests
-run with die b's clock slow and a as the master, never the other way round.
+Three or more errors in one window are not placed on purpose. The time test
+with the slow clock as master stops at the checker above, so its offset has
+not been measured.
