@@ -349,9 +349,18 @@ Two tests are kept as expected failures, both on the same bound checker.
 The lanes page lets a damaged filler word through as a beat and restarts the
 first and second beat alternation after every marker, while the checker
 carries it across markers. A frame with an odd number of beats therefore trips
-the checker, although the receiver follows the specification. The same page
-also means that one damaged filler word mispairs every beat up to the next
-marker, so a whole frame of flits can be lost to one bit error.
+the checker, although the receiver follows the specification.
+
+The same page also means that one damaged filler word mispairs every beat up
+to the next marker. We ran ``test_top_det_filler_error`` once with
+``ABD_TB_NO_CHECKERS=1`` to see the cost. It passes, and each of its three
+damaged filler words cost one replay timeout, while 110 messages arrived 57 to
+228 cycles late, all flagged and counted. A filler slot follows every replay
+start, so this is one more way for two errors in one replay window to make
+messages late. Because each beat carries the CRC of its own half, beats paired
+across two flits pass both checks, and their header comes out of slot data. An
+ack taken from such a header could free flits that never arrived. That was not
+seen, and no test aims at it.
 
 The target of zero variation at one CRC error per 500 flits holds at the
 default L = 96 only when the errors are spaced one replay window apart. With
