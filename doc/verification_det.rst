@@ -157,9 +157,9 @@ about the share the packer reaches under saturated traffic.
 |                                   | AXI load with messages at the full rate: a flit and its     |
 |                                   | first replayed copy, a flit and a later flit of the same    |
 |                                   | replay, and a flit and the first far flit that carries the  |
-|                                   | nak for it. Lenient, two replays and no timeout for the two |
-|                                   | losses in one direction, and every message accepted after   |
-|                                   | the end of the replays on its cycle.                        |
+|                                   | nak for it. Lenient, two replays for the two losses in one  |
+|                                   | direction, every late message inside a round, and every     |
+|                                   | message accepted after the end of the replays on its cycle. |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_filler_error         | One bit flipped in the first word of the filler slot that a |
 |                                   | replay start leaves on a's lanes, three times. Lenient, no  |
