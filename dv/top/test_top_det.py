@@ -15,6 +15,10 @@ def test_top_det_load_clustered():
     run_case("tb_det_load", "det_load_random_errors")
 
 
+def test_top_det_load_clustered_l128():
+    run_case("tb_det_load", "det_load_random_errors_l128")
+
+
 def test_top_det_load_ppm():
     run_case("tb_det_load", "det_load_ppm")
 
@@ -28,6 +32,17 @@ def test_top_time_hold():
     run_case("tb_time_hold", "time_hold")
 
 
+@pytest.mark.parametrize("case", [
+    "time_load",
+    pytest.param("time_load_master_slow", marks=pytest.mark.xfail(
+        strict=True, reason="a_flit_pairs of abd_lane_rx_chk fails in die b at 116,697 ns, about 14,000 cycles "
+                            "after the lane repair. The checker carries the first and second beat alternation "
+                            "across markers, while the lanes page restarts it after every marker")),
+])
+def test_top_time_load(case):
+    run_case("tb_time_load", case)
+
+
 def test_top_time_step_events():
     run_case("tb_time_step", "time_step_events")
 
@@ -36,6 +51,17 @@ def test_top_time_step_events():
                                   "lost_ack_timeout"])
 def test_top_det_corner(case):
     run_case("tb_det_corners", case)
+
+
+def test_top_det_double_error():
+    run_case("tb_det_corners", "double_error_window")
+
+
+@pytest.mark.xfail(strict=True, reason="a_flit_pairs of abd_lane_rx_chk fails in die b at the first beat after the "
+                                      "next marker, because the checker carries the beat alternation across markers "
+                                      "while the lanes page restarts it after every marker")
+def test_top_det_filler_error():
+    run_case("tb_det_corners", "filler_bit_error")
 
 
 def test_top_remote_registers():
