@@ -34,10 +34,7 @@ def test_top_time_hold():
 
 @pytest.mark.parametrize("case", [
     "time_load",
-    pytest.param("time_load_master_slow", marks=pytest.mark.xfail(
-        strict=True, reason="a_flit_pairs of abd_lane_rx_chk fails in die b at 116,697 ns, about 14,000 cycles "
-                            "after the lane repair. The checker carries the first and second beat alternation "
-                            "across markers, while the lanes page restarts it after every marker")),
+    "time_load_master_slow",
 ])
 def test_top_time_load(case):
     run_case("tb_time_load", case)
@@ -57,9 +54,6 @@ def test_top_det_double_error():
     run_case("tb_det_corners", "double_error_window")
 
 
-@pytest.mark.xfail(strict=True, reason="a_flit_pairs of abd_lane_rx_chk fails in die b at the first beat after the "
-                                      "next marker, because the checker carries the beat alternation across markers "
-                                      "while the lanes page restarts it after every marker")
 def test_top_det_filler_error():
     run_case("tb_det_corners", "filler_bit_error")
 

@@ -5,6 +5,7 @@ module abd_lane_rx_chk (
     input logic [   1:0] ls_rx_mode,
     input logic          ls_rx_width8,
     input logic          ls_test_clear,
+    input logic          group_marker,
     input logic          lr_beat_valid,
     input logic          lr_beat_first,
     input logic [1023:0] lr_beat_data,
@@ -21,6 +22,8 @@ module abd_lane_rx_chk (
 
   always_ff @(posedge clk) begin
     if (!rst_n || ls_rx_mode != MODE_DATA) begin
+      second_due_reg <= 1'b0;
+    end else if (group_marker) begin
       second_due_reg <= 1'b0;
     end else if (lr_beat_valid) begin
       second_due_reg <= lr_beat_first;
@@ -46,7 +49,7 @@ module abd_lane_rx_chk (
   a_beat_not_filler :
   assert property (@(posedge clk) disable iff (!rst_n) lr_beat_valid |-> (lr_beat_data != '0));
 
-  // Two-beat flits
+  // Two-beat flits, pairing restarts at every marker
   a_flit_pairs :
   assert property (@(posedge clk) disable iff (!rst_n || ls_rx_mode != MODE_DATA)
       lr_beat_valid |-> (lr_beat_first != second_due_reg));
@@ -74,6 +77,7 @@ bind abd_lane_rx abd_lane_rx_chk u_abd_lane_rx_chk (
     .ls_rx_mode   (ls_rx_mode),
     .ls_rx_width8 (ls_rx_width8),
     .ls_test_clear(ls_test_clear),
+    .group_marker (group_marker),
     .lr_beat_valid(lr_beat_valid),
     .lr_beat_first(lr_beat_first),
     .lr_beat_data (lr_beat_data),
