@@ -87,8 +87,9 @@ every marker. The XOR with the keystream, the 18:1 unmap mux per logical lane
 and the zero test of the beat all fit in one cycle, and ``beat_data_reg`` is
 the only register on the path, so a beat leaves one cycle after its last word
 leaves deskew. At 8 lanes the first half waits in ``lower_reg`` with its zero
-flag and stamp. The first-beat flag comes from a one-bit counter of non-filler
-beats since the marker.
+flag and stamp. The first-beat flag comes from a one-bit counter of beat words
+since the marker, filler included, so it follows the flit slots of the
+transmitter and a damaged filler word cannot shift the labels of later beats.
 
 The lane test counters sit on a separate three-stage pipeline (descrambled
 word, 64-bit popcount, saturating add) that only runs in ``TEST`` mode, so the
@@ -193,6 +194,11 @@ Test                         What it covers
 ``lane_repair_and_degrade``  a lane dies, failure reported, retrain onto the
                              spare, then two more die and the link goes to 8
                              lanes
+``lane_filler_error``        one bit flipped in a filler word of an empty slot,
+                             six times in the first and six in the second beat
+                             position, at 16 and 8 lanes. Each damaged word
+                             arrives alone with the label of its position and
+                             every other beat keeps its label
 ===========================  ===================================================
 
 Concurrent assertions in ``rtl/checkers/abd_lane_tx_chk.sv``,
@@ -200,6 +206,6 @@ Concurrent assertions in ``rtl/checkers/abd_lane_tx_chk.sv``,
 held word, ready only with ``phy_tx_ready``, one beat every other cycle at 8
 lanes, whole flits from the source), the frame bound, markers on all lanes at
 once, deskew delays of at most two words, group markers on exactly the mapped
-lanes, delivery only when aligned, first and second beats in turn, filler
-never delivered, a lane failure only with a marker error event, and lane test
+lanes, delivery only when aligned, every beat labelled by its place in its
+flit slot (a parity the checker keeps from the marker), filler never delivered, a lane failure only with a marker error event, and lane test
 counters that only grow until cleared.

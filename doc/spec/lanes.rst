@@ -240,13 +240,24 @@ bits 511:0 and the next one bits 1023:512, and so on in pairs.
 
 A beat that is all zero after descrambling is filler and is dropped. Such a
 beat can never belong to a flit, because its last four bytes would have to
-hold the CRC-32 of 124 zero bytes, which is ``0x15D70E0C``. The other beats
-after a marker alternate between the first and second beat of a flit, and
-``lr_beat_first`` marks the first. In ``DATA`` mode they are delivered on
+hold the CRC-32 of 124 zero bytes, which is ``0x15D70E0C``. Every other beat
+is labelled by its place in its flit slot, counted from the marker exactly as
+the transmitter places it. The first beat word of a slot gives
+``lr_beat_first`` high and the second beat word gives it low, whether or not
+the other beat of the slot was filler. In ``DATA`` mode the beats are delivered on
 ``lr_beat_valid``, starting with the first beat of a flit, so when the
 receiver enters ``DATA`` mode halfway through a flit it drops the rest of that
 flit. No beat is delivered in any other mode. ``lr_beat_stamp`` carries
 ``dk_stamp`` of the beat's first word.
+
+Because the label comes from the position and not from the beats seen, beats
+of two different flit slots are never paired. A bit error in a filler word
+costs only its own slot. The damaged word arrives as a lone first beat, which
+the receive check drops when the next first beat comes, or as a second beat
+without a first, which it drops too. For example, at 16 lanes with a damaged
+word in the second beat position of an empty slot, the receive check sees one
+stray second beat, and the flits in the slots before and after it pair as
+usual.
 
 ``dk_stamp`` is ``tm_mono`` of the cycle in which the word was presented with
 ``phy_rx_valid`` on the earliest mapped lane, that is the lane with the
@@ -277,6 +288,8 @@ Errors and corner cases
 Case                                              Outcome
 ================================================  =============================================
 bit error in a data word                          passed on in the beat, the CRC finds it
+bit error in a filler word                        delivered as a lone beat with the label of
+                                                  its place in the slot, no other beat moves
 bit error in a marker of a mapped lane            one ``ev_marker_err`` pulse, lane kept,
                                                   data intact
 ``cfg_lane_fail_limit`` bad markers in a row      ``dk_lane_failed[l]`` set, data of the
@@ -303,7 +316,8 @@ receiver in ``DATA``, far side in ``ALIGN``       the filler beats are dropped, 
 far side in ``DATA``, receiver in ``ALIGN``       flits are lost until the receiver enters
                                                   ``DATA``, and delivery starts at a flit start
 marker periods differ between the dies            markers not found, all mapped lanes fail
-``rp_beat_valid`` low for the second beat         filler in its place, the flit is broken
+``rp_beat_valid`` low for the second beat         filler in its place, the flit is dropped as
+                                                  a first beat without its second
 ``ls_test_clear`` in the cycle a word is counted  the clear wins
 ================================================  =============================================
 

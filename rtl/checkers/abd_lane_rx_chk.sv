@@ -6,6 +6,7 @@ module abd_lane_rx_chk (
     input logic          ls_rx_width8,
     input logic          ls_test_clear,
     input logic          group_marker,
+    input logic          beat_done,
     input logic          lr_beat_valid,
     input logic          lr_beat_first,
     input logic [1023:0] lr_beat_data,
@@ -14,19 +15,22 @@ module abd_lane_rx_chk (
 
   localparam logic [1:0] MODE_DATA = 2'd3;
 
-  logic         second_due_reg;
+  logic         slot_second_reg;
+  logic         label_first_reg;
   logic         mode_data_q;
   logic         width8_q;
   logic [287:0] err_q;
   logic         err_zeroed_q;
 
+  // Place of each beat word in its flit slot, filler included
   always_ff @(posedge clk) begin
-    if (!rst_n || ls_rx_mode != MODE_DATA) begin
-      second_due_reg <= 1'b0;
-    end else if (group_marker) begin
-      second_due_reg <= 1'b0;
-    end else if (lr_beat_valid) begin
-      second_due_reg <= lr_beat_first;
+    if (!rst_n || group_marker) begin
+      slot_second_reg <= 1'b0;
+    end else if (beat_done) begin
+      slot_second_reg <= !slot_second_reg;
+    end
+    if (beat_done) begin
+      label_first_reg <= !slot_second_reg;
     end
   end
 
@@ -49,10 +53,10 @@ module abd_lane_rx_chk (
   a_beat_not_filler :
   assert property (@(posedge clk) disable iff (!rst_n) lr_beat_valid |-> (lr_beat_data != '0));
 
-  // Two-beat flits, pairing restarts at every marker
+  // Every beat carries the label of its place in the slot
   a_flit_pairs :
-  assert property (@(posedge clk) disable iff (!rst_n || ls_rx_mode != MODE_DATA)
-      lr_beat_valid |-> (lr_beat_first != second_due_reg));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lr_beat_valid |-> (lr_beat_first == label_first_reg));
 
   // One beat every other cycle at 8 lanes
   a_width8_rate :
@@ -78,6 +82,7 @@ bind abd_lane_rx abd_lane_rx_chk u_abd_lane_rx_chk (
     .ls_rx_width8 (ls_rx_width8),
     .ls_test_clear(ls_test_clear),
     .group_marker (group_marker),
+    .beat_done    (beat_done),
     .lr_beat_valid(lr_beat_valid),
     .lr_beat_first(lr_beat_first),
     .lr_beat_data (lr_beat_data),

@@ -1,8 +1,10 @@
 // Lane receive: descrambler, lane unmap, 8-lane gather and PRBS checker. Each
 // lane descrambles with its own PRBS31, reseeded at every marker. In DATA mode
 // the mapped lanes are read in ascending order into beats, and a beat that is
-// all zero after descrambling is filler and is dropped. In TEST mode we count
-// the one bits of every descrambled word per lane.
+// all zero after descrambling is filler and is dropped. Each beat is labelled
+// first or second by its place in its flit slot, counted from the marker, so a
+// damaged filler word never shifts the pairing of the beats after it. In TEST
+// mode we count the one bits of every descrambled word per lane.
 `include "abd_defines.vh"
 module abd_lane_rx (
     input  wire                     clk,
@@ -201,7 +203,7 @@ module abd_lane_rx (
         beat_index_reg <= 1'b0;
       end else if (group_word) begin
         half_reg <= ls_rx_width8 && !half_reg;
-        if (beat_real) begin
+        if (beat_done) begin
           beat_index_reg <= !beat_index_reg;
         end
         if (ls_rx_width8 && !half_reg) begin

@@ -81,6 +81,9 @@ class TxModel:
         self.word = 0
         self.word_is_marker = False
         self.word_time_first = False
+        self.word_slot_pos = None
+        self.word_payload = False
+        self.word_pos = 0
         self.marker_next = True
         self.count = 0
         self.data_frame = False
@@ -108,6 +111,8 @@ class TxModel:
         ready = self.ready(mode)
         taken = ready and valid
         self.word_time_first = False
+        self.word_slot_pos = None
+        self.word_payload = False
         if mode == MODE_OFF or self.marker_next:
             # map, reversal and width are taken with every marker
             self.order = tx_lane_order(tx_map, reverse, width8)
@@ -158,6 +163,9 @@ class TxModel:
                 lanes[p] ^= (payload >> (64 * logical)) & LANE_MASK
         self.word = join(lanes)
         self.word_is_marker = False
+        self.word_slot_pos = self.flit_word
+        self.word_payload = payload is not None
+        self.word_pos = self.pos
         self.index += 1
         self.flit_word = (self.flit_word + 1) % (4 if width8 else 2)
         frame_long = self.data_frame and mode == MODE_DATA

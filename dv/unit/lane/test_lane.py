@@ -7,7 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import abd_runner
-from lane_model import LANES, MODE_ALIGN, MODE_DATA, MODE_OFF, MODE_TEST, TxModel, join, split
+from lane_model import (LANES, MODE_ALIGN, MODE_DATA, MODE_OFF, MODE_TEST, TxModel, frame_period, join,
+                        split)
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
@@ -59,6 +60,9 @@ class Link:
         self.marker_errors = {}
         self.word_errors = {}
         self.marker_err_pulses = 0
+        self.filler_damage = []
+        self.filler_next = 0
+        self.fillers_damaged = 0
         self.tx_mode = MODE_OFF
         self.rx_mode = MODE_OFF
         self.test_clear = 0
@@ -149,6 +153,8 @@ class Link:
             self.tx_words.append(word)
             self.tx_marker.append(self.model.word_is_marker)
             self.tx_marker_ordinal.append(self.markers_sent)
+            if self.filler_damage:
+                self.damage_filler(len(self.tx_words) - 1)
             if self.model.word_time_first:
                 self.stamp_expect.append(tm)
             exp_ready = self.model.ready(self.tx_mode)
@@ -176,6 +182,29 @@ class Link:
         if int(dut.lr_beat_valid.value):
             self.check_beat(int(dut.lr_beat_data.value), int(dut.lr_beat_first.value),
                             int(dut.lr_beat_stamp.value), tm)
+
+    def damage_filler(self, m):
+        """Flip one bit in an empty flit slot that starts at word m, at the next planned position.
+
+        The word is no longer filler, so it must arrive as a beat of its own, labelled by its
+        place in the slot (the data is the flipped bit alone).
+        """
+        model = self.model
+        slot_words = 4 if self.width8 else 2
+        if (model.word_is_marker or model.word_payload or model.word_slot_pos != 0
+                or not model.data_frame or self.tx_mode != MODE_DATA or self.rx_mode != MODE_DATA
+                or self.beats_got < 10 or m < self.filler_next):
+            return
+        if model.word_pos + slot_words - 1 > frame_period(self.period):
+            return
+        second = self.filler_damage.pop(0)
+        target = m + slot_words // 2 if second else m
+        logical = self.rng.randrange(8 if self.width8 else 16)
+        bit = self.rng.randrange(64)
+        self.word_errors[(target, self.mapped[logical])] = 1 << bit
+        self.beats_taken.append((1 << (64 * logical + bit), not second, target))
+        self.filler_next = m + 40
+        self.fillers_damaged += 1
 
     def check_beat(self, data, first, stamp, tm):
         if not self.check_on:
@@ -701,6 +730,30 @@ async def lane_repair_and_degrade(dut):
     assert link.width8
     link.source = link.source[: link.source_pos + 200 + link.source_pos % 2]
     await link.drain()
+
+
+@cocotb.test()
+async def lane_filler_error(dut):
+    """One damaged filler word in an empty flit slot, in either beat position, at 16 and 8 lanes."""
+    rng = random.Random(19)
+    start(dut)
+    for width8 in (False, True):
+        cfg = dict(width8=width8, period=64, p_ready=0.95, p_valid=0.9, p_flit=0.5,
+                   skew=[rng.randint(0, 2) for _ in range(LANES)])
+        link = Link(dut, rng, cfg)
+        await link.reset()
+        await link.train()
+        link.add_flits(400)
+        link.filler_damage = [False, True] * 6
+        await link.start_data()
+        await link.drain()
+        assert not link.filler_damage, f"{len(link.filler_damage)} damaged fillers not placed"
+        assert link.fillers_damaged == 12
+        assert link.beats_got == 800 + 12
+        assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
+        assert int(dut.dk_lane_failed.value) == 0 and link.marker_err_pulses == 0
+        dut._log.info("filler errors at %d lanes: %d beats, %d damaged fillers delivered",
+                      8 if width8 else 16, link.beats_got, link.fillers_damaged)
 
 
 def test_lane():
