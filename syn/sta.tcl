@@ -20,7 +20,8 @@ foreach lib [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
 }
 
 # The whole adapter comes as one file joined from the unit netlists
-if {[info exists ::env(ABD_NETLIST)] && $::env(ABD_NETLIST) ne ""} {
+set joined [expr {[info exists ::env(ABD_NETLIST)] && $::env(ABD_NETLIST) ne ""}]
+if {$joined} {
   read_verilog $::env(ABD_NETLIST)
 } else {
   read_verilog $results/1_2_yosys.v
@@ -38,20 +39,23 @@ set_false_path -from [get_ports rst_n]
 set clock_sinks [get_pins -of_objects [get_nets clk] -filter "direction == input"]
 set_clock_latency 600 $clock_sinks
 
-# Worst setup path in one line, with its logic depth in cells
-proc worst_path_line {} {
-  set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
+# One path in one line, with its logic depth in cells. A path from a flop
+# also lists the clock pins ahead of it, so it starts at the last clock pin.
+proc path_line {label path_end} {
   if {$path_end eq ""} {
-    return "sta: no constrained path"
+    return "sta: $label none"
   }
   set pins [lreverse [[$path_end path] pins]]
-  set start [lindex $pins 0]
+  set start [get_full_name [lindex $pins 0]]
   set start_cell ""
-  if {![$start is_top_level_port]} {
-    set start_cell [get_full_name [$start instance]]
-  }
   set depth 0
   foreach pin $pins {
+    if {[get_property $pin is_register_clock]} {
+      set start_cell [get_full_name [$pin instance]]
+      set start $start_cell
+      set depth 0
+      continue
+    }
     if {[$pin is_top_level_port] || [get_property $pin direction] ne "output"} {
       continue
     }
@@ -59,24 +63,37 @@ proc worst_path_line {} {
       incr depth
     }
   }
-  return [format "sta: worst setup %.1f ps from %s to %s, depth %d" \
-    [expr {[$path_end slack] * 1e12}] [get_full_name $start] \
+  return [format "sta: %s %.1f ps from %s to %s, depth %d" $label \
+    [expr {[$path_end slack] * 1e12}] $start \
     [get_full_name [lindex $pins end]] $depth]
 }
 
-# Cell, flop and macro counts
-proc cell_count_line {} {
+# Cell, flop and macro counts, in total and per top-level instance. A leaf
+# cell with no Liberty view is a module that no netlist defined, which
+# OpenSTA would otherwise keep as an empty black box.
+proc cell_count_lines {} {
   set cells 0
   set flops 0
   array set macros {}
+  array set unit_cells {}
+  array set unit_flops {}
+  set black_boxes {}
   foreach cell [get_cells -hierarchical *] {
     if {[get_property $cell is_hierarchical]} {
       continue
     }
+    set name [get_full_name $cell]
+    if {[get_property $cell liberty_cell] eq "NULL"} {
+      lappend black_boxes "$name ([get_property $cell ref_name])"
+      continue
+    }
+    set top [lindex [split $name /] 0]
     incr cells
+    incr unit_cells($top)
     set ref [get_property $cell ref_name]
     if {[string match DFF* $ref]} {
       incr flops
+      incr unit_flops($top)
     } elseif {[string match fake* $ref]} {
       incr macros($ref)
     }
@@ -85,15 +102,53 @@ proc cell_count_line {} {
   foreach ref [lsort [array names macros]] {
     lappend macro_list "$macros($ref) $ref"
   }
-  return "sta: cells $cells flops $flops macros [join $macro_list {, }]"
+  set lines [list "sta: cells $cells flops $flops macros [join $macro_list {, }]"]
+  foreach black_box $black_boxes {
+    lappend lines "sta: black box $black_box"
+  }
+  foreach inst [get_cells *] {
+    if {$::joined && [get_property $inst is_hierarchical]} {
+      set top [get_full_name $inst]
+      set count 0
+      set flop_count 0
+      if {[info exists unit_cells($top)]} {
+        set count $unit_cells($top)
+      }
+      if {[info exists unit_flops($top)]} {
+        set flop_count $unit_flops($top)
+      }
+      lappend lines "sta: unit $top [get_property $inst ref_name] cells $count flops $flop_count"
+    }
+  }
+  return [list $lines [llength $black_boxes]]
 }
 
 # Ports without delays, endpoints without a clock
 check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock
 
 # Summary
-puts [cell_count_line]
-puts [worst_path_line]
+lassign [cell_count_lines] count_lines black_box_count
+puts [join $count_lines \n]
+if {$black_box_count > 0} {
+  puts "sta: $black_box_count instances of modules with no netlist"
+  exit 1
+}
+puts [path_line "worst setup" [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]]
+
+# Worst path that leaves one unit and enters another
+if {$joined} {
+  set units [get_cells -filter "is_hierarchical == 1" *]
+  set unit_outputs [get_pins -of_objects $units -filter "direction == output"]
+  set unit_inputs [get_pins -of_objects $units -filter "direction == input"]
+  set crossing [lindex [find_timing_paths -path_delay max -through $unit_outputs \
+    -through $unit_inputs -group_path_count 1] 0]
+  puts [path_line "worst crossing setup" $crossing]
+  if {$crossing ne ""} {
+    report_checks -path_delay max -through $unit_outputs -through $unit_inputs \
+      -fields {fanout cap slew} -digits 1
+  }
+}
+
 report_units
 report_tns
 report_wns

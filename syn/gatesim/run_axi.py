@@ -5,6 +5,7 @@ adapter netlist replaces everything and a unit netlist replaces one unit.
 """
 import os
 import re
+import shutil
 import sys
 from pathlib import Path
 
@@ -49,7 +50,8 @@ def main():
     sources = [*rtl, *netlists, *[cells / name for name in CELL_FILES],
                ROOT / "syn/models/asap7_dff_models.v", ROOT / "syn/models/fakeram_models.v",
                ROOT / "dv/top/abd_tb_top.sv", *checkers]
-    build_name = "gatesim_top"
+    build_name = os.environ.get("GATESIM_BUILD", "gatesim/abd_top")
+    shutil.rmtree(ROOT / "build" / build_name, ignore_errors=True)
     abd_runner.run(
         toplevel="abd_tb_top",
         test_module=test_module,
