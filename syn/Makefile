@@ -50,7 +50,7 @@ synth: synth-units
 	sed -E '/^  abd_\w+ #\($$/,/^  \) u_/{s/^(  abd_\w+) #\($$/\1/p; s/^  \) (u_\w+ \()$$/  \1/p; d}' \
 	  $(TOP_YOSYS) > $(TOP_NETLIST)
 	cat $(UNIT_NETLISTS) >> $(TOP_NETLIST)
-	@twice=$$(sed -n -E 's/^module\s+(\S+).*/\1/p' $(TOP_NETLIST) | sort | uniq -d); \
+	@twice=$$(sed -n -E 's/^module\s+(\\\S+|[^ (]+).*/\1/p' $(TOP_NETLIST) | sort | uniq -d); \
 	  test -z "$$twice" || { echo "synth: modules defined twice:" $$twice; exit 1; }
 	$(MAKE) sta UNIT=abd_top ABD_NETLIST=$(TOP_NETLIST)
 
