@@ -18,23 +18,63 @@ Whole adapter
 -------------
 
 ``make synth`` builds the adapter unit by unit and joins the netlists. Every
-unit in ``SYNTH_UNITS`` is synthesized flat on its own, then ``abd_top`` is
+unit in ``SYNTH_UNITS`` is synthesized on its own, then ``abd_top`` is
 synthesized with all fifteen units as black boxes, and the sixteen netlists
-are concatenated into ``build/syn/abd_top/abd_top_full.v``. OpenSTA times
-that file as one design, so paths that cross unit boundaries are timed
-through both units.
+are joined into ``build/syn/abd_top/abd_top_full.v``. OpenSTA times that file
+as one design, so paths that cross unit boundaries are timed through both
+units.
 
 We build it this way because a flat synthesis of ``abd_top`` does not
 finish. Yosys saw about 844,000 gates before mapping, the coarse steps took
 25 minutes and 9 GB, and ABC had not mapped the result after 45 minutes.
 ABC time grows faster than the size of the netlist it is given, so many
-small runs are far cheaper than one large one. ``SYNTH_HIERARCHICAL`` would
-split ABC the same way, but it still runs every unit in one Yosys process
-each time, while the unit runs are kept and only a unit whose sources or a
-header changed is synthesized again. The unit netlists are also exactly the
-ones that the per-unit figures below come from. Because ``abd_top`` contains
-only wiring, the join loses nothing but constant propagation across unit
-ports, which can only make the joined netlist slightly larger and slower.
+small runs are far cheaper than one large one. The unit runs are kept, and
+only a unit whose sources or a header changed is synthesized again. The unit
+netlists are also the ones that the per-unit figures below come from.
+Because ``abd_top`` contains only wiring, the join loses nothing but
+constant propagation across unit ports, which can only make the joined
+netlist slightly larger and slower.
+
+Joining the netlists
+~~~~~~~~~~~~~~~~~~~~
+
+The packer and both AXI units are synthesized hierarchically (see the flow
+settings below), so their netlists also define their larger submodules. The
+slang front end names a specialized module after its first instance, for
+example ``abd_fifo$abd_axi_slave.u_arq``, which keeps the names of two units
+apart today. Nothing in the flow promises that, though, and if two netlists
+both defined a plain ``abd_fifo``, a concatenation would either fail on the
+duplicate or, in a tool that keeps one of the two, quietly give one unit the
+other's FIFO. The join therefore works in four steps:
+
+1. ``synth-unit`` writes ``<unit>_prefixed.v`` next to the unit netlist. In
+   that copy every module other than the unit itself, and every instance of
+   one, carries the unit name and two underscores as a prefix
+   (``abd_axi_slave__abd_fifo$abd_axi_slave.u_arq``). It is one sed
+   expression over names starting with ``abd_``, which every module of the
+   RTL does.
+2. Slang writes every parameter of a black box onto its instance in the
+   ``abd_top`` netlist, and OpenSTA and Verilator reject parameters on a
+   netlist module, so the join drops them. That is only correct while
+   ``abd_top`` overrides no unit parameter, because each unit is synthesized
+   with its defaults. ``make synth`` fails if ``rtl/abd_top.v`` contains a
+   parameter override.
+3. The top netlist and the fifteen prefixed netlists are concatenated, and
+   ``make synth`` fails if any module is defined twice.
+4. OpenSTA links the result. It would keep a module that no netlist defines
+   as an empty black box with only a warning, so ``syn/sta.tcl`` fails the
+   run if any leaf cell has no Liberty view. It then prints one line per
+   unit instance with the cells and flops found under it, and each line must
+   match the unit's own report.
+
+The joined report adds two lines to the unit summary: the worst setup path
+of the whole adapter and the worst setup path that crosses a unit boundary.
+A crossing path is one that passes an output pin of one unit instance and
+then an input pin of another, for example from a flop in ``u_regs`` through
+the configuration outputs into the logic of ``u_time``. The ``sta`` target
+fails if OpenSTA fails or if the log lacks any of its summary lines (cells,
+worst setup, worst slack, run time and peak memory, and for the joined
+netlist the crossing path and all fifteen unit lines).
 
 Memories
 --------
@@ -60,31 +100,31 @@ registered with the read, so ``rdata`` holds between reads as before. The
 fakeregfile write mask is tied to all ones. The fakeram macros have no mask,
 which no user of the wrapper needs.
 
-The design instantiates these shapes:
+The design instantiates these shapes, as listed from a slang elaboration of
+``abd_top`` with ``ABD_ASAP7`` defined:
 
-==================================  =====  =======  =================  ======  ==============
-Instance                            Count  Shape    Macro              Tiling  Unused
-==================================  =====  =======  =================  ======  ==============
-``u_replay.u_ram``                  1      64x1984  fakeram7_64x256    1x8     64 bits
-``u_axi_slave.u_reorder`` banks     8      128x128  fakeram7_128x64    1x2     none
-``u_axi_slave.u_reorder.u_resp``    1      2048x16  fakeram7_2048x39   1x1     23 of 39 bits
-``u_axi_slave.u_wbuf.u_ram``        1      8x1024   fakeram7_64x256    1x4     56 of 64 rows
-``u_axi_master.u_r.u_partial``      1      64x128   fakeregfile_64x64  1x2     none
-``u_axi_master.u_wbuf`` banks       16     20x128   fakeregfile_64x64  1x2     44 of 64 rows
-``u_axi_slave.u_stage`` banks       16     20x128   fakeregfile_64x64  1x2     44 of 64 rows
-stream receive banks                8      16x512   fakeregfile_64x64  1x8     48 of 64 rows
-``u_det_release.u_ram``             1      32x161   fakeram7_64x256    1x1     32 rows, 95 bits
-==================================  =====  =======  =================  ======  ==============
+====================================  =====  =======  ==================  ======  ==============
+Instance                              Count  Shape    Macro               Tiling  Unused
+====================================  =====  =======  ==================  ======  ==============
+``u_replay.u_ram``                    1      64x1984  fakeram7_64x256     1x8     64 bits
+``u_axi_slave.u_reorder`` banks       8      128x128  fakeregfile_128x64  1x2     none
+``u_axi_slave.u_reorder.u_resp``      1      2048x16  fakeregfile_128x64  16x1    48 of 64 bits
+``u_axi_slave.u_wbuf`` banks          2      4x1024   fakeram7_64x256     1x4     60 of 64 rows
+``u_axi_slave.u_stage`` banks         16     20x128   fakeregfile_64x64   1x2     44 of 64 rows
+``u_axi_master.u_r.u_partial``        1      64x128   fakeregfile_64x64   1x2     none
+``u_axi_master.u_wbuf`` banks         16     20x128   fakeram7_128x64     1x2     108 of 128 rows
+stream receive banks (8 per class)    32     64x128   fakeregfile_64x64   1x2     none
+``u_det_release.u_ram``               1      32x161   fakeram7_64x256     1x1     32 rows, 95 bits
+====================================  =====  =======  ==================  ======  ==============
 
-That is 30 fakeram and 130 fakeregfile macros per adapter. Four shapes fit
-badly. The W store-and-forward buffer is 8 rows of 1,024 bits and uses one
-eighth of its four macros. The 32 slot banks of 20 rows use under a third of
-their register files, and the eight stream receive banks of 16 rows use a
-quarter. The release buffer fills under a third of its macro. The slot banks
-are 2,560 bits each, below the limit, and could be flops instead, but as flops
-they would add about 82,000 flip-flops and their read multiplexers to the
-adapter. If the stream port rate allows it, a stream bank folded to 64 rows of
-128 bits would fill two register files instead of eight.
+That is 49 fakeram and 130 fakeregfile macros per adapter. Several shapes
+fit badly. The two W store-and-forward banks of the AXI slave use 4 of the 64
+rows of their macros. The 32 slot banks of 20 rows in the two AXI units use
+under a third of their macros, and the response RAM of the reorder buffer
+uses a quarter of its width. The release buffer fills under a third of its
+macro. The slot banks are 2,560 bits each, below the limit, and could be
+flops instead, but as flops they would add about 82,000 flip-flops and their
+read multiplexers to the adapter.
 
 The platform ships a Verilog view of the fakeregfile macros that has a single
 address port, so it cannot stand in for them in a netlist simulation.
@@ -92,24 +132,27 @@ address port, so it cannot stand in for them in a netlist simulation.
 table. Their outputs hold on write and idle cycles, as the wrappers expect,
 and the port names and widths of every model match the macro's Liberty view.
 
-Every array in the design was listed from a Yosys elaboration of
-``abd_top`` (``proc`` and ``memory_collect``, no flattening of memories).
-Every array over 4,096 bits is one of the wrapper instances above. The
-arrays left as flops that come closest to the limit are:
+Every array in the design was listed from the same elaboration (``proc``
+and ``memory_collect``, no flattening of memories). Every array over 4,096
+bits is one of the wrapper instances above. The arrays left as flops that
+come closest to the limit are:
 
 ==========================================  ======  =======  =====================================
 Array                                       Shape   Bits     Note
 ==========================================  ======  =======  =====================================
-``u_axi_master.u_rsp.slot_reg``             32x128  4,096    exactly at the limit, any growth in
+``u_axi_master.u_w.pq_reg``                 32x128  4,096    exactly at the limit, any growth in
                                                              depth or width stops the flow
-``u_axi_master.u_awq`` even and odd halves  16x129  2x2,064  one 32-entry queue of 4,128 bits kept
-                                                             under the limit by its two halves
-``u_axi_slave.u_reorder.u_expect``          256x14  3,584    a 256-entry flop FIFO with a 256-way
-                                                             read multiplexer
+``u_axi_master.u_rsp.data_reg``             32x128  4,096    exactly at the limit
+``u_replay.slot_data_reg``                  2x1984  3,968
+``u_packer.u_out.slots_reg``                2x1920  3,840
 ``u_axi_master.u_w.u_out``                  4x577   2,308
 ``u_axi_slave.u_reorder.u_rq``              4x523   2,092
-packer slot buffers (six)                   16x128  2,048
+``u_axi_master.u_awq`` even and odd halves  16x129  2x2,064  one 32-entry queue of 4,128 bits kept
+                                                             under the limit by its two halves
 ==========================================  ======  =======  =====================================
+
+Ten more arrays hold 2,048 bits each: the six packer slot buffers, the replay
+deadlines and two slot queues of the AXI slave.
 
 Constraints
 -----------
@@ -178,12 +221,10 @@ The settings that differ from the ORFS defaults are:
 * ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the macros,
   ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``.
 * ``ADDER_MAP_FILE`` is empty, so adders are left to ABC.
-* ``SYNTH_HIERARCHICAL = 1`` for the packer and the AXI master only. ABC
+* ``SYNTH_HIERARCHICAL = 1`` for the packer and the two AXI units. ABC
   then maps each of their larger submodules on its own, which is far quicker
   than one flat run (the flat AXI slave, about 180,000 gates, spent 53
-  minutes in ABC). Every other unit is flat and its netlist holds one module,
-  so a module name can appear twice in the joined netlist only if these two
-  units shared a module, and they share none.
+  minutes in ABC). Every other unit is flat and its netlist holds one module.
 
 Keep ``TMPDIR`` short and ``TERM`` set, because ABC can hang on a long temporary
 path.
@@ -199,21 +240,25 @@ Command                                                Result
 ``make -C syn synth-unit UNIT=abd_time``               one unit to a netlist, then its timing
 ``make -C syn synth-units``                            every unit in ``SYNTH_UNITS``, one after another
 ``make -C syn sta UNIT=abd_time``                      the timing report again for a unit already synthesized
-``make gatesim``                                       the two gate-level checks below
+``make gatesim``                                       the two gate-level checks below on the joined netlist
+``make -C syn gatesim-axi-units``                      the AXI check once per unit netlist (``GATESIM_EACH``)
+``make -C syn gatesim-reset-units``                    the reset check once per unit netlist
 ``make pnr``                                           layout of every unit in ``PNR_UNITS``, then the sign-off
 ``make -C syn pnr PNR_UNITS=abd_replay``               one unit
 =====================================================  ==========================================================
 
 Synthesis and timing use at most three cores (``CORES``) and one Yosys run
 at a time. Each timing run writes ``sta_wc.log`` and ``violators.rpt`` to
-the unit folder under ``build/syn`` and prints two summary lines, for
+the unit folder under ``build/syn`` and prints its summary lines, for
 example::
 
   sta: cells 18000 flops 2808 macros
   sta: worst setup 760.6 ps from cfg_time_master to tp_locked, depth 8
+  sta: time 7.81 s, peak memory 205440 kB
 
 The depth is the number of cells on the worst path, not counting the
-launching flop. The cell count includes macros and tie cells.
+launching flop. A path from a flop is named after that flop. The cell count
+includes macros and tie cells.
 
 The pre-layout report times the netlist as synthesized, with no buffer trees.
 A net with thousands of sinks then looks far slower than it will be once
@@ -231,25 +276,33 @@ Gate-level checks
 
 ``make gatesim`` runs outside CI on the netlists of ``make synth``.
 
-The reset check (``make -C syn gatesim-reset``) simulates the whole adapter
-netlist in Icarus with the platform cell models (``*RVT*.v`` and
-``empty.v``) and our macro models. Every flop and macro starts at X. The
-testbench (``syn/gatesim/abd_reset_tb.v``) holds reset for 16 cycles with
-every input idle, then requires each control output to be 0 or 1 in each of
-the 200 cycles that follow. The control outputs are ``phy_tx_data``,
-``sb_tx``, every AXI valid and ready, the stream and deterministic valids,
-readies and ``m_det_late``, ``tp_locked``, ``tp_sched_ready``, ``tp_event``,
+The reset check (``make -C syn gatesim-reset``) simulates the adapter netlist
+in Icarus with the platform cell models (``*RVT*.v`` and ``empty.v``) and our
+macro models. Every flop and macro starts at X. The testbench
+(``syn/gatesim/abd_reset_tb.v``) holds reset for 16 cycles with every input
+idle, then requires each control output to be 0 or 1 in each of the 200
+cycles that follow. The control outputs are ``phy_tx_data``, ``sb_tx``,
+every AXI valid and ready, the stream and deterministic valids, readies and
+``m_det_late``, ``tp_locked``, ``tp_sched_ready``, ``tp_event``,
 ``tp_time``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
 
 The AXI check (``make -C syn gatesim-axi``) runs one top-level test
 (``GATESIM_AXI``, by default ``tb_axi_same_id``) on the two-adapter testbench
-in Verilator, with the netlists named in ``GATESIM_UNITS`` in place of
-their RTL in both dies and the remaining units as RTL. Bound checkers of the
-replaced units are left out. Verilator has no four-state logic and does not
-read the UDP tables of the platform flop models, so ``syn/models`` holds a
-two-state model of the one flop that synthesis maps to
-(``DFFHQx4_ASAP7_75t_R``), and the combinational platform models are used
-as they are.
+in Verilator. Bound checkers of the replaced units are left out. Verilator
+has no four-state logic and does not read the UDP tables of the platform flop
+models, so ``syn/models`` holds a two-state model of the one flop that
+synthesis maps to (``DFFHQx4_ASAP7_75t_R``), and the combinational platform
+models are used as they are.
+
+``GATESIM_UNITS`` picks the netlists that stand in for their RTL, by default
+``abd_top`` for the whole joined adapter. Both checks read the prefixed unit
+netlists, so a gate-level submodule can never replace an RTL module of the
+same name. Two whole adapters at gate level are too large for Verilator on
+this machine, so ``make -C syn gatesim-axi-units`` runs the AXI check once
+per unit, with that unit's netlist in both dies and every other unit as RTL,
+and fails at the end if any unit failed. ``gatesim-reset-units`` does the
+same for the reset check. ``GATESIM_EACH`` narrows either loop to some
+units, for example ``GATESIM_EACH="abd_credit abd_link"``.
 
 Results
 -------
