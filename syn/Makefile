@@ -123,6 +123,7 @@ gatesim-reset:
 	  $(ROOT)/syn/gatesim/abd_reset_tb.v $(GATESIM_NETLISTS) $(GATESIM_RTL) \
 	  $(wildcard $(CELLS)/*RVT*.v) $(CELLS)/empty.v $(ROOT)/syn/models/fakeram_models.v \
 	  > reset_build.log 2>&1 || { tail -20 reset_build.log; exit 1; }
+	tail -n 1 $(GATESIM_WORK)/reset_build.log
 	cd $(GATESIM_WORK) && /usr/bin/time -f "gatesim reset: run %e s, peak memory %M kB" \
 	  vvp -n reset.vvp > reset.log 2>&1; tail -n 30 reset.log
 	grep -q "gatesim reset: PASS" $(GATESIM_WORK)/reset.log
