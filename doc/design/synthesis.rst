@@ -308,126 +308,158 @@ Results
 -------
 
 Every unit row below was measured by ``make -C syn synth-unit UNIT=<unit>``
-for the unit named in it, run through ``make -C syn synth-units``. The
-figures are before layout, at the slow corner with a 3,000 ps clock and data
-pins only. Cell counts include macros and tie cells, and the macros are
-fakeram7 (``ram``) and fakeregfile (``regfile``) shapes.
+(``synth-unit`` in the table) on the RTL of this tree. The figures are before
+layout, at the slow corner with a 3,000 ps clock and data pins only. Cell
+counts include macros and tie cells, and the macros are fakeram7 (``ram``)
+and fakeregfile (``regfile``) shapes.
 
-All of them were taken on the RTL before the packer redesign, the stream
-rework, the replay rewrite and the latest AXI and deterministic-class changes
-were merged. For those units they are before figures and must be measured
-again. The lane, link, time, credit and register units did not change in that
-merge.
+===================  =======  ======  =================================================  ================  ==============
+Unit                 Cells    Flops   Macros                                             Setup slack (ps)  Target
+===================  =======  ======  =================================================  ================  ==============
+``abd_lane_tx``      63,874   2,409   none                                               +894.0            ``synth-unit``
+``abd_deskew``       35,357   5,735   none                                               +935.9            ``synth-unit``
+``abd_lane_rx``      57,799   4,018   none                                               +1,032.4          ``synth-unit``
+``abd_link``         4,028    643     none                                               +1,484.8          ``synth-unit``
+``abd_credit``       2,284    169     none                                               +1,316.9          ``synth-unit``
+``abd_packer``       145,649  18,595  none                                               -461.9            ``synth-unit``
+``abd_replay``       58,675   7,600   8 ram 64x256                                       +417.8            ``synth-unit``
+``abd_rxcheck``      25,317   4,417   none                                               +1,498.8          ``synth-unit``
+``abd_axi_slave``    241,049  20,043  8 ram 64x256, 32 regfile 128x64, 32 regfile 64x64  +189.6            ``synth-unit``
+``abd_stream``       84,830   6,208   64 regfile 64x64                                   +1,027.1          ``synth-unit``
+``abd_det_tx``       5,146    988     none                                               +654.8            ``synth-unit``
+``abd_det_release``  3,475    908     1 ram 64x256                                       +559.6            ``synth-unit``
+``abd_time``         18,000   2,808   none                                               +760.6            ``synth-unit``
+``abd_regs``         6,085    939     none                                               +553.9            ``synth-unit``
+===================  =======  ======  =================================================  ================  ==============
 
-===================  ============  ======  ============================================================  ================
-Unit                 Cells         Flops   Macros                                                        Setup slack (ps)
-===================  ============  ======  ============================================================  ================
-``abd_lane_tx``      63,874        2,409   none                                                          +894.0
-``abd_deskew``       35,357        5,735   none                                                          +935.9
-``abd_lane_rx``      57,799        4,018   none                                                          +1,032.4
-``abd_link``         4,028         643     none                                                          +1,484.8
-``abd_credit``       2,198         169     none                                                          +1,342.1
-``abd_replay``       39,365        6,268   8 ram 64x256                                                  +56.6
-``abd_rxcheck`` (1)  23,779        4,369   none                                                          +1,518.8
-``abd_axi_slave``    229,912       20,299  16 ram 128x64, 1 ram 2048x39, 4 ram 64x256, 32 regfile 64x64  +84.5
-``abd_axi_master``   not finished
-``abd_stream``       131,289       21,126  64 regfile 64x64                                              +1,002.6
-``abd_det_tx``       4,605         899     none                                                          +916.6
-``abd_det_release``  4,127         1,050   1 ram 64x256                                                  +570.7
-``abd_time``         18,000        2,808   none                                                          +760.6
-``abd_regs``         6,085         939     none                                                          +553.9
-``abd_packer``       not finished
-===================  ============  ======  ============================================================  ================
+``abd_axi_master`` had not finished synthesis when this table was filled, so it has no row.
 
-(1) Synthesized from an older RTL than the other rows, before its receive
-slot parse changed.
+The packer misses the clock by 461.9 ps before layout (152 failing
+endpoints), on a path of 70 cells from the state of its output stage through
+the slot planner into ``u_plan.flit_use_reg``. Every other unit meets it. The
+worst path of each unit is:
 
-No unit that finished has a negative setup slack. The lane, link and time
-units have at least 760 ps in hand, so their RTL was left as it is. The worst
-path of each unit is:
-
-===================  ======================  =================================  =====
-Unit                 Worst path starts at    Ends at                            Depth
-===================  ======================  =================================  =====
-``abd_lane_tx``      ``ls_tx_mode[0]``       ``lt_beat_ready``                  6
-``abd_deskew``       ``ls_rx_map[14]``       ``dk_lane_failed[14]``             4
-``abd_lane_rx``      ``ls_rx_map[0]``        ``sel_reg[0]``                     20
-``abd_link``         ``dk_lane_failed[15]``  ``u_ltsm.u_request.tries_reg[3]``  12
-``abd_credit``       ``rx_cr_ret_class[0]``  ``cr_avail[69]``                   16
-``abd_replay``       ``rx_ack_seq[0]``       ``rp_flit_ready``                  23
-``abd_rxcheck``      ``lr_beat_data[91]``    ``u_crc.part_reg[0][14]``          11
-``abd_axi_slave``    ``s_axi_awlen[1]``      ``s_axi_awready``                  25
-``abd_stream``       ``m_stream_ready[1]``   ``st_rcv_free[4]``                 4
-``abd_det_tx``       ``ls_flush``            ``s_det_ready``                    4
-``abd_det_release``  ``tm_mono[13]``         ``m_det_late``                     14
-``abd_time``         ``cfg_time_master``     ``tp_locked``                      8
-``abd_regs``         ``s_apb_paddr[3]``      ``s_apb_prdata[28]``               13
-===================  ======================  =================================  =====
-
+===================  =========================  =================================  =====
+Unit                 Worst path starts at       Ends at                            Depth
+===================  =========================  =================================  =====
+``abd_lane_tx``      ``ls_tx_mode[0]``          ``lt_beat_ready``                  6
+``abd_deskew``       ``ls_rx_map[14]``          ``dk_lane_failed[14]``             4
+``abd_lane_rx``      ``ls_rx_map[0]``           ``sel_reg[0]``                     20
+``abd_link``         ``dk_lane_failed[15]``     ``u_ltsm.u_request.tries_reg[3]``  12
+``abd_credit``       ``pk_cr_use_valid``        ``cr_avail[58]``                   15
+``abd_packer``       ``u_out/state_reg[1][0]``  ``u_plan/flit_use_reg[36]``        70
+``abd_replay``       ``rx_ack_seq[0]``          ``rp_beat_data[1006]``             32
+``abd_rxcheck``      ``lr_beat_data[401]``      ``u_crc.part_reg[1][9]``           11
+``abd_axi_slave``    ``s_axi_awlen[3]``         ``s_axi_awready``                  21
+``abd_stream``       ``m_stream_ready[2]``      ``st_rcv_free[8]``                 3
+``abd_det_tx``       ``tm_mono[0]``             ``s_det_ready``                    10
+``abd_det_release``  ``tm_mono[13]``            ``m_det_late``                     16
+``abd_time``         ``cfg_time_master``        ``tp_locked``                      8
+``abd_regs``         ``s_apb_paddr[3]``         ``s_apb_prdata[28]``               13
+===================  =========================  =================================  =====
 
 Most worst paths run from an input to an output or from an input to a flop,
-so they use the port budgets of the constraints. The two units with the least
-margin both end at a combinational output, which a layout run will tighten:
-``rp_flit_ready`` in the replay unit (described below) and ``s_axi_awready``
-in the AXI slave, which depends through 25 cells on the AW fields of the same
-cycle.
-
-Before figures
---------------
-
-The stream bridge row above is its figure before the rework (131,289 cells
-and 21,126 flops for four classes of 64-byte messages). The packer before its
-redesign was last measured at about 170,000 cells by an earlier flat run, and
-its run in the new flow had not finished when the redesign landed. The
-redesigned packer was in synthesis at the end of the session, so it has no
-figure yet.
+so they use the port budgets of the constraints. After the packer, the AXI
+slave has the least margin, on a path of 21 cells from the AW burst length to
+``s_axi_awready``, a combinational output that a layout run will tighten. The
+replay unit's worst path runs through 32 cells from the ack sequence number
+``rx_ack_seq`` into the beat data register.
 
 Whole-adapter run
 -----------------
 
-The whole adapter has not been joined and timed yet, so ``make synth`` has no
-cell count or slack for ``abd_top``. The AXI master and the packer had not
-finished synthesis at the end of the session, and the units changed by the
-last merge must run again before the join. The thirteen units in the table add up to 620,418
-cells, 70,732 flops and 126 macros.
+``make synth`` has not been run to the end, because the AXI master had not
+finished its unit synthesis when this page was written. The other fourteen
+units were joined by hand exactly as the target joins them, and the result
+was timed with ``syn/sta.tcl``, changed only to go on past the black box left
+for the AXI master:
+
+=========================  ===================================================================
+Figure                     Value
+=========================  ===================================================================
+joined netlist             ``abd_top`` and fourteen units, 751,568 cells, 75,480 flops and
+                           145 macros, no module defined twice
+unit lines                 each of the fourteen equal to the unit's own report
+worst setup                -461.9 ps, the packer path above
+worst crossing setup       +1,302.9 ps, 37 cells from ``u_link/u_ltsm.ls_state[0]`` to
+                           ``u_axi_slave/u_wbuf/out_count_reg[4]``
+OpenSTA                    228 s and 3.0 GB peak with three threads
+=========================  ===================================================================
+
+The crossing path starts at the link state, passes the output stage and the
+W buffer of the packer, where it becomes the W take count (``pk_w_take``),
+and ends in the output count of the AXI slave's W buffer. It crosses two
+unit boundaries combinationally and still leaves 1.3 ns.
+
+The AXI master was last measured at about 335,000 cells, so the complete
+join holds about 1.09 million cells. Scaled from the run above, OpenSTA
+should need about 6 minutes and 4.5 GB for it, well within the machine.
 
 Gate-level runs
 ---------------
 
-Both runs used the netlists in the table, before the last merge.
-``make -C syn gatesim-reset`` passed with twelve of the fifteen units as
-netlists (``abd_lane_tx``, ``abd_deskew``, ``abd_lane_rx``, ``abd_link``,
-``abd_credit``, ``abd_replay``, ``abd_axi_slave``, ``abd_stream``,
-``abd_det_tx``, ``abd_det_release``, ``abd_time`` and ``abd_regs``) and the
-receive check, the AXI master and the packer as RTL. Every control output was
+Every run below used the unit netlists of the table above. The reset column
+was measured by ``make -C syn gatesim-reset-units`` and the AXI column by
+``make -C syn gatesim-axi-units``, each with ``GATESIM_EACH`` set to the units
+that were ready. A pass in the reset column means every control output was
 known in every one of the 200 cycles after reset.
 
-``make -C syn gatesim-axi`` passed ``tb_axi_same_id`` with the credit unit as
-its netlist. A run with seven unit netlists (``abd_replay``, ``abd_credit``,
-``abd_link``, ``abd_time``, ``abd_regs``, ``abd_det_tx`` and
-``abd_det_release``) had not finished. The whole adapter is too large for
-Verilator here. A 39,000-cell unit alone took 10 minutes and 730 MB to build,
-and the thirteen units in the table already hold 620,418 cells in each of the
-two dies.
+===================  ===========  =========
+Unit as gates        Reset check  AXI check
+===================  ===========  =========
+``abd_lane_tx``      pass         not run
+``abd_deskew``       pass         not run
+``abd_lane_rx``      pass         not run
+``abd_link``         pass         pass
+``abd_credit``       pass         pass
+``abd_packer``       pass         not run
+``abd_replay``       pass         not run
+``abd_rxcheck``      pass         not run
+``abd_axi_slave``    pass         stopped
+``abd_axi_master``   not run      not run
+``abd_stream``       pass         not run
+``abd_det_tx``       pass         pass
+``abd_det_release``  pass         pass
+``abd_time``         pass         pass
+``abd_regs``         pass         pass
+===================  ===========  =========
+
+The largest reset run, with the AXI slave at 241,049 cells, built in Icarus
+in 363 s with a peak of 2.4 GB.
+
+The reset check on the whole joined netlist could not be run, because the
+AXI master netlist was missing. To size it, the same testbench was run by
+hand on a join of thirteen units as gates (all but the packer and the AXI
+master, about 606,000 cells) with those two as RTL. It passed. Icarus built
+it in 456 s with a peak of 6.2 GB and ran it in 376 s with 2.2 GB. Scaled to
+the complete adapter of about 1.09 million cells, the build needs about 14
+minutes and 11 GB, which is at the edge of what this machine can spare, so
+the per-unit runs stand in for it.
+
+A gate-level AXI run takes far longer. Each one builds the whole two-die
+testbench in Verilator, which took 7 minutes with the 2,284-cell credit unit
+on a quiet machine and 90 minutes with the 18,000-cell time unit on a busy
+one, and the C++ grows with the netlist. The AXI slave run was stopped after
+37 minutes, still inside Verilator's own elaboration at 2.9 GB, before any
+C++ had been compiled.
 
 Runs not made
 -------------
 
-``make pnr`` and the sign-off script have not been run end to end, because no
-unit has finished routing. The earlier replay layout run reached CTS with
-47,517 instances, setup +0.6 ps and hold 0.0 ps over both corners, and was not
-routed. Hold was not timed before layout, because it depends on the clock
-tree.
+* ``make synth`` to the end, and with it the joined netlist of all fifteen
+  units, because the AXI master had not finished synthesis.
+* The reset check on the whole joined netlist, for the same reason.
+* The AXI check for every unit marked "not run" above, for lack of time, and
+  for the AXI slave, which was stopped as described above. No run with two
+  whole adapters at gate level was tried.
+* ``make pnr`` and the sign-off script, on any unit of the current RTL.
+* Hold timing, which depends on the clock tree and is left to layout.
 
-RAM mapping against behaviour was checked once, on ten shapes (the eight
-above, plus 600x200 single-port and 200x100 1R1W for deep tilings) in Icarus
-with random traffic, and no mismatch was found.
-
-The replay run shows the one path in that unit that will need work. The
-output ``rp_flit_ready`` depends through a chain of compares and subtracts
-on the ack inputs ``rx_ack_seq``, ``rx_nak`` and ``rx_nak_id``. It is
-``ack_delta``, ``ack_move``, ``rd_passed``, ``rd_base``, ``replaying`` and
-``flit_ready`` in ``abd_replay.v``, about 1,150 ps of logic between an input
-and an output. That is the whole port-to-port budget, so with a register
-on the ack inputs or on ``rp_flit_ready`` the path would have a cycle to
-itself.
+The RAM mapping was checked against the behavioural wrappers once, in
+Icarus with random traffic, on the eight shapes of an earlier memory table
+plus a 600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch
+was found. Four shapes of the current table have not been checked that way:
+128x128 and 2048x16 on ``fakeregfile_128x64``, 4x1024 on
+``fakeram7_64x256`` and 20x128 on ``fakeram7_128x64``. The AXI slave, which
+uses the first three, passed the reset check, but that check exercises the
+macros only lightly. The fourth belongs to the AXI master.
