@@ -106,8 +106,8 @@ proc cell_count_lines {} {
   foreach black_box $black_boxes {
     lappend lines "sta: black box $black_box"
   }
-  foreach inst [get_cells *] {
-    if {$::joined && [get_property $inst is_hierarchical]} {
+  if {$::joined} {
+    foreach inst [get_cells -filter "is_hierarchical == 1" *] {
       set top [get_full_name $inst]
       set count 0
       set flop_count 0
