@@ -308,10 +308,12 @@ Results
 -------
 
 Every unit row below was measured by ``make -C syn synth-unit UNIT=<unit>``
-(``synth-unit`` in the table) on the RTL of this tree. The figures are before
-layout, at the slow corner with a 3,000 ps clock and data pins only. Cell
-counts include macros and tie cells, and the macros are fakeram7 (``ram``)
-and fakeregfile (``regfile``) shapes.
+(``synth-unit`` in the table). The runs read the RTL as it stood before the
+latest sideband and AXI master changes, which changed no unit port, so the
+``abd_link`` row does not include the sideband change. The figures are
+before layout, at the slow corner with a 3,000 ps clock and data pins only.
+Cell counts include macros and tie cells, and the macros are fakeram7
+(``ram``) and fakeregfile (``regfile``) shapes.
 
 ===================  =======  ======  =================================================  ================  ==============
 Unit                 Cells    Flops   Macros                                             Setup slack (ps)  Target
