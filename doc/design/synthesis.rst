@@ -370,11 +370,12 @@ replay unit's worst path runs through 32 cells from the ack sequence number
 Whole-adapter run
 -----------------
 
-``make synth`` has not been run to the end, because the AXI master had not
-finished its unit synthesis when this page was written. The other fourteen
-units were joined by hand exactly as the target joins them, and the result
-was timed with ``syn/sta.tcl``, changed only to go on past the black box left
-for the AXI master:
+``make synth`` has not been run to the end, because there is no AXI master
+netlist. Its unit run was stopped after about an hour, while ABC was still
+mapping the response stream (``u_rsp``). The other fourteen units were
+joined by hand exactly as the target joins them, and the result was timed
+with ``syn/sta.tcl``, changed only to go on past the black box left for the
+AXI master:
 
 =========================  ===================================================================
 Figure                     Value
@@ -393,9 +394,9 @@ W buffer of the packer, where it becomes the W take count (``pk_w_take``),
 and ends in the output count of the AXI slave's W buffer. It crosses two
 unit boundaries combinationally and still leaves 1.3 ns.
 
-The AXI master was last measured at about 335,000 cells, so the complete
-join holds about 1.09 million cells. Scaled from the run above, OpenSTA
-should need about 6 minutes and 4.5 GB for it, well within the machine.
+An earlier AXI master measured about 335,000 cells, so the complete join
+will hold about 1.09 million cells. Scaled by cell count from the run above,
+that is about 6 minutes and 4.5 GB for OpenSTA, well within the machine.
 
 Gate-level runs
 ---------------
@@ -410,13 +411,13 @@ known in every one of the 200 cycles after reset.
 Unit as gates        Reset check  AXI check
 ===================  ===========  =========
 ``abd_lane_tx``      pass         not run
-``abd_deskew``       pass         not run
+``abd_deskew``       pass         stopped
 ``abd_lane_rx``      pass         not run
 ``abd_link``         pass         pass
 ``abd_credit``       pass         pass
 ``abd_packer``       pass         not run
 ``abd_replay``       pass         not run
-``abd_rxcheck``      pass         not run
+``abd_rxcheck``      pass         stopped
 ``abd_axi_slave``    pass         stopped
 ``abd_axi_master``   not run      not run
 ``abd_stream``       pass         not run
@@ -429,31 +430,33 @@ Unit as gates        Reset check  AXI check
 The largest reset run, with the AXI slave at 241,049 cells, built in Icarus
 in 363 s with a peak of 2.4 GB.
 
-The reset check on the whole joined netlist could not be run, because the
-AXI master netlist was missing. To size it, the same testbench was run by
-hand on a join of thirteen units as gates (all but the packer and the AXI
-master, about 606,000 cells) with those two as RTL. It passed. Icarus built
-it in 456 s with a peak of 6.2 GB and ran it in 376 s with 2.2 GB. Scaled to
-the complete adapter of about 1.09 million cells, the build needs about 14
+The reset check on the whole joined netlist could not be run without the AXI
+master netlist. To size it, the same testbench was run by hand on a join of
+thirteen units as gates (all but the packer and the AXI master, about
+606,000 cells) with those two as RTL. It passed. Icarus built it in 456 s
+with a peak of 6.2 GB and ran it in 376 s with 2.2 GB. Scaled to the
+complete adapter of about 1.09 million cells, the build needs about 14
 minutes and 11 GB, which is at the edge of what this machine can spare, so
 the per-unit runs stand in for it.
 
 A gate-level AXI run takes far longer. Each one builds the whole two-die
 testbench in Verilator, which took 7 minutes with the 2,284-cell credit unit
 on a quiet machine and 90 minutes with the 18,000-cell time unit on a busy
-one, and the C++ grows with the netlist. The AXI slave run was stopped after
-37 minutes, still inside Verilator's own elaboration at 2.9 GB, before any
-C++ had been compiled.
+one, and the C++ grows with the netlist (46 files for the credit unit, 153
+for the time unit, 277 for the deskew unit). The AXI slave run was stopped
+after 37 minutes, still inside Verilator's own elaboration at 2.9 GB, before
+any C++ had been compiled. The receive check and deskew runs were stopped
+early in their C++ compile, because they could not have finished in the time
+left.
 
 Runs not made
 -------------
 
-* ``make synth`` to the end, and with it the joined netlist of all fifteen
-  units, because the AXI master had not finished synthesis.
+* ``make synth`` to the end, and with it the timing of all fifteen units
+  joined, because there is no AXI master netlist.
 * The reset check on the whole joined netlist, for the same reason.
-* The AXI check for every unit marked "not run" above, for lack of time, and
-  for the AXI slave, which was stopped as described above. No run with two
-  whole adapters at gate level was tried.
+* The AXI check for every unit marked "not run" or "stopped" above, for lack
+  of time. No run with two whole adapters at gate level was tried.
 * ``make pnr`` and the sign-off script, on any unit of the current RTL.
 * Hold timing, which depends on the clock tree and is left to layout.
 
