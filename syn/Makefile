@@ -3,6 +3,8 @@
 #   make -C syn synth                    whole adapter to a netlist, then STA
 #   make -C syn synth-unit UNIT=abd_time one unit to a netlist, then STA
 #   make -C syn synth-units              every unit in SYNTH_UNITS, one at a time
+#   make -C syn gatesim                  gate-level checks of the joined adapter
+#   make -C syn gatesim-axi-units        the AXI check once per unit netlist
 #   make -C syn pnr                      layout of each unit in PNR_UNITS
 #   make -C syn pnr PNR_UNITS=abd_replay
 
