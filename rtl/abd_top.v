@@ -240,6 +240,7 @@ module abd_top (
   wire                                    pk_cr_ret_take;
   wire [                `ABD_CR_FREE_W-1:0] as_rcv_free;
   wire [                     `ABD_CR_W-1:0] as_rcv_used;
+  wire                                    as_rsp_err;
   wire [              3*`ABD_CR_FREE_W-1:0] am_rcv_free;
   wire [                   3*`ABD_CR_W-1:0] am_rcv_used;
   wire [   `ABD_STREAMS*`ABD_CR_FREE_W-1:0] st_rcv_free;
@@ -625,7 +626,8 @@ module abd_top (
       .rx_flit_slots (rx_flit_slots),
       .rx_flit_types (rx_flit_types),
       .as_rcv_free   (as_rcv_free),
-      .as_rcv_used   (as_rcv_used)
+      .as_rcv_used   (as_rcv_used),
+      .as_rsp_err    (as_rsp_err)
   );
 
   // AXI master-side bridge
@@ -848,6 +850,7 @@ module abd_top (
       .ev_payload_slots   (ev_payload_slots),
       .ev_marker_err      (ev_marker_err),
       .ev_train_fail      (ev_train_fail),
+      .ev_rsp_err         (as_rsp_err),
       .rg_rw_req_valid    (rg_rw_req_valid),
       .sb_rw_req_ready    (sb_rw_req_ready),
       .rg_rw_req_write    (rg_rw_req_write),

@@ -20,7 +20,9 @@ response of a tag leaves, its successor becomes head. A response can only
 start from a head tag whose response is ready, and among those we pick round
 robin from the tag after the last one served. That is all the reorder logic
 needs for AXI order, because the far side completes one ID in order and the
-link never reorders.
+link never reorders. Only one tag is released in a cycle, so its successor is
+read through one 64-way multiplexer of the next pointers and made head,
+instead of every tag decoding its own next pointer.
 
 A tag that is refused (bad burst or failed link) is allocated like any other
 and marked ready with an error at once, so its SLVERR waits behind earlier
@@ -46,13 +48,13 @@ strobe vector, and the first and last strobed byte and a broken flag are kept
 the last beat this gives the AW summary and the number of data and strobe
 slots.
 
-The buffer RAM is two single-port banks of four 128-byte rows: bank 0 holds
-the first row of every buffer and bank 1 the second. At one beat a cycle a
-row is written every other cycle, and the W sender reads a row whenever its
-16-slot output queue has room for eight more slots and the bank it needs is
-not being written in that cycle. A read that meets a write waits a cycle,
-which costs nothing because the other bank is free in the next cycle and the
-reads need only half the cycles.
+The buffer RAM is one 1R1W register file of eight 128-byte rows, two per
+buffer. At one beat a cycle a row is written every other cycle, and the W
+sender reads a row whenever its 16-slot output queue has room for eight more
+slots. A buffer's rows are read only after its AW message has been taken,
+which is at least two cycles after its last beat and one cycle after its
+tail row is written, so a read and a write in one cycle are always on
+different rows and neither ever waits.
 
 The AW sender offers the AW message of the oldest packed buffer. After the
 packer takes it, the W sender reads the buffer's one or two rows into the
@@ -91,18 +93,33 @@ descriptor engine of the reorder block, so writes never slow reads down.
 
 The descriptor engine reads the R entry's tag burst state (first lane, size,
 burst type, beats so far and packed bytes so far), computes the beat's byte
-count, and pushes an expect record (tag, first slot, slot count, last) for
-the R data slots that the beat completes. Records with no slot are not
-pushed. Because the R data of a descriptor follows it in the response
-stream, the expect queue only has to cover one descriptor and holds 16
-records. RRESP is gathered eight beats to a row per tag and written to a
-response RAM when the row is full or the beat is the last.
+count, and pushes an expect record (tag, first slot, slot count, last, drop
+count) for the R data slots that the beat completes. Because the R data of a
+descriptor follows it in the response stream, the expect queue only has to
+cover one descriptor and holds 16 records. RRESP is gathered 32 beats to a
+row per tag and written to a response RAM when the row is full or the beat
+is the last.
+
+The engine also keeps the follow count that the descriptor still owes. An
+entry's slot count is cut to what is owed, and the last entry's record
+carries whatever is still owed as its drop count. So the records of a
+descriptor always add up to its follow count, which is exactly the number of
+R data slots that the parse in rxcheck puts behind it, and a far side that
+miscounts cannot shift the data of later descriptors or leave a record
+waiting for slots that never come. A record is pushed when it has slots, a
+drop count or the last flag. The read of a cut entry, and of the last entry
+of a descriptor with a drop count, gets its error flag, and ``as_rsp_err``
+pulses once, from a flop, in the cycle after the descriptor leaves. For example, two entries of four slots each
+under a follow count of 6 push records of 4 and 2 slots and flag the second
+read, and a follow count of 10 pushes 4 and 4 slots, a drop count of 2 on the
+second record, and flags the second read.
 
 The data engine takes the head record and writes its slots, at most five, in
 one cycle into the reorder RAM at the tag and packed slot index, once the
 data queue offers them. So it moves one beat a cycle, which matches the
-descriptor engine and the R port. When a record with the last flag is
-written, the tag is complete.
+descriptor engine and the R port. A drop count is taken from the data queue
+after the writes, up to eight slots a cycle, and the slots are discarded.
+When a record with the last flag is done, the tag is complete.
 
 The reorder RAM is eight 1R1W register-file banks, bank ``k`` holding the
 packed slots ``k`` and ``k + 8`` of every tag. A record never touches more
@@ -111,12 +128,14 @@ touches distinct banks, and because every bank has its own read and write
 port, beat reads and data writes never wait for each other. The response RAM
 is 1R1W as well.
 
-The R output engine takes a ready head tag, reads each beat's window of up to
-five slots, shifts it down by the byte offset of the beat within its first
-slot, then shifts it up to the beat's first lane and masks the other lanes.
-These are two pipeline stages after the RAM read. A 4-entry queue decouples
-the pipeline from ``s_axi_rready``, and a beat is only issued when the queue
-has room for everything in flight, which with the host ready is every cycle.
+The R output engine takes a ready head tag and reads each beat's window of
+up to five slots. The eight bank outputs form a 128-byte ring in which the
+beat starts at byte ``16 * slot + offset``, so one rotation of the ring by
+that start less the beat's first lane puts every byte on its lane, and the
+next stage masks the other lanes. These are two pipeline stages after the RAM
+read. A 4-entry queue decouples the pipeline from ``s_axi_rready``, and a
+beat is only issued when the queue has room for everything in flight, which
+with the host ready is every cycle.
 The engine picks the next tag in the cycle the last beat of the current one
 issues. A tag is only eligible as the head of its ID, and the head moves on
 only when the previous tag is released, so the tag table also offers the
@@ -159,43 +178,98 @@ descriptor slot a cycle, about 4.1 slots a cycle, so the staging buffer
 drains almost twice as fast as the port needs and the 320 response credits
 cover about 78 cycles of credit round trip at the port rate.
 
+At the top level the write side keeps the port busy. In the write
+bandwidth run (``dv/top/test_top_rate.py::test_top_write_bandwidth``) the
+bridge took the 6,400 W beats of the 1,600 loaded bursts in 6,400
+consecutive cycles, so W runs at 64 bytes a cycle. That test reports 63.9
+bytes a cycle because it measures between B completions, and the far side
+holds B responses for up to 16 cycles to share a descriptor, so they arrive
+in groups of five every 20 cycles. The ends of the measuring window fall
+inside such groups and stretch the span by about nine cycles.
+
 Memories
 --------
 
 =====================  =========================  ==============  =================
 Memory                 Shape                      Bits            Wrapper
 =====================  =========================  ==============  =================
-W burst buffers        2 banks of 4 x 1024        8,192           ``abd_ram_sp``
+W burst buffers        8 x 1024                   8,192           ``abd_ram_1r1w``
 staging buffer         16 banks of 20 x 128       40,960          ``abd_ram_1r1w``
 reorder RAM            8 banks of 128 x 128       131,072         ``abd_ram_1r1w``
-response RAM           2048 x 16                  32,768          ``abd_ram_1r1w``
-expect queue           16 x 14                    224             flops
+response RAM           512 x 64                   32,768          ``abd_ram_1r1w``
+expect queue           16 x 20                    320             flops
 W output queue         16 x 129                   2,064           flops
 R data queue           16 x 128                   2,048           flops
-per-tag state          64 tags                    about 7,000     flops
+RRESP gathering        64 x 64                    4,096           flops
+other per-tag state    64 tags                    about 4,000     flops
 =====================  =========================  ==============  =================
 
 On ASAP7 the wrappers tile the reorder banks onto two ``fakeregfile_128x64``
-each and the W banks onto four ``fakeram7_64x256`` each with 4 of 64 rows
-used. The response RAM takes sixteen ``fakeregfile_128x64`` with 16 of 64
-bits used, and the staging banks three ``fakeregfile_32x46`` each, 48 in
-all. The response RAM and the W banks waste most of their macros, and a
-denser shape (for example a response row of 32 beats held in flops until it
-is full) is left for a later change.
+each and the response RAM onto four, all at their full size. The W buffer
+takes sixteen ``fakeregfile_64x64`` with 8 of 64 rows used, and the staging
+banks two ``fakeregfile_64x64`` each, 32 in all, with 20 of 64 rows used.
+That is 20 ``fakeregfile_128x64`` and 48 ``fakeregfile_64x64``.
 
-Timing
-------
+The W buffer used to be two single-port banks of ``fakeram7_64x256`` (eight
+macros of about 1,560 um2 each at 4 of 64 rows). The register file tiling is
+about a third of that area and removes the bank conflict. The staging banks
+stay at 20 rows because every bank needs its own write port to take a whole
+flit in one cycle, so their depth cannot be traded for width.
 
-The bridge was put through the project's ORFS synthesis
-(``make -C syn synth-unit UNIT=abd_axi_slave``) for this version and for the
-one before it, and neither run finished: ABC was still mapping the flattened
-unit after 65 minutes (earlier version) and 28 minutes (this version) when
-the runs were stopped, so there is no cell count or timing for the bridge
-yet. The paths we expect to be longest are the staging dispatch (the
-eight head classes, the run that fits, and the bank read addresses), the
-descriptor engine (a 64-way read of the tag state, the byte count arithmetic
-and the write back) and the pick of the next tag (the successor of the tag
-being served, two 64-bit priority encoders and the tag state read).
+Synthesis and timing
+--------------------
+
+The bridge is synthesized with its submodules kept, so that ABC maps each one
+on its own. ``make -C syn synth-unit UNIT=abd_axi_slave CORES=2`` on this
+version finished in about 30 minutes. The table compares it with the same target
+run on the version before the rework, at the slow corner (WC), 3.0 ns, before
+placement. Every path meets 3.0 ns.
+
+==========================  =================================  =================================
+Figure                      Before                             This version
+==========================  =================================  =================================
+cells                       241,049                            240,283
+flops                       20,043                             23,230
+macros                      8 ``fakeram7_64x256``,             20 ``fakeregfile_128x64``,
+                            32 ``fakeregfile_128x64``,         48 ``fakeregfile_64x64``
+                            32 ``fakeregfile_64x64``
+area                        55,861 um2                         45,042 um2
+worst setup slack           +190 ps, ``s_axi_awlen`` to        +244 ps, ``s_axi_awlen`` to
+                            ``s_axi_awready``                  ``s_axi_awready`` (depth 20)
+worst flop-to-flop slack    +579 ps, into the W buffer's       +607 ps, into the W buffer's
+                            strobe summary                     strobe summary
+==========================  =================================  =================================
+
+The cells of each block in the two netlists are below, with the word-level
+gate count of a quick Yosys run (``synth -noabc``, no ABC and no buffering)
+that we used while designing.
+
+=====================  ==========  ============  =============  ============
+Block                  Before      This version  Yosys before   Yosys after
+=====================  ==========  ============  =============  ============
+``u_stage``            88,630      89,518        42,031         42,031
+``u_wbuf``             63,692      61,094        35,629         34,588
+``u_reorder``          47,243      54,900        23,943         27,253
+``u_reorder.u_rq``     10,872      10,872        3,714          3,714
+``u_reorder.u_tags``   12,178      9,009         24,913         7,273
+``u_wtags``            12,183      8,955         24,913         7,273
+top level and queues   6,251       5,935         6,135          6,175
+total                  241,049     240,283       161,278        128,307
+=====================  ==========  ============  =============  ============
+
+The cell count hardly moved, and the gain is in area. The W buffer moved from
+two single-port ``fakeram7_64x256`` banks (12,140 um2) to register files
+(3,670 um2), and the response RAM from sixteen register files to four (4,450
+um2 to 1,150 um2). The tag tables lost about 3,200 cells each. A released tag
+used to make its successor head through a 64-way decode of every tag's next
+pointer, and now one multiplexer reads the released tag's pointer. The
+reorder block grew by 7,700 cells, mostly the 3,072 flops that gather RRESP
+32 beats at a time and the follow count check, while the beat placement
+shrank. The stage block has the same RTL in both, and two runs of this
+version gave it 86,982 and 89,518 cells, so its difference is variation
+between runs. The staging buffer and the W buffer are mostly their
+rotation networks, which the one-flit-a-cycle and one-beat-a-cycle rates
+need.
 
 Verification
 ------------
@@ -214,6 +288,11 @@ Test                      What it covers
                           order across IDs, far-side error responses,
                           random flit timing, random W takes of up to 8
                           slots, B and R backpressure
+``malformed_follow``      R descriptors whose follow count is too small,
+                          too large, or on a descriptor with no entry; the
+                          reads they name end as the specification says,
+                          ``as_rsp_err`` pulses once for each, and reads
+                          after them return their data
 ``same_id_same_address``  same-ID writes to one address, read back
 ``narrow_bursts``         256-byte bursts of every size, INCR, WRAP, FIXED
 ``local_errors``          every refused burst kind between same-ID traffic
@@ -235,6 +314,7 @@ Test                      What it covers
 ``reorder_flush``         reorder engine, flushes in mid-traffic
 ========================  ===============================================
 
-Every test passes. The far-side model sends each R descriptor with its follow
-count and its data right behind it, as the flit format specification
-requires.
+Every test passes. Apart from ``malformed_follow``, the far-side model sends
+each R descriptor with its follow count and its data right behind it, as the
+flit format specification requires. The testbench decides which reads end
+with SLVERR from its own pairing of entries and slots, not from the design.
