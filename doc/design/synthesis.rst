@@ -308,12 +308,13 @@ Results
 -------
 
 Every unit row below was measured by ``make -C syn synth-unit UNIT=<unit>``
-(``synth-unit`` in the table). The runs read the RTL as it stood before the
-latest sideband and AXI master changes, which changed no unit port, so the
-``abd_link`` row does not include the sideband change. The figures are
-before layout, at the slow corner with a 3,000 ps clock and data pins only.
-Cell counts include macros and tie cells, and the macros are fakeram7
-(``ram``) and fakeregfile (``regfile``) shapes.
+(``synth-unit`` in the table). The runs read an earlier state of this tree.
+Since then the AXI slave, the packer, the sideband of ``abd_link`` and the
+AXI master have changed without changing a unit port, so those rows are
+before figures. The register unit was measured again after its latest
+change. The figures are before layout, at the slow corner with a 3,000 ps
+clock and data pins only. Cell counts include macros and tie cells, and the
+macros are fakeram7 (``ram``) and fakeregfile (``regfile``) shapes.
 
 ===================  =======  ======  =================================================  ================  ==============
 Unit                 Cells    Flops   Macros                                             Setup slack (ps)  Target
@@ -331,10 +332,10 @@ Unit                 Cells    Flops   Macros                                    
 ``abd_det_tx``       5,146    988     none                                               +654.8            ``synth-unit``
 ``abd_det_release``  3,475    908     1 ram 64x256                                       +559.6            ``synth-unit``
 ``abd_time``         18,000   2,808   none                                               +760.6            ``synth-unit``
-``abd_regs``         6,085    939     none                                               +553.9            ``synth-unit``
+``abd_regs``         6,359    971     none                                               +484.2            ``synth-unit``
 ===================  =======  ======  =================================================  ================  ==============
 
-``abd_axi_master`` had not finished synthesis when this table was filled, so it has no row.
+``abd_axi_master`` has no row, because its unit run was stopped before it finished.
 
 The packer misses the clock by 461.9 ps before layout (152 failing
 endpoints), on a path of 70 cells from the state of its output stage through
@@ -357,7 +358,7 @@ Unit                 Worst path starts at       Ends at                         
 ``abd_det_tx``       ``tm_mono[0]``             ``s_det_ready``                    10
 ``abd_det_release``  ``tm_mono[13]``            ``m_det_late``                     16
 ``abd_time``         ``cfg_time_master``        ``tp_locked``                      8
-``abd_regs``         ``s_apb_paddr[3]``         ``s_apb_prdata[28]``               13
+``abd_regs``         ``s_apb_psel``             ``s_apb_prdata[21]``               15
 ===================  =========================  =================================  =====
 
 Most worst paths run from an input to an output or from an input to a flop,
@@ -375,7 +376,8 @@ netlist. Its unit run was stopped after about an hour, while ABC was still
 mapping the response stream (``u_rsp``). The other fourteen units were
 joined by hand exactly as the target joins them, and the result was timed
 with ``syn/sta.tcl``, changed only to go on past the black box left for the
-AXI master:
+AXI master. The join used the register unit from before its latest change
+(6,085 cells).
 
 =========================  ===================================================================
 Figure                     Value
@@ -401,11 +403,13 @@ that is about 6 minutes and 4.5 GB for OpenSTA, well within the machine.
 Gate-level runs
 ---------------
 
-Every run below used the unit netlists of the table above. The reset column
-was measured by ``make -C syn gatesim-reset-units`` and the AXI column by
-``make -C syn gatesim-axi-units``, each with ``GATESIM_EACH`` set to the units
-that were ready. A pass in the reset column means every control output was
-known in every one of the 200 cycles after reset.
+Every run below used the unit netlists of the table above, except the AXI
+check of the register unit, which ran on its netlist from before the latest
+register change. The reset column was measured by
+``make -C syn gatesim-reset-units`` and the AXI column by
+``make -C syn gatesim-axi-units``, each with ``GATESIM_EACH`` set to the
+units that were ready. A pass in the reset column means every control output
+was known in every one of the 200 cycles after reset.
 
 ===================  ===========  =========
 Unit as gates        Reset check  AXI check
@@ -431,13 +435,13 @@ The largest reset run, with the AXI slave at 241,049 cells, built in Icarus
 in 363 s with a peak of 2.4 GB.
 
 The reset check on the whole joined netlist could not be run without the AXI
-master netlist. To size it, the same testbench was run by hand on a join of
-thirteen units as gates (all but the packer and the AXI master, about
-606,000 cells) with those two as RTL. It passed. Icarus built it in 456 s
-with a peak of 6.2 GB and ran it in 376 s with 2.2 GB. Scaled to the
-complete adapter of about 1.09 million cells, the build needs about 14
-minutes and 11 GB, which is at the edge of what this machine can spare, so
-the per-unit runs stand in for it.
+master netlist. To size it, the same testbench was run by hand on the join
+of the other fourteen units (751,568 cells) with the AXI master as RTL,
+built from the same sources as the unit netlists. It passed. On a quiet
+machine Icarus built it in 135 s with a peak of 7.6 GB and ran it in 168 s
+with 2.7 GB. Scaled to about 1.09 million cells, the complete adapter will
+build in about 4 minutes but need about 11 GB, which is close to what this
+machine can spare, so the per-unit runs stand in for it.
 
 A gate-level AXI run takes far longer. Each one builds the whole two-die
 testbench in Verilator, which took 7 minutes with the 2,284-cell credit unit
