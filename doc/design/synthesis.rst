@@ -64,8 +64,9 @@ other's FIFO. The join therefore works in four steps:
 4. OpenSTA links the result. It would keep a module that no netlist defines
    as an empty black box with only a warning, so ``syn/sta.tcl`` fails the
    run if any leaf cell has no Liberty view. It then prints one line per
-   unit instance with the cells and flops found under it, and each line must
-   match the unit's own report.
+   unit instance with the cells and flops found under it. The target
+   requires such a line with a nonzero cell count for every unit, and the
+   counts can be compared with each unit's own report.
 
 The joined report adds two lines to the unit summary: the worst setup path
 of the whole adapter and the worst setup path that crosses a unit boundary.
