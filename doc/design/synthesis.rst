@@ -109,8 +109,8 @@ Instance                              Count  Shape    Macro               Tiling
 ====================================  =====  =======  ==================  ======  ==============
 ``u_replay.u_ram``                    1      64x1984  fakeram7_64x256     1x8     64 bits
 ``u_axi_slave.u_reorder`` banks       8      128x128  fakeregfile_128x64  1x2     none
-``u_axi_slave.u_reorder.u_resp``      1      2048x16  fakeregfile_128x64  16x1    48 of 64 bits
-``u_axi_slave.u_wbuf`` banks          2      4x1024   fakeram7_64x256     1x4     60 of 64 rows
+``u_axi_slave.u_reorder.u_resp``      1      512x64   fakeregfile_128x64  4x1     none
+``u_axi_slave.u_wbuf.u_ram``          1      8x1024   fakeregfile_64x64   1x16    56 of 64 rows
 ``u_axi_slave.u_stage`` banks         16     20x128   fakeregfile_64x64   1x2     44 of 64 rows
 ``u_axi_master.u_r.u_partial``        1      64x128   fakeregfile_64x64   1x2     none
 ``u_axi_master.u_wbuf`` banks         16     20x128   fakeram7_128x64     1x2     108 of 128 rows
@@ -118,14 +118,13 @@ stream receive banks (8 per class)    32     64x128   fakeregfile_64x64   1x2   
 ``u_det_release.u_ram``               1      32x161   fakeram7_64x256     1x1     32 rows, 95 bits
 ====================================  =====  =======  ==================  ======  ==============
 
-That is 49 fakeram and 130 fakeregfile macros per adapter. Several shapes
-fit badly. The two W store-and-forward banks of the AXI slave use 4 of the 64
-rows of their macros. The 32 slot banks of 20 rows in the two AXI units use
-under a third of their macros, and the response RAM of the reorder buffer
-uses a quarter of its width. The release buffer fills under a third of its
-macro. The slot banks are 2,560 bits each, below the limit, and could be
-flops instead, but as flops they would add about 82,000 flip-flops and their
-read multiplexers to the adapter.
+That is 41 fakeram and 134 fakeregfile macros per adapter. Several shapes
+fit badly. The W store-and-forward buffer of the AXI slave uses 8 of the 64
+rows of its sixteen register files. The 32 slot banks of 20 rows in the two
+AXI units use under a third of their macros. The release buffer fills under
+a third of its macro. The slot banks are 2,560 bits each, below the limit,
+and could be flops instead, but as flops they would add about 82,000
+flip-flops and their read multiplexers to the adapter.
 
 The platform ships a Verilog view of the fakeregfile macros that has a single
 address port, so it cannot stand in for them in a netlist simulation.
@@ -143,6 +142,7 @@ Array                                       Shape   Bits     Note
 ==========================================  ======  =======  =====================================
 ``u_axi_master.u_w.pq_reg``                 32x128  4,096    exactly at the limit, any growth in
                                                              depth or width stops the flow
+``u_axi_slave.u_reorder.racc_reg``          64x64   4,096    exactly at the limit
 ``u_axi_master.u_rsp.data_reg``             32x128  4,096    exactly at the limit
 ``u_replay.slot_data_reg``                  2x1984  3,968
 ``u_packer.u_out.slots_reg``                2x1920  3,840
@@ -465,11 +465,11 @@ Runs not made
 * ``make pnr`` and the sign-off script, on any unit of the current RTL.
 * Hold timing, which depends on the clock tree and is left to layout.
 
-The RAM mapping was checked against the behavioural wrappers once, in
-Icarus with random traffic, on the eight shapes of an earlier memory table
-plus a 600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch
-was found. Four shapes of the current table have not been checked that way:
-128x128 and 2048x16 on ``fakeregfile_128x64``, 4x1024 on
-``fakeram7_64x256`` and 20x128 on ``fakeram7_128x64``. The AXI slave, which
-uses the first three, passed the reset check, but that check exercises the
-macros only lightly. The fourth belongs to the AXI master.
+The RAM mapping was checked against the behavioural wrappers once, in Icarus
+with random traffic, on the eight shapes of an earlier memory table plus a
+600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch was
+found. Four shapes of the current table have not been checked that way:
+128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 on
+``fakeregfile_64x64`` and 20x128 on ``fakeram7_128x64``. They have only been
+through the reset check, which exercises the macros lightly, and the AXI
+slave netlist that passed it predates the last two AXI slave shapes.
