@@ -470,6 +470,7 @@ with random traffic, on the eight shapes of an earlier memory table plus a
 600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch was
 found. Four shapes of the current table have not been checked that way:
 128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 on
-``fakeregfile_64x64`` and 20x128 on ``fakeram7_128x64``. They have only been
-through the reset check, which exercises the macros lightly, and the AXI
-slave netlist that passed it predates the last two AXI slave shapes.
+``fakeregfile_64x64`` and 20x128 on ``fakeram7_128x64``. The first three
+belong to the AXI slave, whose netlist passed only the reset check, which
+exercises the macros lightly, and that netlist predates the last two. The
+fourth belongs to the AXI master, which has no netlist yet.
