@@ -18,23 +18,64 @@ Whole adapter
 -------------
 
 ``make synth`` builds the adapter unit by unit and joins the netlists. Every
-unit in ``SYNTH_UNITS`` is synthesized flat on its own, then ``abd_top`` is
+unit in ``SYNTH_UNITS`` is synthesized on its own, then ``abd_top`` is
 synthesized with all fifteen units as black boxes, and the sixteen netlists
-are concatenated into ``build/syn/abd_top/abd_top_full.v``. OpenSTA times
-that file as one design, so paths that cross unit boundaries are timed
-through both units.
+are joined into ``build/syn/abd_top/abd_top_full.v``. OpenSTA times that file
+as one design, so paths that cross unit boundaries are timed through both
+units.
 
 We build it this way because a flat synthesis of ``abd_top`` does not
 finish. Yosys saw about 844,000 gates before mapping, the coarse steps took
 25 minutes and 9 GB, and ABC had not mapped the result after 45 minutes.
 ABC time grows faster than the size of the netlist it is given, so many
-small runs are far cheaper than one large one. ``SYNTH_HIERARCHICAL`` would
-split ABC the same way, but it still runs every unit in one Yosys process
-each time, while the unit runs are kept and only a unit whose sources or a
-header changed is synthesized again. The unit netlists are also exactly the
-ones that the per-unit figures below come from. Because ``abd_top`` contains
-only wiring, the join loses nothing but constant propagation across unit
-ports, which can only make the joined netlist slightly larger and slower.
+small runs are far cheaper than one large one. The unit runs are kept, and
+only a unit whose sources or a header changed is synthesized again. The unit
+netlists are also the ones that the per-unit figures below come from.
+Because ``abd_top`` contains only wiring, the join loses nothing but
+constant propagation across unit ports, which can only make the joined
+netlist slightly larger and slower.
+
+Joining the netlists
+~~~~~~~~~~~~~~~~~~~~
+
+The packer and both AXI units are synthesized hierarchically (see the flow
+settings below), so their netlists also define their larger submodules. The
+slang front end names a specialized module after its first instance, for
+example ``abd_fifo$abd_axi_slave.u_arq``, which keeps the names of two units
+apart today. Nothing in the flow promises that, though, and if two netlists
+both defined a plain ``abd_fifo``, a concatenation would either fail on the
+duplicate or, in a tool that keeps one of the two, quietly give one unit the
+other's FIFO. The join therefore works in four steps:
+
+1. ``synth-unit`` writes ``<unit>_prefixed.v`` next to the unit netlist. In
+   that copy every module other than the unit itself, and every instance of
+   one, carries the unit name and two underscores as a prefix
+   (``abd_axi_slave__abd_fifo$abd_axi_slave.u_arq``). It is one sed
+   expression over names starting with ``abd_``, which every module of the
+   RTL does.
+2. Slang writes every parameter of a black box onto its instance in the
+   ``abd_top`` netlist, and OpenSTA and Verilator reject parameters on a
+   netlist module, so the join drops them. That is only correct while
+   ``abd_top`` overrides no unit parameter, because each unit is synthesized
+   with its defaults. ``make synth`` fails if ``rtl/abd_top.v`` contains a
+   parameter override.
+3. The top netlist and the fifteen prefixed netlists are concatenated, and
+   ``make synth`` fails if any module is defined twice.
+4. OpenSTA links the result. It would keep a module that no netlist defines
+   as an empty black box with only a warning, so ``syn/sta.tcl`` fails the
+   run if any leaf cell has no Liberty view. It then prints one line per
+   unit instance with the cells and flops found under it. The target
+   requires such a line with a nonzero cell count for every unit, and the
+   counts can be compared with each unit's own report.
+
+The joined report adds two lines to the unit summary: the worst setup path
+of the whole adapter and the worst setup path that crosses a unit boundary.
+A crossing path is one that passes an output pin of one unit instance and
+then an input pin of another, for example from a flop in ``u_regs`` through
+the configuration outputs into the logic of ``u_time``. The ``sta`` target
+fails if OpenSTA fails or if the log lacks any of its summary lines (cells,
+worst setup, worst slack, run time and peak memory, and for the joined
+netlist the crossing path and all fifteen unit lines).
 
 Memories
 --------
@@ -60,31 +101,30 @@ registered with the read, so ``rdata`` holds between reads as before. The
 fakeregfile write mask is tied to all ones. The fakeram macros have no mask,
 which no user of the wrapper needs.
 
-The design instantiates these shapes:
+The design instantiates these shapes, as listed from a slang elaboration of
+``abd_top`` with ``ABD_ASAP7`` defined:
 
-==================================  =====  =======  =================  ======  ==============
-Instance                            Count  Shape    Macro              Tiling  Unused
-==================================  =====  =======  =================  ======  ==============
-``u_replay.u_ram``                  1      64x1984  fakeram7_64x256    1x8     64 bits
-``u_axi_slave.u_reorder`` banks     8      128x128  fakeram7_128x64    1x2     none
-``u_axi_slave.u_reorder.u_resp``    1      2048x16  fakeram7_2048x39   1x1     23 of 39 bits
-``u_axi_slave.u_wbuf.u_ram``        1      8x1024   fakeram7_64x256    1x4     56 of 64 rows
-``u_axi_master.u_r.u_partial``      1      64x128   fakeregfile_64x64  1x2     none
-``u_axi_master.u_wbuf`` banks       16     20x128   fakeregfile_64x64  1x2     44 of 64 rows
-``u_axi_slave.u_stage`` banks       16     20x128   fakeregfile_64x64  1x2     44 of 64 rows
-stream receive banks                8      16x512   fakeregfile_64x64  1x8     48 of 64 rows
-``u_det_release.u_ram``             1      32x161   fakeram7_64x256    1x1     32 rows, 95 bits
-==================================  =====  =======  =================  ======  ==============
+====================================  =====  =======  ==================  ======  ==============
+Instance                              Count  Shape    Macro               Tiling  Unused
+====================================  =====  =======  ==================  ======  ==============
+``u_replay.u_ram``                    1      64x1984  fakeram7_64x256     1x8     64 bits
+``u_axi_slave.u_reorder`` banks       8      128x128  fakeregfile_128x64  1x2     none
+``u_axi_slave.u_reorder.u_resp``      1      512x64   fakeregfile_128x64  4x1     none
+``u_axi_slave.u_wbuf.u_ram``          1      8x1024   fakeregfile_64x64   1x16    56 of 64 rows
+``u_axi_slave.u_stage`` banks         16     20x128   fakeregfile_64x64   1x2     44 of 64 rows
+``u_axi_master.u_r.u_partial``        1      64x128   fakeregfile_64x64   1x2     none
+``u_axi_master.u_wbuf`` banks         16     20x128   fakeram7_128x64     1x2     108 of 128 rows
+stream receive banks (8 per class)    32     64x128   fakeregfile_64x64   1x2     none
+``u_det_release.u_ram``               1      32x161   fakeram7_64x256     1x1     32 rows, 95 bits
+====================================  =====  =======  ==================  ======  ==============
 
-That is 30 fakeram and 130 fakeregfile macros per adapter. Four shapes fit
-badly. The W store-and-forward buffer is 8 rows of 1,024 bits and uses one
-eighth of its four macros. The 32 slot banks of 20 rows use under a third of
-their register files, and the eight stream receive banks of 16 rows use a
-quarter. The release buffer fills under a third of its macro. The slot banks
-are 2,560 bits each, below the limit, and could be flops instead, but as flops
-they would add about 82,000 flip-flops and their read multiplexers to the
-adapter. If the stream port rate allows it, a stream bank folded to 64 rows of
-128 bits would fill two register files instead of eight.
+That is 41 fakeram and 134 fakeregfile macros per adapter. Several shapes
+fit badly. The W store-and-forward buffer of the AXI slave uses 8 of the 64
+rows of its sixteen register files. The 32 slot banks of 20 rows in the two
+AXI units use under a third of their macros. The release buffer fills under
+a third of its macro. The slot banks are 2,560 bits each, below the limit,
+and could be flops instead, but as flops they would add about 82,000
+flip-flops and their read multiplexers to the adapter.
 
 The platform ships a Verilog view of the fakeregfile macros that has a single
 address port, so it cannot stand in for them in a netlist simulation.
@@ -92,24 +132,28 @@ address port, so it cannot stand in for them in a netlist simulation.
 table. Their outputs hold on write and idle cycles, as the wrappers expect,
 and the port names and widths of every model match the macro's Liberty view.
 
-Every array in the design was listed from a Yosys elaboration of
-``abd_top`` (``proc`` and ``memory_collect``, no flattening of memories).
-Every array over 4,096 bits is one of the wrapper instances above. The
-arrays left as flops that come closest to the limit are:
+Every array in the design was listed from the same elaboration (``proc``
+and ``memory_collect``, no flattening of memories). Every array over 4,096
+bits is one of the wrapper instances above. The arrays left as flops that
+come closest to the limit are:
 
 ==========================================  ======  =======  =====================================
 Array                                       Shape   Bits     Note
 ==========================================  ======  =======  =====================================
-``u_axi_master.u_rsp.slot_reg``             32x128  4,096    exactly at the limit, any growth in
+``u_axi_master.u_w.pq_reg``                 32x128  4,096    exactly at the limit, any growth in
                                                              depth or width stops the flow
-``u_axi_master.u_awq`` even and odd halves  16x129  2x2,064  one 32-entry queue of 4,128 bits kept
-                                                             under the limit by its two halves
-``u_axi_slave.u_reorder.u_expect``          256x14  3,584    a 256-entry flop FIFO with a 256-way
-                                                             read multiplexer
+``u_axi_slave.u_reorder.racc_reg``          64x64   4,096    exactly at the limit
+``u_axi_master.u_rsp.data_reg``             32x128  4,096    exactly at the limit
+``u_replay.slot_data_reg``                  2x1984  3,968
+``u_packer.u_out.slots_reg``                2x1920  3,840
 ``u_axi_master.u_w.u_out``                  4x577   2,308
 ``u_axi_slave.u_reorder.u_rq``              4x523   2,092
-packer slot buffers (six)                   16x128  2,048
+``u_axi_master.u_awq`` even and odd halves  16x129  2x2,064  one 32-entry queue of 4,128 bits kept
+                                                             under the limit by its two halves
 ==========================================  ======  =======  =====================================
+
+Ten more arrays hold 2,048 bits each: the six packer slot buffers, the replay
+deadlines and two slot queues of the AXI slave.
 
 Constraints
 -----------
@@ -178,12 +222,10 @@ The settings that differ from the ORFS defaults are:
 * ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the macros,
   ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``.
 * ``ADDER_MAP_FILE`` is empty, so adders are left to ABC.
-* ``SYNTH_HIERARCHICAL = 1`` for the packer and the AXI master only. ABC
+* ``SYNTH_HIERARCHICAL = 1`` for the packer and the two AXI units. ABC
   then maps each of their larger submodules on its own, which is far quicker
   than one flat run (the flat AXI slave, about 180,000 gates, spent 53
-  minutes in ABC). Every other unit is flat and its netlist holds one module,
-  so a module name can appear twice in the joined netlist only if these two
-  units shared a module, and they share none.
+  minutes in ABC). Every other unit is flat and its netlist holds one module.
 
 Keep ``TMPDIR`` short and ``TERM`` set, because ABC can hang on a long temporary
 path.
@@ -199,21 +241,25 @@ Command                                                Result
 ``make -C syn synth-unit UNIT=abd_time``               one unit to a netlist, then its timing
 ``make -C syn synth-units``                            every unit in ``SYNTH_UNITS``, one after another
 ``make -C syn sta UNIT=abd_time``                      the timing report again for a unit already synthesized
-``make gatesim``                                       the two gate-level checks below
+``make gatesim``                                       the two gate-level checks below on the joined netlist
+``make -C syn gatesim-axi-units``                      the AXI check once per unit netlist (``GATESIM_EACH``)
+``make -C syn gatesim-reset-units``                    the reset check once per unit netlist
 ``make pnr``                                           layout of every unit in ``PNR_UNITS``, then the sign-off
 ``make -C syn pnr PNR_UNITS=abd_replay``               one unit
 =====================================================  ==========================================================
 
 Synthesis and timing use at most three cores (``CORES``) and one Yosys run
 at a time. Each timing run writes ``sta_wc.log`` and ``violators.rpt`` to
-the unit folder under ``build/syn`` and prints two summary lines, for
+the unit folder under ``build/syn`` and prints its summary lines, for
 example::
 
   sta: cells 18000 flops 2808 macros
   sta: worst setup 760.6 ps from cfg_time_master to tp_locked, depth 8
+  sta: time 7.81 s, peak memory 205440 kB
 
 The depth is the number of cells on the worst path, not counting the
-launching flop. The cell count includes macros and tie cells.
+launching flop. A path from a flop is named after that flop. The cell count
+includes macros and tie cells.
 
 The pre-layout report times the netlist as synthesized, with no buffer trees.
 A net with thousands of sinks then looks far slower than it will be once
@@ -231,150 +277,200 @@ Gate-level checks
 
 ``make gatesim`` runs outside CI on the netlists of ``make synth``.
 
-The reset check (``make -C syn gatesim-reset``) simulates the whole adapter
-netlist in Icarus with the platform cell models (``*RVT*.v`` and
-``empty.v``) and our macro models. Every flop and macro starts at X. The
-testbench (``syn/gatesim/abd_reset_tb.v``) holds reset for 16 cycles with
-every input idle, then requires each control output to be 0 or 1 in each of
-the 200 cycles that follow. The control outputs are ``phy_tx_data``,
-``sb_tx``, every AXI valid and ready, the stream and deterministic valids,
-readies and ``m_det_late``, ``tp_locked``, ``tp_sched_ready``, ``tp_event``,
+The reset check (``make -C syn gatesim-reset``) simulates the adapter netlist
+in Icarus with the platform cell models (``*RVT*.v`` and ``empty.v``) and our
+macro models. Every flop and macro starts at X. The testbench
+(``syn/gatesim/abd_reset_tb.v``) holds reset for 16 cycles with every input
+idle, then requires each control output to be 0 or 1 in each of the 200
+cycles that follow. The control outputs are ``phy_tx_data``, ``sb_tx``,
+every AXI valid and ready, the stream and deterministic valids, readies and
+``m_det_late``, ``tp_locked``, ``tp_sched_ready``, ``tp_event``,
 ``tp_time``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
 
 The AXI check (``make -C syn gatesim-axi``) runs one top-level test
 (``GATESIM_AXI``, by default ``tb_axi_same_id``) on the two-adapter testbench
-in Verilator, with the netlists named in ``GATESIM_UNITS`` in place of
-their RTL in both dies and the remaining units as RTL. Bound checkers of the
-replaced units are left out. Verilator has no four-state logic and does not
-read the UDP tables of the platform flop models, so ``syn/models`` holds a
-two-state model of the one flop that synthesis maps to
-(``DFFHQx4_ASAP7_75t_R``), and the combinational platform models are used
-as they are.
+in Verilator. Bound checkers of the replaced units are left out. Verilator
+has no four-state logic and does not read the UDP tables of the platform flop
+models, so ``syn/models`` holds a two-state model of the one flop that
+synthesis maps to (``DFFHQx4_ASAP7_75t_R``), and the combinational platform
+models are used as they are.
+
+``GATESIM_UNITS`` picks the netlists that stand in for their RTL, by default
+``abd_top`` for the whole joined adapter. Both checks read the prefixed unit
+netlists, so a gate-level submodule can never replace an RTL module of the
+same name. Two whole adapters at gate level are too large for Verilator on
+this machine, so ``make -C syn gatesim-axi-units`` runs the AXI check once
+per unit, with that unit's netlist in both dies and every other unit as RTL,
+and fails at the end if any unit failed. ``gatesim-reset-units`` does the
+same for the reset check. ``GATESIM_EACH`` narrows either loop to some
+units, for example ``GATESIM_EACH="abd_credit abd_link"``.
 
 Results
 -------
 
 Every unit row below was measured by ``make -C syn synth-unit UNIT=<unit>``
-for the unit named in it, run through ``make -C syn synth-units``. The
-figures are before layout, at the slow corner with a 3,000 ps clock and data
-pins only. Cell counts include macros and tie cells, and the macros are
-fakeram7 (``ram``) and fakeregfile (``regfile``) shapes.
+(``synth-unit`` in the table). The runs read an earlier state of this tree.
+Since then the AXI slave, the packer, the sideband of ``abd_link`` and the
+AXI master have changed without changing a unit port, so those rows are
+before figures. The register unit was measured again after its latest
+change. The figures are before layout, at the slow corner with a 3,000 ps
+clock and data pins only. Cell counts include macros and tie cells, and the
+macros are fakeram7 (``ram``) and fakeregfile (``regfile``) shapes.
 
-All of them were taken on the RTL before the packer redesign, the stream
-rework, the replay rewrite and the latest AXI and deterministic-class changes
-were merged. For those units they are before figures and must be measured
-again. The lane, link, time, credit and register units did not change in that
-merge.
+===================  =======  ======  =================================================  ================  ==============
+Unit                 Cells    Flops   Macros                                             Setup slack (ps)  Target
+===================  =======  ======  =================================================  ================  ==============
+``abd_lane_tx``      63,874   2,409   none                                               +894.0            ``synth-unit``
+``abd_deskew``       35,357   5,735   none                                               +935.9            ``synth-unit``
+``abd_lane_rx``      57,799   4,018   none                                               +1,032.4          ``synth-unit``
+``abd_link``         4,028    643     none                                               +1,484.8          ``synth-unit``
+``abd_credit``       2,284    169     none                                               +1,316.9          ``synth-unit``
+``abd_packer``       145,649  18,595  none                                               -461.9            ``synth-unit``
+``abd_replay``       58,675   7,600   8 ram 64x256                                       +417.8            ``synth-unit``
+``abd_rxcheck``      25,317   4,417   none                                               +1,498.8          ``synth-unit``
+``abd_axi_slave``    241,049  20,043  8 ram 64x256, 32 regfile 128x64, 32 regfile 64x64  +189.6            ``synth-unit``
+``abd_stream``       84,830   6,208   64 regfile 64x64                                   +1,027.1          ``synth-unit``
+``abd_det_tx``       5,146    988     none                                               +654.8            ``synth-unit``
+``abd_det_release``  3,475    908     1 ram 64x256                                       +559.6            ``synth-unit``
+``abd_time``         18,000   2,808   none                                               +760.6            ``synth-unit``
+``abd_regs``         6,359    971     none                                               +484.2            ``synth-unit``
+===================  =======  ======  =================================================  ================  ==============
 
-===================  ============  ======  ============================================================  ================
-Unit                 Cells         Flops   Macros                                                        Setup slack (ps)
-===================  ============  ======  ============================================================  ================
-``abd_lane_tx``      63,874        2,409   none                                                          +894.0
-``abd_deskew``       35,357        5,735   none                                                          +935.9
-``abd_lane_rx``      57,799        4,018   none                                                          +1,032.4
-``abd_link``         4,028         643     none                                                          +1,484.8
-``abd_credit``       2,198         169     none                                                          +1,342.1
-``abd_replay``       39,365        6,268   8 ram 64x256                                                  +56.6
-``abd_rxcheck`` (1)  23,779        4,369   none                                                          +1,518.8
-``abd_axi_slave``    229,912       20,299  16 ram 128x64, 1 ram 2048x39, 4 ram 64x256, 32 regfile 64x64  +84.5
-``abd_axi_master``   not finished
-``abd_stream``       131,289       21,126  64 regfile 64x64                                              +1,002.6
-``abd_det_tx``       4,605         899     none                                                          +916.6
-``abd_det_release``  4,127         1,050   1 ram 64x256                                                  +570.7
-``abd_time``         18,000        2,808   none                                                          +760.6
-``abd_regs``         6,085         939     none                                                          +553.9
-``abd_packer``       not finished
-===================  ============  ======  ============================================================  ================
+``abd_axi_master`` has no row, because its unit run was stopped before it finished.
 
-(1) Synthesized from an older RTL than the other rows, before its receive
-slot parse changed.
+The packer misses the clock by 461.9 ps before layout (152 failing
+endpoints), on a path of 70 cells from the state of its output stage through
+the slot planner into ``u_plan.flit_use_reg``. Every other unit meets it. The
+worst path of each unit is:
 
-No unit that finished has a negative setup slack. The lane, link and time
-units have at least 760 ps in hand, so their RTL was left as it is. The worst
-path of each unit is:
-
-===================  ======================  =================================  =====
-Unit                 Worst path starts at    Ends at                            Depth
-===================  ======================  =================================  =====
-``abd_lane_tx``      ``ls_tx_mode[0]``       ``lt_beat_ready``                  6
-``abd_deskew``       ``ls_rx_map[14]``       ``dk_lane_failed[14]``             4
-``abd_lane_rx``      ``ls_rx_map[0]``        ``sel_reg[0]``                     20
-``abd_link``         ``dk_lane_failed[15]``  ``u_ltsm.u_request.tries_reg[3]``  12
-``abd_credit``       ``rx_cr_ret_class[0]``  ``cr_avail[69]``                   16
-``abd_replay``       ``rx_ack_seq[0]``       ``rp_flit_ready``                  23
-``abd_rxcheck``      ``lr_beat_data[91]``    ``u_crc.part_reg[0][14]``          11
-``abd_axi_slave``    ``s_axi_awlen[1]``      ``s_axi_awready``                  25
-``abd_stream``       ``m_stream_ready[1]``   ``st_rcv_free[4]``                 4
-``abd_det_tx``       ``ls_flush``            ``s_det_ready``                    4
-``abd_det_release``  ``tm_mono[13]``         ``m_det_late``                     14
-``abd_time``         ``cfg_time_master``     ``tp_locked``                      8
-``abd_regs``         ``s_apb_paddr[3]``      ``s_apb_prdata[28]``               13
-===================  ======================  =================================  =====
-
+===================  =========================  =================================  =====
+Unit                 Worst path starts at       Ends at                            Depth
+===================  =========================  =================================  =====
+``abd_lane_tx``      ``ls_tx_mode[0]``          ``lt_beat_ready``                  6
+``abd_deskew``       ``ls_rx_map[14]``          ``dk_lane_failed[14]``             4
+``abd_lane_rx``      ``ls_rx_map[0]``           ``sel_reg[0]``                     20
+``abd_link``         ``dk_lane_failed[15]``     ``u_ltsm.u_request.tries_reg[3]``  12
+``abd_credit``       ``pk_cr_use_valid``        ``cr_avail[58]``                   15
+``abd_packer``       ``u_out/state_reg[1][0]``  ``u_plan/flit_use_reg[36]``        70
+``abd_replay``       ``rx_ack_seq[0]``          ``rp_beat_data[1006]``             32
+``abd_rxcheck``      ``lr_beat_data[401]``      ``u_crc.part_reg[1][9]``           11
+``abd_axi_slave``    ``s_axi_awlen[3]``         ``s_axi_awready``                  21
+``abd_stream``       ``m_stream_ready[2]``      ``st_rcv_free[8]``                 3
+``abd_det_tx``       ``tm_mono[0]``             ``s_det_ready``                    10
+``abd_det_release``  ``tm_mono[13]``            ``m_det_late``                     16
+``abd_time``         ``cfg_time_master``        ``tp_locked``                      8
+``abd_regs``         ``s_apb_psel``             ``s_apb_prdata[21]``               15
+===================  =========================  =================================  =====
 
 Most worst paths run from an input to an output or from an input to a flop,
-so they use the port budgets of the constraints. The two units with the least
-margin both end at a combinational output, which a layout run will tighten:
-``rp_flit_ready`` in the replay unit (described below) and ``s_axi_awready``
-in the AXI slave, which depends through 25 cells on the AW fields of the same
-cycle.
-
-Before figures
---------------
-
-The stream bridge row above is its figure before the rework (131,289 cells
-and 21,126 flops for four classes of 64-byte messages). The packer before its
-redesign was last measured at about 170,000 cells by an earlier flat run, and
-its run in the new flow had not finished when the redesign landed. The
-redesigned packer was in synthesis at the end of the session, so it has no
-figure yet.
+so they use the port budgets of the constraints. After the packer, the AXI
+slave has the least margin, on a path of 21 cells from the AW burst length to
+``s_axi_awready``, a combinational output that a layout run will tighten. The
+replay unit's worst path runs through 32 cells from the ack sequence number
+``rx_ack_seq`` into the beat data register.
 
 Whole-adapter run
 -----------------
 
-The whole adapter has not been joined and timed yet, so ``make synth`` has no
-cell count or slack for ``abd_top``. The AXI master and the packer had not
-finished synthesis at the end of the session, and the units changed by the
-last merge must run again before the join. The thirteen units in the table add up to 620,418
-cells, 70,732 flops and 126 macros.
+``make synth`` has not been run to the end, because there is no AXI master
+netlist. Its unit run was stopped after about an hour, while ABC was still
+mapping the response stream (``u_rsp``). The other fourteen units were
+joined by hand exactly as the target joins them, and the result was timed
+with ``syn/sta.tcl``, changed only to go on past the black box left for the
+AXI master. The join used the register unit from before its latest change
+(6,085 cells).
+
+=========================  ===================================================================
+Figure                     Value
+=========================  ===================================================================
+joined netlist             ``abd_top`` and fourteen units, 751,568 cells, 75,480 flops and
+                           145 macros, no module defined twice
+unit lines                 each of the fourteen equal to the unit's own report
+worst setup                -461.9 ps, the packer path above
+worst crossing setup       +1,302.9 ps, 37 cells from ``u_link/u_ltsm.ls_state[0]`` to
+                           ``u_axi_slave/u_wbuf/out_count_reg[4]``
+OpenSTA                    228 s and 3.0 GB peak with three threads
+=========================  ===================================================================
+
+The crossing path starts at the link state, passes the output stage and the
+W buffer of the packer, where it becomes the W take count (``pk_w_take``),
+and ends in the output count of the AXI slave's W buffer. It crosses two
+unit boundaries combinationally and still leaves 1.3 ns.
+
+An earlier AXI master measured about 335,000 cells, so the complete join
+will hold about 1.09 million cells. Scaled by cell count from the run above,
+that is about 6 minutes and 4.5 GB for OpenSTA, well within the machine.
 
 Gate-level runs
 ---------------
 
-Both runs used the netlists in the table, before the last merge.
-``make -C syn gatesim-reset`` passed with twelve of the fifteen units as
-netlists (``abd_lane_tx``, ``abd_deskew``, ``abd_lane_rx``, ``abd_link``,
-``abd_credit``, ``abd_replay``, ``abd_axi_slave``, ``abd_stream``,
-``abd_det_tx``, ``abd_det_release``, ``abd_time`` and ``abd_regs``) and the
-receive check, the AXI master and the packer as RTL. Every control output was
-known in every one of the 200 cycles after reset.
+Every run below used the unit netlists of the table above, except the AXI
+check of the register unit, which ran on its netlist from before the latest
+register change. The reset column was measured by
+``make -C syn gatesim-reset-units`` and the AXI column by
+``make -C syn gatesim-axi-units``, each with ``GATESIM_EACH`` set to the
+units that were ready. A pass in the reset column means every control output
+was known in every one of the 200 cycles after reset.
 
-``make -C syn gatesim-axi`` passed ``tb_axi_same_id`` with the credit unit as
-its netlist. A run with seven unit netlists (``abd_replay``, ``abd_credit``,
-``abd_link``, ``abd_time``, ``abd_regs``, ``abd_det_tx`` and
-``abd_det_release``) had not finished. The whole adapter is too large for
-Verilator here. A 39,000-cell unit alone took 10 minutes and 730 MB to build,
-and the thirteen units in the table already hold 620,418 cells in each of the
-two dies.
+===================  ===========  =========
+Unit as gates        Reset check  AXI check
+===================  ===========  =========
+``abd_lane_tx``      pass         not run
+``abd_deskew``       pass         stopped
+``abd_lane_rx``      pass         not run
+``abd_link``         pass         pass
+``abd_credit``       pass         pass
+``abd_packer``       pass         not run
+``abd_replay``       pass         not run
+``abd_rxcheck``      pass         stopped
+``abd_axi_slave``    pass         stopped
+``abd_axi_master``   not run      not run
+``abd_stream``       pass         not run
+``abd_det_tx``       pass         pass
+``abd_det_release``  pass         pass
+``abd_time``         pass         pass
+``abd_regs``         pass         pass
+===================  ===========  =========
+
+The largest reset run, with the AXI slave at 241,049 cells, built in Icarus
+in 363 s with a peak of 2.4 GB.
+
+The reset check on the whole joined netlist could not be run without the AXI
+master netlist. To size it, the same testbench was run by hand on the join
+of the other fourteen units (751,568 cells) with the AXI master as RTL,
+built from the same sources as the unit netlists. It passed. On a quiet
+machine Icarus built it in 135 s with a peak of 7.6 GB and ran it in 168 s
+with 2.7 GB. Scaled to about 1.09 million cells, the complete adapter will
+build in about 4 minutes but need about 11 GB, which is close to what this
+machine can spare, so the per-unit runs stand in for it.
+
+A gate-level AXI run takes far longer. Each one builds the whole two-die
+testbench in Verilator, which took 7 minutes with the 2,284-cell credit unit
+on a quiet machine and 90 minutes with the 18,000-cell time unit on a busy
+one, and the C++ grows with the netlist (46 files for the credit unit, 153
+for the time unit, 277 for the deskew unit). The AXI slave run was stopped
+after 37 minutes, still inside Verilator's own elaboration at 2.9 GB, before
+any C++ had been compiled. The receive check and deskew runs were stopped
+early in their C++ compile, because they could not have finished in the time
+left.
 
 Runs not made
 -------------
 
-``make pnr`` and the sign-off script have not been run end to end, because no
-unit has finished routing. The earlier replay layout run reached CTS with
-47,517 instances, setup +0.6 ps and hold 0.0 ps over both corners, and was not
-routed. Hold was not timed before layout, because it depends on the clock
-tree.
+* ``make synth`` to the end, and with it the timing of all fifteen units
+  joined, because there is no AXI master netlist.
+* The reset check on the whole joined netlist, for the same reason.
+* The AXI check for every unit marked "not run" or "stopped" above, for lack
+  of time. No run with two whole adapters at gate level was tried.
+* ``make pnr`` and the sign-off script, on any unit of the current RTL.
+* Hold timing, which depends on the clock tree and is left to layout.
 
-RAM mapping against behaviour was checked once, on ten shapes (the eight
-above, plus 600x200 single-port and 200x100 1R1W for deep tilings) in Icarus
-with random traffic, and no mismatch was found.
-
-The replay run shows the one path in that unit that will need work. The
-output ``rp_flit_ready`` depends through a chain of compares and subtracts
-on the ack inputs ``rx_ack_seq``, ``rx_nak`` and ``rx_nak_id``. It is
-``ack_delta``, ``ack_move``, ``rd_passed``, ``rd_base``, ``replaying`` and
-``flit_ready`` in ``abd_replay.v``, about 1,150 ps of logic between an input
-and an output. That is the whole port-to-port budget, so with a register
-on the ack inputs or on ``rp_flit_ready`` the path would have a cycle to
-itself.
+The RAM mapping was checked against the behavioural wrappers once, in Icarus
+with random traffic, on the eight shapes of an earlier memory table plus a
+600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch was
+found. Four shapes of the current table have not been checked that way:
+128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 on
+``fakeregfile_64x64`` and 20x128 on ``fakeram7_128x64``. The first three
+belong to the AXI slave, whose netlist passed only the reset check, which
+exercises the macros lightly, and that netlist predates the last two. The
+fourth belongs to the AXI master, which has no netlist yet.
