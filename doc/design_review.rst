@@ -404,6 +404,97 @@ cases named are in ``dv/unit/link/test_sideband_window.py::test_sideband_window`
        the session and is never given up.
      - ``unsent_request_waits_for_session``.
 
+Review of the beat labelling at the lane receiver
+-------------------------------------------------
+
+A top-level test found that one bit error in a filler word made the lane
+receiver deliver it as a beat, so the alternation of first and second beats
+was off by one until the next marker. Each beat carries the CRC of its own
+half, so every mispaired flit passed both CRCs and its header was taken from
+slot data. Two rule changes were reviewed against the requirements and the
+changed rules alone, before their RTL. The first, a complemented CRC on the
+second beat with pairing by CRC class, was dropped after its review (rows C1
+to C3). The second, labelling each beat by its position in its flit slot,
+was adopted (rows C4 to C8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - With beats paired by CRC class, a first beat held while the next two
+       beats are damaged pairs with the second beat of a later flit, and the
+       mixed flit is accepted.
+     - serious
+     - The CRC change was not adopted. Beats are labelled by slot position
+       instead (C4).
+     - Not applicable.
+   * - C2
+     - Without pairing by CRC class, a complemented second CRC turns every
+       flit up to the next marker into a CRC error after one damaged filler
+       word, which costs more than the one replay that L covers.
+     - serious
+     - As C1.
+     - Not applicable.
+   * - C3
+     - At 8 lanes an all-zero half beat of a real flit would be dropped as
+       filler if filler were decided per word.
+     - serious
+     - Not a fault of the design. At 8 lanes the receiver pairs words into
+       beats by their count from the marker and drops a beat only when both
+       words are zero.
+     - ``dv/unit/lane/test_lane.py::test_lane`` (``lane_filler_error`` at 8
+       lanes).
+   * - C4
+     - One damaged filler word shifts the beat labels until the next marker,
+       and mispaired flits pass both CRCs.
+     - serious
+     - Each beat is labelled first or second by its position in its flit
+       slot, counted from the marker with filler words included. A damaged
+       filler word costs only its own slot.
+     - ``lane_filler_error`` (both positions, 16 and 8 lanes),
+       ``dv/top/test_top_det.py::test_top_det_filler_error``.
+   * - C5
+     - A lone second beat (its slot's first beat was filler) completes a
+       first beat that the receive check still holds from another slot.
+     - serious
+     - Delivery restarts with a first beat whenever the receiver enters DATA
+       mode, so a beat held across a retrain is replaced. A lone second beat
+       inside a frame is still delivered, and needs a first beat held from an
+       earlier slot whose second beat went out as filler, which the
+       transmitter sends only when its source breaks the rule to offer the
+       second beat. Listed in the README.
+     - Not covered by a directed test.
+   * - C6
+     - A marker period that is not a whole number of slots leaves a partial
+       slot before the marker.
+     - minor
+     - Not a fault. The period has its two low bits cleared, so every frame
+       is a whole number of slots at both widths.
+     - Not applicable.
+   * - C7
+     - A filler word with four particular bit errors passes the CRC. If it
+       follows a first beat whose second went out as filler, the flit is
+       accepted with a wrong second half.
+     - minor
+     - Not fixed. Needs the case of C5 and four errors in one beat. Listed in
+       the README.
+     - Not covered.
+   * - C8
+     - The rules did not say whether a first beat replaced by the next first
+       beat starts a nak when its CRC is bad.
+     - minor
+     - Already the rule of the receive check (replay specification): a held
+       first beat replaced by the next first beat is dropped with no event.
+     - No check counts it. In ``test_top_det_filler_error`` three damaged
+       filler words started no nak (three naks for the three flits the test
+       damages).
+
 The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
 rules of the architecture once its open points were settled, and the four RTL
