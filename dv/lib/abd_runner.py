@@ -1,5 +1,6 @@
 """Build and run helper shared by every cocotb test in dv/."""
 import os
+import zlib
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -22,7 +23,11 @@ def coverage_plusargs(build_name, test_module, testcase=None):
     """Data file of one run, announced first so that make coverage misses no lost file."""
     if not coverage_on():
         return []
-    name = f"{build_name}.{test_module}.{testcase or 'all'}"
+    case = testcase or "all"
+    # A long list of cases would pass the file name limit
+    if len(case) > 64:
+        case = f"cases_{zlib.crc32(case.encode()):08x}"
+    name = f"{build_name}.{test_module}.{case}"
     announced = COVERAGE_DIR / "runs"
     announced.mkdir(parents=True, exist_ok=True)
     (COVERAGE_DIR / "data").mkdir(exist_ok=True)
