@@ -50,6 +50,17 @@ def keystream_all(words):
             for j in range(words)]
 
 
+@lru_cache(maxsize=None)
+def all_orders():
+    """Every choice of 16 of the 18 lanes, ascending and descending."""
+    orders = []
+    for skip_low in range(LANES):
+        for skip_high in range(skip_low + 1, LANES):
+            lanes = [lane for lane in range(LANES) if lane not in (skip_low, skip_high)]
+            orders += [lanes, lanes[::-1]]
+    return orders
+
+
 def header_fields(header):
     return dict(kind=header & 3, seq=(header >> 2) & 0xFF, ack=(header >> 10) & 0xFF,
                 nak=(header >> 18) & 1, nak_id=(header >> 19) & 1, det=(header >> 28) & 1,
@@ -90,6 +101,13 @@ class FlitMonitor:
         self.cycle = 0
         self.slots = None
 
+        # A sparse first beat can pass its CRC under a wrong order when the
+        # lanes it confuses hold the same words. With pair_search set, a second
+        # beat that fails makes us look for an order that suits both beats.
+        self.pair_search = False
+        self.reordered = []
+        self.plain0 = None
+
     def _logical(self, plain, order):
         out = 0
         for i, lane in enumerate(order[:16]):
@@ -106,11 +124,17 @@ class FlitMonitor:
             yield self.order
         if self.misses > 16 and self.misses % 256:
             return
-        for skip_low in range(LANES):
-            for skip_high in range(skip_low + 1, LANES):
-                lanes = [lane for lane in range(LANES) if lane not in (skip_low, skip_high)]
-                yield lanes
-                yield lanes[::-1]
+        yield from all_orders()
+
+    def _pair_order(self, plain0, plain1):
+        """First lane order under which both beats of a flit pass their CRC."""
+        for order in all_orders():
+            beat1 = self._logical(plain1, order)
+            if beat_crc_ok(beat1):
+                beat0 = self._logical(plain0, order)
+                if beat_crc_ok(beat0):
+                    return order, beat0, beat1
+        return None
 
     def observe(self, word, cycle):
         """Look at one word taken by the PHY, return it, damaged if a rule says so."""
@@ -138,6 +162,7 @@ class FlitMonitor:
                     self.misses = 0
                     self.order = order
                     self.pending = (beat, order)
+                    self.plain0 = plain
                     fields = header_fields(beat & LANE_MASK)
                     if self.damage and self.damage(fields, self):
                         # Any flipped bit breaks the CRC, and the header lane is known to carry the flit
@@ -153,8 +178,15 @@ class FlitMonitor:
             beat0 = self.pending[0]
             beat1 = self._logical(plain, self.pending[1])
             self.pending = None
-            self._record(header_fields(beat0 & LANE_MASK), beat_crc_ok(beat1))
-            if self.slots is not None and beat_crc_ok(beat1):
+            second_ok = beat_crc_ok(beat1)
+            if not second_ok and self.pair_search:
+                found = self._pair_order(self.plain0, plain)
+                if found is not None:
+                    self.reordered.append((cycle, self.order, found[0]))
+                    self.order, beat0, beat1 = found
+                    second_ok = True
+            self._record(header_fields(beat0 & LANE_MASK), second_ok)
+            if self.slots is not None and second_ok:
                 self.slots.flit(beat0, beat1, self.cycle)
         return word
 

@@ -153,6 +153,7 @@ class Window:
         self.monitor = {}
         for side in SIDES:
             monitor = EagerMonitor(env.channel[side].name)
+            monitor.pair_search = True
             monitor.slots = self.watch[side] = WindowWatch()
             self.watch[side].monitor = monitor
             env.channel[side].monitor = self.monitor[side] = monitor
@@ -258,6 +259,8 @@ class Window:
         for side in SIDES:
             env.log.info("%s statistics: %s", side, self.delta[side])
             env.log.info("%s slots: %s", side, self.watch[side].summary())
+            for cycle, old, new in self.monitor[side].reordered:
+                env.log.info("%s lane order at word %d: %s after %s", side, cycle, new, old)
         env.log.info(env.summary())
 
         # Every read ends whole: all beats OKAY with data, or all SLVERR with zero data

@@ -13,11 +13,6 @@ def test_top_window_link_kept(case):
 
 @pytest.mark.parametrize("case", ["read_reset_responder", "read_reset_requester", "write_reset_writer",
                                   "write_reset_receiver",
-                                  pytest.param("retrain_timeout_host_a", marks=pytest.mark.xfail(
-                                      reason="the slot stream decoded from die b's lanes shows sequence 9 after 7 "
-                                             "at cycle 21,052, during the retrain that repairs the first failed "
-                                             "lane; not traced, the flit monitor may miss a flit while it looks "
-                                             "for the new lane order")),
-                                  "retrain_timeout_host_b"])
+                                  "retrain_timeout_host_a", "retrain_timeout_host_b"])
 def test_top_window_link_lost(case):
     run_top_case("tb_link_window", case)
