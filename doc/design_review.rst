@@ -304,7 +304,8 @@ budget at both lane counts. The six findings are below.
      - ``dv/unit/axi_master/test_axi_master.py::test_axi_master``
        (``flush_between_descriptor_and_data``) and
        ``dv/unit/axi_slave/test_axi_slave.py::test_axi_slave``
-       (``flush_mid_response``). No top-level link loss at that exact place.
+       (``flush_mid_response``), and at the top level
+       ``dv/top/test_top_link_window.py::test_top_window_link_lost[read_reset_requester]``.
    * - F3
      - A message is held through a 1,000-cycle repair and arrives 2,800 ns
        after its release time, outside the recovery window of the 16-bit
@@ -331,9 +332,9 @@ budget at both lane counts. The six findings are below.
      - The count is cleared exactly when the expected sequence number is
        reset (flush, and link initialisation after a full training). A
        retrain keeps it.
-     - Not covered by a directed test. ``dv/top/test_top_lane_fail.py``
-       fails lanes under random AXI traffic, where the failure may or may not
-       fall between a descriptor and its data.
+     - ``dv/top/test_top_link_window.py::test_top_window_link_kept``
+       (repair, degrade and retrains placed right after a flit that leaves an
+       R descriptor's data owed).
    * - F6
      - At 8 lanes a flit handed over in the cycle a nak arrives could go out
        ahead of the replay and push the first replayed beat past 6 cycles.

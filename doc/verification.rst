@@ -358,6 +358,45 @@ test_top_stream_all         All four classes saturated from both dies until
 
 Results go to ``build/rate/*.txt``.
 
+Link events and resets
+----------------------
+
+These tests place a link event inside a transaction. The testbench decodes
+the flit stream at each transmitter and fires the event right after the first
+new flit that leaves an R descriptor's data owed, or that carries an AW whose
+W data has not all been sent. The marker requests use their own IDs and
+addresses, so the window always belongs to them.
+
+===================================  ============================================================
+Test                                 Stimulus and checks
+===================================  ============================================================
+test_top_window_link_kept            Lane repair, degrade to 8 lanes, a retrain forced by the
+                                     replay limit and a software retrain, each with host a and
+                                     host b, the read window one way and the write window the
+                                     other. Nothing lost, duplicated or reordered per ID, data
+                                     and memories as the model predicts, markers OKAY, exact
+                                     retrain and repair counts, 8 lanes both ways after degrade.
+test_top_window_link_lost            A die reset right after an R descriptor, or while R or W
+                                     data is still owed, and a second lane dying during a repair
+                                     so the retrain times out (host a and host b). Each read is
+                                     all OKAY or all SLVERR with zero data, each write lands
+                                     whole or not at all, and the slot streams start again on
+                                     the new link.
+test_top_reset_classes               Each die reset alone while AXI, all four stream classes,
+                                     the deterministic class and seven timers run both ways.
+                                     Streams and timer pulses are checked against the rules of
+                                     a one-die reset, and every port is used right after.
+test_top_cover_states                Response staging above 200 slots at the slave side, and a
+                                     flit lost again in its replay (a second nak for the same
+                                     number), three times.
+===================================  ============================================================
+
+The case ``read_reset_requester`` covers the review row F2 at the top level,
+and the link-kept cases cover row F5. The case ``retrain_timeout_host_a``
+is an expected failure: the slot stream decoded from die b's lanes shows a
+sequence gap during the retrain that repairs the first failed lane, which has
+not been traced to the design or to the flit monitor.
+
 Running
 -------
 
