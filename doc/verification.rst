@@ -392,10 +392,10 @@ test_top_cover_states                Response staging above 200 slots at the sla
 ===================================  ============================================================
 
 The case ``read_reset_requester`` covers the review row F2 at the top level,
-and the link-kept cases cover row F5. The case ``retrain_timeout_host_a``
-is an expected failure: the slot stream decoded from die b's lanes shows a
-sequence gap during the retrain that repairs the first failed lane, which has
-not been traced to the design or to the flit monitor.
+and the link-kept cases cover row F5. These tests turn on the flit monitor's
+``pair_search`` option: after a lane map change a sparse first beat can pass
+its CRC under a wrong lane order, so when a second beat fails, the monitor
+looks for an order under which both beats pass before it drops the flit.
 
 Running
 -------
