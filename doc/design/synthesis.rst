@@ -308,160 +308,153 @@ units, for example ``GATESIM_EACH="abd_credit abd_link"``.
 Results
 -------
 
-Every unit row below was measured by ``make -C syn synth-unit UNIT=<unit>``
-(``synth-unit`` in the table). The runs read an earlier state of this tree.
-Since then the AXI slave, the packer, the sideband of ``abd_link`` and the
-AXI master have changed without changing a unit port, so those rows are
-before figures. The register unit was measured again after its latest
-change. The figures are before layout, at the slow corner with a 3,000 ps
-clock and data pins only. Cell counts include macros and tie cells, and the
-macros are fakeram7 (``ram``) and fakeregfile (``regfile``) shapes.
+Every figure below comes from one ``make synth`` run on the shipped RTL. The
+unit rows are the unit runs inside it (``make -C syn synth-unit``), before
+layout, at the slow corner with a 3,000 ps clock and data pins only. Cell
+counts include macros and tie cells, and the macros are fakeram7 (``ram``)
+and fakeregfile (``regfile``) shapes.
 
-===================  =======  ======  =================================================  ================  ==============
-Unit                 Cells    Flops   Macros                                             Setup slack (ps)  Target
-===================  =======  ======  =================================================  ================  ==============
-``abd_lane_tx``      63,874   2,409   none                                               +894.0            ``synth-unit``
-``abd_deskew``       35,357   5,735   none                                               +935.9            ``synth-unit``
-``abd_lane_rx``      57,799   4,018   none                                               +1,032.4          ``synth-unit``
-``abd_link``         4,028    643     none                                               +1,484.8          ``synth-unit``
-``abd_credit``       2,284    169     none                                               +1,316.9          ``synth-unit``
-``abd_packer``       145,649  18,595  none                                               -461.9            ``synth-unit``
-``abd_replay``       58,675   7,600   8 ram 64x256                                       +417.8            ``synth-unit``
-``abd_rxcheck``      25,317   4,417   none                                               +1,498.8          ``synth-unit``
-``abd_axi_slave``    241,049  20,043  8 ram 64x256, 32 regfile 128x64, 32 regfile 64x64  +189.6            ``synth-unit``
-``abd_stream``       84,830   6,208   64 regfile 64x64                                   +1,027.1          ``synth-unit``
-``abd_det_tx``       5,146    988     none                                               +654.8            ``synth-unit``
-``abd_det_release``  3,475    908     1 ram 64x256                                       +559.6            ``synth-unit``
-``abd_time``         18,000   2,808   none                                               +760.6            ``synth-unit``
-``abd_regs``         6,359    971     none                                               +484.2            ``synth-unit``
-===================  =======  ======  =================================================  ================  ==============
+===================  =======  ======  ===================================  ================
+Unit                 Cells    Flops   Macros                               Setup slack (ps)
+===================  =======  ======  ===================================  ================
+``abd_lane_tx``      63,874   2,409   none                                 +894.0
+``abd_deskew``       35,357   5,735   none                                 +935.9
+``abd_lane_rx``      58,272   4,018   none                                 +1,071.7
+``abd_link``         4,151    653     none                                 +1,510.3
+``abd_credit``       2,284    169     none                                 +1,316.9
+``abd_packer``       147,298  18,675  none                                 +88.4
+``abd_replay``       58,675   7,600   8 ram 64x256                         +417.8
+``abd_rxcheck``      25,317   4,417   none                                 +1,498.8
+``abd_axi_master``   271,916  32,487  32 ram 128x64, 2 regfile 64x64       +728.4
+``abd_axi_slave``    240,283  23,230  20 regfile 128x64, 48 regfile 64x64  +243.7
+``abd_stream``       84,830   6,208   64 regfile 64x64                     +1,027.1
+``abd_det_tx``       5,146    988     none                                 +654.8
+``abd_det_release``  3,475    908     1 ram 64x256                         +559.6
+``abd_time``         18,000   2,808   none                                 +760.6
+``abd_regs``         6,359    971     none                                 +484.2
+===================  =======  ======  ===================================  ================
 
-``abd_axi_master`` has no row, because its unit run was stopped before it finished.
+Every unit meets the clock. The worst path of each unit is:
 
-The packer misses the clock by 461.9 ps before layout (152 failing
-endpoints), on a path of 70 cells from the state of its output stage through
-the slot planner into ``u_plan.flit_use_reg``. Every other unit meets it. The
-worst path of each unit is:
-
-===================  =========================  =================================  =====
-Unit                 Worst path starts at       Ends at                            Depth
-===================  =========================  =================================  =====
-``abd_lane_tx``      ``ls_tx_mode[0]``          ``lt_beat_ready``                  6
-``abd_deskew``       ``ls_rx_map[14]``          ``dk_lane_failed[14]``             4
-``abd_lane_rx``      ``ls_rx_map[0]``           ``sel_reg[0]``                     20
-``abd_link``         ``dk_lane_failed[15]``     ``u_ltsm.u_request.tries_reg[3]``  12
-``abd_credit``       ``pk_cr_use_valid``        ``cr_avail[58]``                   15
-``abd_packer``       ``u_out/state_reg[1][0]``  ``u_plan/flit_use_reg[36]``        70
-``abd_replay``       ``rx_ack_seq[0]``          ``rp_beat_data[1006]``             32
-``abd_rxcheck``      ``lr_beat_data[401]``      ``u_crc.part_reg[1][9]``           11
-``abd_axi_slave``    ``s_axi_awlen[3]``         ``s_axi_awready``                  21
-``abd_stream``       ``m_stream_ready[2]``      ``st_rcv_free[8]``                 3
-``abd_det_tx``       ``tm_mono[0]``             ``s_det_ready``                    10
-``abd_det_release``  ``tm_mono[13]``            ``m_det_late``                     16
-``abd_time``         ``cfg_time_master``        ``tp_locked``                      8
-``abd_regs``         ``s_apb_psel``             ``s_apb_prdata[21]``               15
-===================  =========================  =================================  =====
+===================  ==========================  =================================  =====
+Unit                 Worst path starts at        Ends at                            Depth
+===================  ==========================  =================================  =====
+``abd_lane_tx``      ``ls_tx_mode[0]``           ``lt_beat_ready``                  6
+``abd_deskew``       ``ls_rx_map[14]``           ``dk_lane_failed[14]``             4
+``abd_lane_rx``      ``ls_rx_map[5]``            ``sel_reg[35]``                    19
+``abd_link``         ``dk_lane_failed[1]``       ``u_ltsm.u_request.valid_reg``     12
+``abd_credit``       ``pk_cr_use_valid``         ``cr_avail[58]``                   15
+``abd_packer``       ``ls_active``               ``pk_rsp_take[3]``                 24
+``abd_replay``       ``rx_ack_seq[0]``           ``rp_beat_data[1006]``             32
+``abd_rxcheck``      ``lr_beat_data[401]``       ``u_crc.part_reg[1][9]``           11
+``abd_axi_master``   ``ls_flush``                ``am_rcv_free[0]``                 8
+``abd_axi_slave``    ``s_axi_awlen[3]``          ``s_axi_awready``                  20
+``abd_stream``       ``m_stream_ready[2]``       ``st_rcv_free[8]``                 3
+``abd_det_tx``       ``tm_mono[0]``              ``s_det_ready``                    10
+``abd_det_release``  ``tm_mono[13]``             ``m_det_late``                     16
+``abd_time``         ``cfg_time_master``         ``tp_locked``                      8
+``abd_regs``         ``s_apb_psel``              ``s_apb_prdata[21]``               15
+===================  ==========================  =================================  =====
 
 Most worst paths run from an input to an output or from an input to a flop,
-so they use the port budgets of the constraints. After the packer, the AXI
-slave has the least margin, on a path of 21 cells from the AW burst length to
-``s_axi_awready``, a combinational output that a layout run will tighten. The
-replay unit's worst path runs through 32 cells from the ack sequence number
-``rx_ack_seq`` into the beat data register.
+so they use the port budgets of the constraints. The two with the least
+margin end at combinational outputs that a layout run will tighten: the
+packer's same-cycle take that follows ``ls_active`` (about 1.15 ns of logic
+between the input and output budgets) and the AXI slave's ``s_axi_awready``,
+which depends through 20 cells on the AW burst length of the same cycle. The
+packer's worst path between flops has +611 ps. The replay unit's worst path
+runs through 32 cells from ``rx_ack_seq`` into the beat data register.
+
+Before figures
+--------------
+
+======================  ============  ========  ============================================
+Unit                    Before        After     Change
+======================  ============  ========  ============================================
+``abd_stream``          131,289       84,830    rotation per class, receive buffers in
+                                                register files
+``abd_packer``          about         147,298   one-run planner, later with the grant start
+                        170,000                 values registered (4.57 ns before, now
+                                                +88.4 ps at 3.0 ns)
+``abd_axi_master``      335,519       271,916   response queue in rotated lanes, R packing
+                                                by shifters, W compaction
+``abd_axi_slave``       241,049       240,283   area down from 55,861 to 45,042 um2, RRESP
+                                                rows of 32 beats, one W register file
+======================  ============  ========  ============================================
+
+The AXI master and slave counts are dominated by flops with an enable, each
+of which maps to about four to five cells. Moving the master's request queues
+into register files would cut about 8,300 flops at the cost of a cycle from a
+request's arrival to its issue.
 
 Whole-adapter run
 -----------------
 
-``make synth`` has not been run to the end, because there is no AXI master
-netlist. Its unit run was stopped after about an hour, while ABC was still
-mapping the response stream (``u_rsp``). The other fourteen units were
-joined by hand exactly as the target joins them, and the result was timed
-with ``syn/sta.tcl``, changed only to go on past the black box left for the
-AXI master. The join used the register unit from before its latest change
-(6,085 cells).
-
 =========================  ===================================================================
 Figure                     Value
 =========================  ===================================================================
-joined netlist             ``abd_top`` and fourteen units, 751,568 cells, 75,480 flops and
-                           145 macros, no module defined twice
-unit lines                 each of the fourteen equal to the unit's own report
-worst setup                -461.9 ps, the packer path above
-worst crossing setup       +1,302.9 ps, 37 cells from ``u_link/u_ltsm.ls_state[0]`` to
-                           ``u_axi_slave/u_wbuf/out_count_reg[4]``
-OpenSTA                    228 s and 3.0 GB peak with three threads
+joined netlist             ``abd_top`` and fifteen units, 1,025,237 cells, 111,276 flops and
+                           175 macros (41 ram, 134 regfile), no module defined twice
+unit lines                 each of the fifteen equal to the unit's own report
+worst setup                +243.6 ps, the AXI slave path above
+worst crossing setup       +1,101.6 ps, 38 cells from ``u_link/u_ltsm.ls_state[0]`` to
+                           ``u_axi_master/u_rsp/data_used[5]``
+OpenSTA                    389 s and 3.9 GB peak with four threads
+``make synth``             33 minutes, with three lane units synthesized again and the rest
+                           up to date
 =========================  ===================================================================
 
-The crossing path starts at the link state, passes the output stage and the
-W buffer of the packer, where it becomes the W take count (``pk_w_take``),
-and ends in the output count of the AXI slave's W buffer. It crosses two
-unit boundaries combinationally and still leaves 1.3 ns.
-
-An earlier AXI master measured about 335,000 cells, so the complete join
-will hold about 1.09 million cells. Scaled by cell count from the run above,
-that is about 6 minutes and 4.5 GB for OpenSTA, well within the machine.
+The crossing path starts at the link state, passes the packer's output stage
+and ends in the AXI master's response queue. It crosses unit boundaries
+combinationally and still leaves 1.1 ns.
 
 Gate-level runs
 ---------------
 
-Every run below used the unit netlists of the table above, except the AXI
-check of the register unit, which ran on its netlist from before the latest
-register change. The reset column was measured by
-``make -C syn gatesim-reset-units`` and the AXI column by
-``make -C syn gatesim-axi-units``, each with ``GATESIM_EACH`` set to the
-units that were ready. A pass in the reset column means every control output
-was known in every one of the 200 cycles after reset.
+The reset column was measured by ``make -C syn gatesim-reset-units`` and the
+AXI column by ``make -C syn gatesim-axi-units``. A pass in the reset column
+means every control output was known in every one of the 200 cycles after
+reset. The runs marked (1) used a netlist of the same RTL from an earlier
+``synth-unit`` run.
 
-===================  ===========  =========
+===================  ===========  ==========
 Unit as gates        Reset check  AXI check
-===================  ===========  =========
+===================  ===========  ==========
 ``abd_lane_tx``      pass         not run
 ``abd_deskew``       pass         stopped
 ``abd_lane_rx``      pass         not run
 ``abd_link``         pass         pass
-``abd_credit``       pass         pass
+``abd_credit``       pass (1)     pass (1)
 ``abd_packer``       pass         not run
-``abd_replay``       pass         not run
-``abd_rxcheck``      pass         stopped
+``abd_replay``       pass (1)     not run
+``abd_rxcheck``      pass (1)     stopped
+``abd_axi_master``   pass         not run
 ``abd_axi_slave``    pass         stopped
-``abd_axi_master``   not run      not run
-``abd_stream``       pass         not run
-``abd_det_tx``       pass         pass
-``abd_det_release``  pass         pass
-``abd_time``         pass         pass
+``abd_stream``       pass (1)     not run
+``abd_det_tx``       pass (1)     pass (1)
+``abd_det_release``  pass (1)     pass (1)
+``abd_time``         pass (1)     pass (1)
 ``abd_regs``         pass         pass
-===================  ===========  =========
+===================  ===========  ==========
 
-The largest reset run, with the AXI slave at 241,049 cells, built in Icarus
-in 363 s with a peak of 2.4 GB.
-
-The reset check on the whole joined netlist could not be run without the AXI
-master netlist. To size it, the same testbench was run by hand on the join
-of the other fourteen units (751,568 cells) with the AXI master as RTL,
-built from the same sources as the unit netlists. It passed. On a quiet
-machine Icarus built it in 135 s with a peak of 7.6 GB and ran it in 168 s
-with 2.7 GB. Scaled to about 1.09 million cells, the complete adapter will
-build in about 4 minutes but need about 11 GB, which is close to what this
-machine can spare, so the per-unit runs stand in for it.
+The largest reset runs, with the AXI master and slave netlists, built in
+Icarus in about 50 s with a peak of 2.7 GB. A reset run on fourteen joined
+units (751,568 cells, an earlier state of the AXI units) with the AXI master
+as RTL built in 135 s with 7.6 GB and passed. Scaled to the whole adapter that
+is about 11 GB, so the whole joined netlist has not been simulated.
 
 A gate-level AXI run takes far longer. Each one builds the whole two-die
 testbench in Verilator, which took 7 minutes with the 2,284-cell credit unit
 on a quiet machine and 90 minutes with the 18,000-cell time unit on a busy
-one, and the C++ grows with the netlist (46 files for the credit unit, 153
-for the time unit, 277 for the deskew unit). The AXI slave run was stopped
-after 37 minutes, still inside Verilator's own elaboration at 2.9 GB, before
-any C++ had been compiled. The receive check and deskew runs were stopped
-early in their C++ compile, because they could not have finished in the time
-left.
+one. The AXI slave run was stopped after 37 minutes, still inside Verilator's
+own elaboration at 2.9 GB. The receive check and deskew runs were stopped
+early in their C++ compile.
 
 Runs not made
 -------------
 
-* ``make synth`` to the end, and with it the timing of all fifteen units
-  joined, because there is no AXI master netlist.
-* The reset check on the whole joined netlist, for the same reason.
-* The AXI check for every unit marked "not run" or "stopped" above, for lack
-  of time. No run with two whole adapters at gate level was tried.
+* The reset check and the AXI check on the whole joined netlist, and the AXI
+  check for every unit marked "not run" or "stopped" above.
 * ``make pnr`` and the sign-off script, on any unit of the current RTL.
 * Hold timing, which depends on the clock tree and is left to layout.
 
@@ -470,7 +463,6 @@ with random traffic, on the eight shapes of an earlier memory table plus a
 600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch was
 found. Four shapes of the current table have not been checked that way:
 128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 on
-``fakeregfile_64x64`` and 20x128 on ``fakeram7_128x64``. The first three
-belong to the AXI slave, whose netlist passed only the reset check, which
-exercises the macros lightly, and that netlist predates the last two. The
-fourth belongs to the AXI master, which has no netlist yet.
+``fakeregfile_64x64`` (all in the AXI slave) and 20x128 on
+``fakeram7_128x64`` (in the AXI master). Their netlists passed the reset
+check only, which exercises the macros lightly.
