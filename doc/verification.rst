@@ -447,30 +447,28 @@ test reached, a total below 90%, or a listed cover point that no test logged,
 and it lists what failed. The SVA cover properties of the checkers are counted
 and the ones never hit are listed.
 
-Results of the ``make test`` run in ``.ci/run`` on a fresh clone (91 passed,
-4 expected failures, 69 data files, 20 minutes on 8 cores shared with other
-builds):
+Results of the ``make test`` run in ``.ci/run`` on a fresh clone (117 passed,
+4 expected failures, 89 data files, 30 minutes on 8 cores shared with a
+synthesis run):
 
 ================  ===============  ===============
 Unit folder       Lines            Branches
 ================  ===============  ===============
-``rtl/axi``       100.0%           99.2%
+``rtl/axi``       99.9%            98.5%
 ``rtl/common``    100.0%           100.0%
-``rtl/flit``      92.9%            99.5%
+``rtl/flit``      93.1%            99.7%
 ``rtl/lane``      100.0%           95.4%
-``rtl/link``      98.7%            94.1%
+``rtl/link``      99.1%            92.3%
 ``rtl/regs``      100.0%           85.5%
 ``rtl/stream``    100.0%           97.8%
-``rtl/time``      98.5%            90.3%
-Total             97.9% (3,691 of  97.2% (3,765 of
-                  3,771)           3,872)
+``rtl/time``      98.5%            93.1%
+Total             98.0% (3,781 of  96.9% (3,931 of
+                  3,860)           4,056)
 ================  ===============  ===============
 
-The least covered files are ``abd_crc32.v`` (23% of lines, 12 of 52),
-``abd_replay.v`` (86% of lines) and, by branches, ``abd_sideband.v`` (83%)
-and ``abd_time_servo.v`` (85%). All 49 test plan cover points were hit. 35 of
-the 38 SVA cover properties were hit; the three never hit are listed in the
-README known issues, and the target reports them without failing.
+All 49 test plan cover points were hit. 39 of the 44 SVA cover property
+instances were hit; the five never hit are listed in the README known issues,
+and the target reports them without failing.
 
 Status
 ------
@@ -504,9 +502,8 @@ The soak versions of ``test_top_axi_narrow``, ``test_top_crc_rate``,
 ``test_top_clocks_ppm`` and ``test_top_axi_ram`` pass too. Soak runs are not
 part of ``make test``.
 
-Not covered yet: the deterministic class under full random load with CRC
-errors and maximum skew, the deterministic class with 100 ppm clocks at the
-top level, event timers, changes of L, link loss during stream or
-deterministic traffic, 8-lane frames in the flit monitor, and register
-contents beyond the ID, SCRATCH, STATUS, map and statistics registers that
-the tests read.
+The deterministic class, time sync and event timers are covered by the
+tests of ``doc/verification_det.rst``, and link loss during stream and
+deterministic traffic by ``test_top_reset_classes``. Not covered yet: 8-lane
+frames in the flit monitor, and register contents beyond the ID, SCRATCH,
+STATUS, map and statistics registers that the tests read.

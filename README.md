@@ -92,8 +92,8 @@ table `doc/design_review.rst`.
 The test command is `make ci`, which runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants`. `.ci/run`
 installs the Python packages of `dv/requirements.txt` and calls it. On a
-fresh clone it took 29 minutes on 8 cores shared with other builds, about 20
-of them in `make test`.
+fresh clone it took 37 minutes on 8 cores shared with a synthesis run, 30 of
+them in `make test` (117 passed, 4 expected failures).
 Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Python 3.11 must be
 on the path.
 
@@ -128,48 +128,65 @@ through the channel model with 8 cycles of latency each way.
 | Write bandwidth at the host port, 540 ns unloaded round trip | 21.3 GB/s | 21.30 GB/s (63.9 bytes a cycle), just under | `test_top_write_bandwidth` (expected failure) |
 | One stream class alone through the link | 1 message a cycle | 1.000 message a cycle, each class | `test_top_stream_rate` |
 | Four stream classes saturated both ways | none lost or reordered | 3,000 a class each way in order, 0.456 a class a cycle | `test_top_stream_all` |
-| Deterministic latency, shared clock, L = 96, 10,000 messages each way, full random load, maximum skew, one CRC error per 1,000 words spaced apart | zero variation | 96 cycles for every message, none late, each error one replay | `dv/top/test_top_det.py::test_top_det_load_16` |
-| The same at 8 lanes after lane failures, 1,000 messages each way | zero variation | 96 cycles for every message | `test_top_det_load_8` |
-| The same with clocks 100 ppm apart, 3,000 messages each way | within one cycle of L | every release within one cycle of the model's cycle, none late | `test_top_det_load_ppm` |
+| Deterministic latency, shared clock, L = 96, 10,000 messages each way, full random load, skew of 0 to 2 words, one CRC error per 500 flits at a random word of each 1,000-word block | zero variation | 96 cycles for every message, none late, each error one replay | `dv/top/test_top_det.py::test_top_det_load_16` |
+| The same at 8 lanes in both directions after lane failures, 4,500 messages each way | zero variation | 96 cycles for every message | `test_top_det_load_8` |
+| The same with clocks 100 ppm apart, 10,000 messages each way | within one cycle of L | L - 1 to L + 1 receiver cycles, every release within one cycle of the model's cycle, none late | `test_top_det_load_ppm` |
+| The same errors at fully random words | none early, late ones flagged | L = 96: 6 late each way by 3 to 13 cycles, each flagged and counted; L = 128: none late | `test_top_det_load_clustered`, `test_top_det_load_clustered_l128` |
+| Two errors inside one replay window, each way | none early, late ones flagged, on time again after the replays | 2 to 5 late per round, all flagged, every later message on its cycle | `test_top_det_double_error` |
 | L committed in mid-traffic (32 to 255, back to back, 100 ppm) | none early, none falsely late | every message on its own L, port reopens on the cycle the release floor allows | `test_top_det_commit` |
 | Time lock after link up, clocks 100 ppm apart | 20,000 cycles | 1,305 cycles | `test_top_time_hold` |
 | Offset between the dies' time after lock, 100 ppm, 100,000 cycles, CRC errors, six damaged time flits | within one cycle (3 ns) | -0.96 to +1.50 ns | `test_top_time_hold` |
+| Time lock and offset under full load with CRC errors and a lane repair, 100 ppm, either die as master | 20,000 cycles, within one cycle | lock 1,307 cycles after link up, offset -0.77 to +1.47 ns | `test_top_time_load` |
 | Timers across a step and a set of the master's time | each fires once as specified | every pulse on its predicted cycle, messages in flight stay at 96 cycles | `test_top_time_step_events` |
+| Lane repair, degrade, replay-limit retrain, software retrain and die reset between an AXI request and its data, both directions | nothing lost, duplicated or reordered, responses as specified | 14 of 14 cases pass | `dv/top/test_top_link_window.py` |
+| Reset of one die under every class, access right after | as specified | both dies pass | `dv/top/test_top_reset_classes.py` |
+| Register window after seven give-ups on a cut sideband | reopens without SBINIT | a flush reopens it, every access answered once | `test_top_det.py::test_top_remote_registers_giveup` |
 | Replay restart, nak in to replayed beat at the PHY | 6 cycles | 5 to 6 at 16 lanes (7 with a marker word in the window), 5 to 8 at 8 lanes | `dv/unit/replay/test_replay.py` (`nak_offsets_16`, `restart_budget_8`) |
 | Nak out, bad CRC to nak at the lane | 6 cycles | 4 to 6 at 16 lanes, 5 to 8 at 8 lanes | `test_replay.py` (`nak_offsets_16`, `nak_offsets_8`) |
 | Deterministic message wait in the packer, full load | 8 cycles (16 lanes), 4 (8 lanes) | 7 and 3 cycles | `dv/unit/packer/test_packer.py` (`slot14_reserved_and_taken`, `eight_lanes`) |
 | AXI master side, cycles per 256-byte write and read | 4 | 4.00 and 4.03 | `dv/unit/axi_master/test_axi_master.py` (`throughput`) |
 | AXI slave side, cycles per 256-byte read and write | 4 | 4.00 and 4.00 | `dv/unit/axi_slave/test_axi_slave.py` (`read_bandwidth`, `write_bandwidth`) |
-| RTL coverage, unit and top-level tests | 90% of lines and of branches | 97.9% of lines, 97.2% of branches, 49 of 49 test plan cover points, 35 of 38 SVA cover properties | `make coverage` |
-| Formal proofs | no failure, no undecided proof | 5 of 5 pass: credit, tags and sideband by induction, replay with rxcheck (16 cycles) and release buffer (12 cycles) bounded | `make formal` |
+| RTL coverage, unit and top-level tests | 90% of lines and of branches | 98.0% of lines, 96.9% of branches, 49 of 49 test plan cover points, 39 of 44 SVA cover properties | `make coverage` |
+| Formal proofs | no failure, no undecided proof | 5 of 5 pass: credit, tags and the sideband register window by induction, replay with rxcheck (16 cycles) and release buffer (12 cycles) bounded | `make formal` |
 | Planted faults caught | 30, at most 2 waived | 29 killed, 1 waived (M34, equivalent by reasoning) | `make mutants` |
 | Replay protocol models | no error | no error, 2.8 million states | `make model` |
 
-Unit synthesis, ASAP7 slow corner (WC), 3.0 ns, before placement, data pins
-only, measured with `make -C syn synth-unit UNIT=<module>`:
+Synthesis, ASAP7 slow corner (WC), 3.0 ns clock, before placement, data pins
+only. `make synth` synthesizes each unit on its own with
+`make -C syn synth-unit UNIT=<module>` (the packer and both AXI sides keep
+their larger submodules), synthesizes `abd_top` with the units as black boxes,
+joins the sixteen netlists and times the whole adapter as one design. Every
+figure below comes from one `make synth` run on the shipped RTL. The macros
+are fakeram7 (`ram`) and fakeregfile (`regfile`) shapes.
 
-| Unit | Cells | Flops | RAM macros | Worst setup slack |
-|---|---|---|---|---|
-| `abd_lane_tx` | 63,874 | 2,409 | none | +894 ps |
-| `abd_deskew` | 35,357 | 5,735 | none | +936 ps |
-| `abd_lane_rx` | 57,799 | 4,018 | none | +1,032 ps |
-| `abd_link` | 4,028 | 643 | none | +1,485 ps |
-| `abd_credit` | 2,198 | 169 | none | +1,342 ps |
-| `abd_packer` | 137,821 (170,190 before the rework) | 18,524 | none | -621 ps (3.57 ns) |
-| `abd_replay` | 58,675 | not reported | 64 x 2,048 bits | +418 ps |
-| `abd_rxcheck` | 25,317 | 4,417 | none | +1,499 ps |
-| `abd_axi_master` | 335,519 | 31,992 | 32 fakeram7_128x64, 2 fakeregfile_64x64 | +571 ps |
-| `abd_axi_slave` | not finished | | | |
-| `abd_stream` | 84,830 (131,289 before) | 6,208 | 64 | +1,027 ps |
-| `abd_det_tx` | 5,146 | not reported | none | +655 ps |
-| `abd_det_release` | 3,475 | not reported | 1 | +560 ps |
-| `abd_time` | 18,000 | 2,808 | none | +761 ps |
-| `abd_regs` | 6,085 | 939 | none | +554 ps |
+| Unit | Cells | Flops | RAM macros | Worst setup slack | Worst path |
+|---|---|---|---|---|---|
+| `abd_lane_tx` | 63,874 | 2,409 | none | +894 ps | `ls_tx_mode[0]` to `lt_beat_ready` |
+| `abd_deskew` | 35,357 | 5,735 | none | +936 ps | `ls_rx_map[14]` to `dk_lane_failed[14]` |
+| `abd_lane_rx` | 58,272 | 4,018 | none | +1,072 ps | `ls_rx_map[5]` to `sel_reg[35]` |
+| `abd_link` | 4,151 | 653 | none | +1,510 ps | `dk_lane_failed[1]` to the ltsm request |
+| `abd_credit` | 2,284 | 169 | none | +1,317 ps | `pk_cr_use_valid` to `cr_avail[58]` |
+| `abd_packer` | 147,298 (170,190 before its rework) | 18,675 | none | +88 ps | `ls_active` to `pk_rsp_take[3]` |
+| `abd_replay` | 58,675 | 7,600 | 8 ram 64x256 | +418 ps | `rx_ack_seq[0]` to `rp_beat_data` |
+| `abd_rxcheck` | 25,317 | 4,417 | none | +1,499 ps | `lr_beat_data[401]` to the CRC register |
+| `abd_axi_master` | 271,916 (335,519 before) | 32,487 | 32 ram 128x64, 2 regfile 64x64 | +728 ps | `ls_flush` to `am_rcv_free[0]` |
+| `abd_axi_slave` | 240,283 (241,049 before) | 23,230 | 20 regfile 128x64, 48 regfile 64x64 | +244 ps | `s_axi_awlen[3]` to `s_axi_awready` |
+| `abd_stream` | 84,830 (131,289 before its rework) | 6,208 | 64 regfile 64x64 | +1,027 ps | `m_stream_ready[2]` to `st_rcv_free[8]` |
+| `abd_det_tx` | 5,146 | 988 | none | +655 ps | `tm_mono[0]` to `s_det_ready` |
+| `abd_det_release` | 3,475 | 908 | 1 ram 64x256 | +560 ps | `tm_mono[13]` to `m_det_late` |
+| `abd_time` | 18,000 | 2,808 | none | +761 ps | `cfg_time_master` to `tp_locked` |
+| `abd_regs` | 6,359 | 971 | none | +484 ps | `s_apb_psel` to `s_apb_prdata[21]` |
+| whole adapter (`abd_top`) | 1,025,237 | 111,276 | 175 (41 ram, 134 regfile) | +244 ps | the AXI slave path above; worst path between units +1,102 ps |
 
-The figures of `abd_axi_master` were taken two small RTL changes before the
-shipped version, and those of the lane, link, credit and time units on RTL
-that has not changed since. `doc/design/synthesis.rst` gives the macro shapes
-and worst paths.
+Gate-level checks (`make gatesim` targets, outside CI): every one of the
+fifteen unit netlists, each in place of its RTL in the adapter, leaves reset
+from X in Icarus with every control output known for 200 cycles
+(`make -C syn gatesim-reset-units`). The top-level AXI test `tb_axi_same_id`
+passes in Verilator with the netlist of `abd_credit`, `abd_link`,
+`abd_det_tx`, `abd_det_release`, `abd_time` or `abd_regs` in place of its RTL
+in both dies (`make -C syn gatesim-axi-units`).
+`doc/design/synthesis.rst` gives the flow, the macro shapes and the runs not
+made.
 
 ## Known issues
 
@@ -178,41 +195,50 @@ weakness found by reasoning, with its reason.
 
 - Payload efficiency is 83.8% with mixed traffic and 77.5% to 80.4% with
   256-byte AXI bursts alone, against 88%, after two attempts (the first
-  packer and this one). Under saturated traffic the packer sends sequenced
-  flits in only about 92.5% of flit times and leaves about 6,000 slots a
-  direction idle in 20,000 cycles. `test_lanes_efficiency` is kept as an
-  expected failure.
+  packer and this one). `test_lanes_efficiency` is kept as an expected
+  failure. At the top level sequenced flits take about 93% of the flit times
+  under saturated traffic, while the packer alone, with every source
+  saturated, uses 99.9% of them (`dv/unit/packer`, `weights_honoured`). So
+  the gap lies in what reaches the packer (source buffers or credits); a
+  probe points that way but the cause is not proven.
 - Write bandwidth at the host port is 21.30 GB/s (63.9 bytes a cycle), just
   under the 21.3 GB/s target. `test_top_write_bandwidth` is kept as an
-  expected failure; the lost cycles have not been traced.
-- The packer misses 333 MHz after three attempts. The best figure of the
-  shipped planner is 3.57 ns (slack -621 ps) at the slow corner before
-  placement. The path runs from the deterministic-message flag of a flit
-  register through the choice of the flit that takes a waiting message, the
-  room of the flit being built and the run length into `flit_use_reg`. A
-  version without the late slot 14 choice met 3.0 ns (2.83 ns) but let a
-  message wait longer at 8 lanes. The later-run rule that keeps a repaying
-  source within its share adds a deficit compare to this path and has not
-  been synthesized.
-- `make synth` has not produced a netlist of the whole adapter. It builds
-  every unit and joins them, and the AXI slave side (about 230,000 cells
-  before its rework) and the AXI master side did not finish ABC mapping in
-  the time available. So there is no whole-adapter timing, the gate-level
-  AXI test ran with the credit unit alone as a netlist and the reset check
-  with 12 of 15 units as netlists, and `make pnr` has not been run.
-- The AXI master side is large, about 335,000 cells, most of them in the
-  response stream. The slave side's RRESP RAM uses 16 `fakeregfile_128x64`
-  at a quarter of their width and its W banks use 4 of the 64 rows of 8
-  `fakeram7_64x256`.
+  expected failure. The slave side takes W at 64 bytes a cycle without a gap
+  (6,400 beats in 6,400 cycles), but the test measures between B responses,
+  and the far master side holds B responses for up to 16 cycles to share a
+  descriptor, which stretches the window by 9 cycles in 5,637.
+- The gate-level AXI test has run with six of the fifteen unit netlists. With
+  a larger unit (the AXI slave, deskew, receive check) Verilator did not
+  finish building the two-die testbench in the time available, and the whole
+  joined netlist was not simulated, in Icarus or in Verilator. `make pnr` and
+  hold timing have not been run.
+- The AXI master side is still large: 271,916 cells, most of them the
+  32,487 flops of its request, response and prefetch queues, which could move
+  into register files at the cost of a cycle of latency. The slave side's W
+  buffer uses 8 of the 64 rows of its register files and its staging banks 20
+  of 64.
+- When an R descriptor's follow count does not match its data, the slave side
+  flags it (`STAT_RSP_ERR`) and ends the reads it is sure of with SLVERR, but
+  the other reads that the descriptor names can get wrong data with OKAY.
 - The replay restart misses 6 cycles at 8 lanes (5 to 8 cycles), because the
   lane starts a flit only every fourth cycle, and takes 7 cycles at 16 lanes
   when a marker word falls in the window. `restart_budget_8` is kept as an
   expected failure.
-- Zero latency variation under one CRC error per 500 flits holds for errors
-  spaced apart. With errors at fully random words two can fall within one
-  replay, which L = 96 does not cover, and a few messages are released late
-  and flagged (`test_top_det_load_clustered`). The 100 ppm load test sends
-  3,000 messages each way, not 10,000.
+- Zero latency variation under one CRC error per 500 flits holds when the
+  errors are spaced one replay window apart. With errors at fully random
+  words two can fall in one replay window, which L = 96 does not cover, and a
+  few messages are released late and flagged (`test_top_det_load_clustered`);
+  at L = 128 none are. The 8-lane load test sends 4,500 messages each way in
+  `make test` to keep its run time near 5 minutes; a run of 10,000 each way
+  (`ABD_DET_COUNT=10000`) passed once outside it.
+- The deterministic and time tests pass no coverage options to the simulator,
+  so they add nothing to `make coverage`.
+- Inside a data frame the lane receiver still delivers a second beat whose
+  first beat was filler, and the receive check pairs it with a first beat
+  held from an earlier slot. That needs a flit whose second beat went out as
+  filler, which the transmitter sends only if its source breaks the rule to
+  offer the second beat. A filler word with four particular bit errors then
+  passes the CRC and completes such a flit. Found by review, no test.
 - A register request resent just before the far die enters SBINIT can reach
   it after its session reopens and run a second time on its emptied store.
   The requester has already answered it with an error (outcome unknown), so
@@ -221,17 +247,13 @@ weakness found by reasoning, with its reason.
 - The training channel of the ltsm still sends a training reply that was
   waiting for the line when its store was emptied. The register window drops
   such a reply; the training channel was not changed.
-- A far side that breaks the descriptor-then-data order of the response
-  stream can deadlock the slave side against its 16-entry expect queue; the
-  follow count is not checked there.
-- A link loss between a descriptor and its data is tested in the unit tests
-  of both AXI sides only; no top-level test places the failure there.
+- Five SVA cover property instances are never hit, and `make coverage` only
+  reports them: the two malformed-descriptor covers of the AXI slave's reorder
+  checker in the reorder unit build and in the two-adapter build (the AXI
+  slave unit test hits them), and the nak sent while one is outstanding in the
+  rxcheck unit build (the top-level tests hit it).
 - The replay and release-buffer proofs are bounded (16 and 12 cycles) and do
   not reach a sequence-number wrap or a message's full wait.
-- Three SVA cover properties are never hit and `make coverage` only reports
-  them: the slave side's response staging above 200 slots (it now drains
-  eight slots a cycle), a retrain asked for by the replay limit, and, in the
-  rxcheck unit test, a nak sent while one is outstanding.
 - Lane repair stays within 2,000 cycles only with a sideband bit time of 6 or
   less and no lost sideband message; one lost message adds about 1,320 cycles.
 - The two dies can enter ACTIVE up to one sideband resend period apart when an
