@@ -37,9 +37,10 @@ and is written in Verilog-2005 for the ASAP7 reference flow.
   in order, lane reversal, PRBS31 additive scrambling per lane and alignment
   markers. A lane is dropped only after several bad markers in a row.
 - Per-lane deskew of up to two words, lane test with per-lane error counts.
-- Training over the sideband (64-bit messages with CRC-8 and a request tag
-  whose resends never run twice), repair onto the spares and degrade to 8
-  lanes without resetting the flit layer.
+- Training over the sideband (64-bit messages with CRC-8, request tags and
+  stored replies, so a resend is answered without running again), remote
+  register access, repair onto the spares and degrade to 8 lanes without
+  resetting the flit layer.
 - Flits of an 8-byte header and fifteen 16-byte slots in up to three runs
   typed by source (control, write, response, stream class). The response
   stream describes itself: each R descriptor gives the number of R data slots
@@ -233,6 +234,12 @@ weakness found by reasoning, with its reason.
   (`ABD_DET_COUNT=10000`) passed once outside it.
 - The deterministic and time tests pass no coverage options to the simulator,
   so they add nothing to `make coverage`.
+- `.ci/run` takes 37 minutes on a shared machine, above the half hour that CI
+  aims at. The deterministic load tests take 4 to 9 minutes each.
+- After a lane map change the flit monitor of the testbench can lock onto a
+  wrong lane order under which a sparse first beat passes its CRC, and then
+  drops that flit. The link-window tests turn on its pair search, which finds
+  an order that suits both beats; the other tests do not.
 - Inside a data frame the lane receiver still delivers a second beat whose
   first beat was filler, and the receive check pairs it with a first beat
   held from an earlier slot. That needs a flit whose second beat went out as
