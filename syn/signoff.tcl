@@ -32,20 +32,23 @@ if {$open_nets > 0} {
 }
 
 # Router DRC
+# A missing or unreadable report is a failure, never a zero count
 set drc_count 0
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if {[file exists $drc_file]} {
-  set handle [open $drc_file r]
+if {[catch {open $drc_file r} handle]} {
+  puts "signoff: router DRC report unreadable: $drc_file"
+  incr failures
+} else {
   foreach line [split [read $handle] "\n"] {
     if {[string match "violation type:*" [string trim $line]]} {
       incr drc_count
     }
   }
   close $handle
-}
-puts "signoff: router DRC violations $drc_count"
-if {$drc_count > 0} {
-  incr failures
+  puts "signoff: router DRC violations $drc_count"
+  if {$drc_count > 0} {
+    incr failures
+  }
 }
 
 # Slack per corner
