@@ -304,6 +304,8 @@ module abd_top (
   wire                                    ev_flit_sent;
   wire [                             3:0] ev_payload_slots;
   wire                                    ev_marker_err;
+  wire                                    ev_beat_drop;
+  wire                                    ev_retrain_drop;
   wire                                    ev_train_fail;
 
   // Receive buffer credits in class order
@@ -371,7 +373,8 @@ module abd_top (
       .lr_beat_data (lr_beat_data),
       .lr_beat_first(lr_beat_first),
       .lr_beat_stamp(lr_beat_stamp),
-      .lr_test_err  (lr_test_err)
+      .lr_test_err  (lr_test_err),
+      .ev_beat_drop (ev_beat_drop)
   );
 
   // Link training, management and sideband
@@ -422,7 +425,8 @@ module abd_top (
       .ev_retrain     (ev_retrain),
       .ev_repair      (ev_repair),
       .ev_train_fail  (ev_train_fail),
-      .ev_sb_err      (ev_sb_err)
+      .ev_sb_err      (ev_sb_err),
+      .ev_retrain_drop(ev_retrain_drop)
   );
 
   // Packer
@@ -851,6 +855,8 @@ module abd_top (
       .ev_marker_err      (ev_marker_err),
       .ev_train_fail      (ev_train_fail),
       .ev_rsp_err         (as_rsp_err),
+      .ev_beat_drop       (ev_beat_drop),
+      .ev_retrain_drop    (ev_retrain_drop),
       .rg_rw_req_valid    (rg_rw_req_valid),
       .sb_rw_req_ready    (sb_rw_req_ready),
       .rg_rw_req_write    (rg_rw_req_write),

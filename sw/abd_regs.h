@@ -51,6 +51,8 @@
 #define ABD_R_STAT_MARKER_ERR 0x22Cu
 #define ABD_R_STAT_TRAIN_FAIL 0x230u
 #define ABD_R_STAT_RSP_ERR    0x234u
+#define ABD_R_STAT_BEAT_DROP  0x238u
+#define ABD_R_STAT_RETRAIN_DROP 0x23Cu
 #define ABD_R_STAT_CLEAR      0x2FCu
 #define ABD_R_REMOTE_ADDR     0x300u
 #define ABD_R_REMOTE_WDATA    0x304u
@@ -102,6 +104,7 @@
 #define ABD_IRQ_DET_LATE      (1u << 5)
 #define ABD_IRQ_REPAIR        (1u << 6)
 #define ABD_IRQ_REMOTE_DONE   (1u << 7)
+#define ABD_IRQ_RSP_ERR       (1u << 8)
 
 /* TIME_CTRL */
 #define ABD_TIME_CTRL_SET     (1u << 0)

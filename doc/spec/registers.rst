@@ -64,8 +64,8 @@ Offset  Name                Access  Reset       Fields
 0x034   SERVO_GAIN          RW      00000042    [7:0] servo gains
 0x038   SERVO_STEP          RW      00000000    [31:0] servo step threshold
 0x03C   LANE_FAIL_LIMIT     RW      00000003    [3:0] bad markers in a row that fail a lane
-0x040   IRQ_STATUS          W1C     00000000    [7:0] interrupt sources, see below
-0x044   IRQ_ENABLE          RW      00000000    [7:0] enable per source
+0x040   IRQ_STATUS          W1C     00000000    [8:0] interrupt sources, see below
+0x044   IRQ_ENABLE          RW      00000000    [8:0] enable per source
 0x048   TIME_INC            RW      03000000    [31:0] time increment per cycle
 0x04C   TIME_CTRL           CMD     00000000    [0] set, [1] step
 0x050   TIME_VALUE_LO       RW      00000000    [31:0] value for set and step, low half
@@ -94,6 +94,8 @@ Offset  Name                Access  Reset       Fields
 0x22C   STAT_MARKER_ERR     RO      00000000    bad alignment markers
 0x230   STAT_TRAIN_FAIL     RO      00000000    training failures
 0x234   STAT_RSP_ERR        RO      00000000    malformed R descriptors received
+0x238   STAT_BEAT_DROP      RO      00000000    second beats dropped by the lane receiver
+0x23C   STAT_RETRAIN_DROP   RO      00000000    retrain requests refused outside ACTIVE
 0x2FC   STAT_CLEAR          WO      00000000    any write clears every counter
 0x300   REMOTE_ADDR         RW      00000000    [11:0] far-die register address
 0x304   REMOTE_WDATA        RW      00000000    [31:0] data for a remote write
@@ -190,6 +192,11 @@ STAT_TRAIN_FAIL     entry into FAILED
 STAT_RSP_ERR        R descriptor received by the AXI slave side whose follow
                     count does not match its data (AXI slave specification,
                     Malformed R descriptors)
+STAT_BEAT_DROP      second beat that the lane receiver drops because the
+                    first beat of its flit slot was filler (lanes
+                    specification)
+STAT_RETRAIN_DROP   ``CTRL[1]`` retrain request written while the link is not
+                    in ACTIVE, which the link refuses (link specification)
 ==================  ==========================================================
 
 ``STAT_DET_SLACK`` reads the smallest slack of the deterministic class, as
@@ -209,6 +216,8 @@ Bit     Source              Set by
 5       deterministic late  ``ev_det_late``
 6       lane repair         ``ev_repair``
 7       remote done         the remote window finishing an access
+8       response error      ``ev_rsp_err``, a response stream the AXI slave
+                            side cannot parse
 ======  ==================  =================================================
 
 A source sets its ``IRQ_STATUS`` bit in the cycle after its event. Writing 1

@@ -26,7 +26,8 @@ module abd_lane_rx (
     output wire                     lr_beat_first,
     output wire [  `ABD_TIME_W-1:0] lr_beat_stamp,
     // lane test error counts, 16 bits per lane
-    output wire [`ABD_LANES*16-1:0] lr_test_err
+    output wire [`ABD_LANES*16-1:0] lr_test_err,
+    output wire                     ev_beat_drop
 );
 
   localparam integer LANES = `ABD_LANES;
@@ -284,5 +285,7 @@ module abd_lane_rx (
   assign lr_beat_first = beat_first_reg;
   assign lr_beat_stamp = beat_stamp_reg;
   assign lr_test_err   = err_reg;
+
+  assign ev_beat_drop = 1'b0;
 
 endmodule

@@ -56,7 +56,8 @@ module abd_link (
     output wire                     ev_retrain,
     output wire                     ev_repair,
     output wire                     ev_train_fail,
-    output wire                     ev_sb_err
+    output wire                     ev_sb_err,
+    output wire                     ev_retrain_drop
 );
 
   wire        lt_req_valid;
@@ -153,5 +154,7 @@ module abd_link (
       .sb_tick        (sb_tick),
       .ev_sb_err      (ev_sb_err)
   );
+
+  assign ev_retrain_drop = 1'b0;
 
 endmodule

@@ -71,6 +71,8 @@ module abd_regs (
     input  wire                     ev_marker_err,
     input  wire                     ev_train_fail,
     input  wire                     ev_rsp_err,
+    input  wire                     ev_beat_drop,
+    input  wire                     ev_retrain_drop,
     // remote window to the far die
     output wire                     rg_rw_req_valid,
     input  wire                     sb_rw_req_ready,
@@ -96,8 +98,8 @@ module abd_regs (
   localparam [7:0] REMOTE_PAGE = REMOTE_BASE[11:4];
   localparam [`ABD_APB_AW-1:0] LANE_BASE = `ABD_R_LANE_ERR_BASE;
   localparam [4:0] LANE_PAGE = LANE_BASE[11:7];
-  localparam integer STATS = 13;
-  localparam integer IRQS = 8;
+  localparam integer STATS = 15;
+  localparam integer IRQS = 9;
 
   // Interrupt sources
   localparam integer IRQ_LINK_UP = 0;
@@ -108,6 +110,7 @@ module abd_regs (
   localparam integer IRQ_DET_LATE = 5;
   localparam integer IRQ_REPAIR = 6;
   localparam integer IRQ_REMOTE = 7;
+  localparam integer IRQ_RSP_ERR = 8;
 
   // Statistics counter index
   localparam integer ST_CRC_ERR = 0;
@@ -123,6 +126,8 @@ module abd_regs (
   localparam integer ST_MARKER_ERR = 10;
   localparam integer ST_TRAIN_FAIL = 11;
   localparam integer ST_RSP_ERR = 12;
+  localparam integer ST_BEAT_DROP = 13;
+  localparam integer ST_RETRAIN_DROP = 14;
 
   // REMOTE_CTRL bits
   localparam integer RC_GO = 0;
@@ -236,8 +241,8 @@ module abd_regs (
       `ABD_R_SERVO_GAIN: read_data = {24'd0, servo_gain_reg};
       `ABD_R_SERVO_STEP: read_data = servo_step_reg;
       `ABD_R_LANE_FAIL_LIMIT: read_data = {28'd0, lane_fail_limit_reg};
-      `ABD_R_IRQ_STATUS: read_data = {24'd0, irq_status_reg};
-      `ABD_R_IRQ_ENABLE: read_data = {24'd0, irq_enable_reg};
+      `ABD_R_IRQ_STATUS: read_data = {23'd0, irq_status_reg};
+      `ABD_R_IRQ_ENABLE: read_data = {23'd0, irq_enable_reg};
       `ABD_R_TIME_INC: read_data = time_inc_reg;
       `ABD_R_TIME_CTRL: read_data = 32'd0;
       `ABD_R_TIME_VALUE_LO: read_data = time_value_reg[31:0];
@@ -264,6 +269,8 @@ module abd_regs (
       `ABD_R_STAT_MARKER_ERR: read_data = stat_reg[ST_MARKER_ERR];
       `ABD_R_STAT_TRAIN_FAIL: read_data = stat_reg[ST_TRAIN_FAIL];
       `ABD_R_STAT_RSP_ERR: read_data = stat_reg[ST_RSP_ERR];
+      `ABD_R_STAT_BEAT_DROP: read_data = stat_reg[ST_BEAT_DROP];
+      `ABD_R_STAT_RETRAIN_DROP: read_data = stat_reg[ST_RETRAIN_DROP];
       `ABD_R_STAT_CLEAR: read_data = 32'd0;
       `ABD_R_REMOTE_ADDR: read_data = {20'd0, remote_addr_reg};
       `ABD_R_REMOTE_WDATA: read_data = remote_wdata_reg;
@@ -393,6 +400,7 @@ module abd_regs (
   assign irq_set[IRQ_DET_LATE]   = ev_det_late;
   assign irq_set[IRQ_REPAIR]     = ev_repair;
   assign irq_set[IRQ_REMOTE]     = remote_finish;
+  assign irq_set[IRQ_RSP_ERR]    = ev_rsp_err;
 
   wire [IRQS-1:0] irq_clear = (wr_ok && (acc_addr == `ABD_R_IRQ_STATUS)) ? wbits[IRQS-1:0] :
       {IRQS{1'b0}};
@@ -426,6 +434,8 @@ module abd_regs (
   assign stat_add[ST_MARKER_ERR] = {3'd0, ev_marker_err};
   assign stat_add[ST_TRAIN_FAIL] = {3'd0, ev_train_fail};
   assign stat_add[ST_RSP_ERR]    = {3'd0, ev_rsp_err};
+  assign stat_add[ST_BEAT_DROP]  = {3'd0, ev_beat_drop};
+  assign stat_add[ST_RETRAIN_DROP] = {3'd0, ev_retrain_drop};
 
   genvar g;
   generate
