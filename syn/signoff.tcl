@@ -51,6 +51,9 @@ if {[catch {open $drc_file r} handle]} {
   }
 }
 
+# Insertion delay of the real clock tree, for the layout table
+report_clock_latency -digits 1
+
 # Slack per corner
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -corner $corner -max]

@@ -33,12 +33,6 @@ read_sdc $results/1_2_yosys.sdc
 # so its paths are left to the layout runs
 set_false_path -from [get_ports rst_n]
 
-# Give every clock sink the expected insertion delay that the port budgets
-# assume (latency_slow in abd.sdc), so that port paths are timed as they
-# will be after CTS
-set clock_sinks [get_pins -of_objects [get_nets clk] -filter "direction == input"]
-set_clock_latency 600 $clock_sinks
-
 # One path in one line, with its logic depth in cells. A path from a flop
 # also lists the clock pins ahead of it, so it starts at the last clock pin.
 proc path_line {label path_end} {
