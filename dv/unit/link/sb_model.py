@@ -72,14 +72,28 @@ class Wire:
         self.samples = []
         self.action = None
         self.drop_all = False
+        self.injections = []
+        self.injected = []
+        self.levels = []
+
+    def inject(self, msg):
+        """Send ``msg`` as a frame of this line's own, once the sender leaves the line idle.
+        A frame of the sender that starts meanwhile is lost."""
+        self.injections.append(msg)
 
     def step(self, level):
         out = level
+        if not self.levels and self.injections and self.start is None and level == 1:
+            msg = self.injections.pop(0)
+            self.injected.append((self.cycle, msg))
+            self.levels = [b for b in frame_bits(msg) for _ in range(self.bit_time)] + [1]
         if self.start is None:
             if level == 0:
                 self.start = self.cycle
                 self.samples = []
                 self.action = "drop" if self.drop_all else self.actions.get(self.frame_count)
+                if self.levels:
+                    self.action = "drop"
                 self.frame_count += 1
         if self.start is not None:
             offset = self.cycle - self.start
@@ -94,6 +108,8 @@ class Wire:
             if offset == FRAME_BITS * self.bit_time - 1:
                 self.frames.append((self.start, list(self.samples)))
                 self.start = None
+        if self.levels:
+            out = self.levels.pop(0)
         self.cycle += 1
         return out
 

@@ -50,6 +50,7 @@ module tb_link_pair (
     output wire a_ev_repair,
     output wire a_ev_train_fail,
     output wire a_ev_sb_err,
+    output wire a_ev_retrain_drop,
     input wire b_rst_n,
     output wire b_sb_tx,
     input wire b_sb_rx,
@@ -95,12 +96,14 @@ module tb_link_pair (
     output wire b_ev_retrain,
     output wire b_ev_repair,
     output wire b_ev_train_fail,
-    output wire b_ev_sb_err
+    output wire b_ev_sb_err,
+    output wire b_ev_retrain_drop
 );
 
   // Packed status, one read a cycle for the testbench
   assign a_status = {
-    10'd0,
+    9'd0,
+    a_ev_retrain_drop,
     a_sb_rw_rsp_valid,
     a_sb_ra_req_valid,
     a_sb_tx,
@@ -122,7 +125,8 @@ module tb_link_pair (
 
   // Packed status, one read a cycle for the testbench
   assign b_status = {
-    10'd0,
+    9'd0,
+    b_ev_retrain_drop,
     b_sb_rw_rsp_valid,
     b_sb_ra_req_valid,
     b_sb_tx,
@@ -189,7 +193,8 @@ module tb_link_pair (
       .ev_retrain(a_ev_retrain),
       .ev_repair(a_ev_repair),
       .ev_train_fail(a_ev_train_fail),
-      .ev_sb_err(a_ev_sb_err)
+      .ev_sb_err(a_ev_sb_err),
+      .ev_retrain_drop(a_ev_retrain_drop)
   );
 
   abd_link u_b (
@@ -239,7 +244,8 @@ module tb_link_pair (
       .ev_retrain(b_ev_retrain),
       .ev_repair(b_ev_repair),
       .ev_train_fail(b_ev_train_fail),
-      .ev_sb_err(b_ev_sb_err)
+      .ev_sb_err(b_ev_sb_err),
+      .ev_retrain_drop(b_ev_retrain_drop)
   );
 
 endmodule

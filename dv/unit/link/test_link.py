@@ -24,8 +24,9 @@ class Die:
     FIELDS = ("tx_mode", 0, 2), ("rx_mode", 2, 2), ("test_clear", 4, 1), ("active", 5, 1), \
         ("link_up", 6, 1), ("link_init", 7, 1), ("flush", 8, 1), ("failed", 9, 1), \
         ("retrain", 10, 1), ("state", 11, 4), ("ev_retrain", 15, 1), ("ev_repair", 16, 1), \
-        ("ev_train_fail", 17, 1), ("ev_sb_err", 18, 1), ("sb_tx", 19, 1)
-    COUNTED = ("link_init", "flush", "ev_retrain", "ev_repair", "ev_train_fail", "ev_sb_err")
+        ("ev_train_fail", 17, 1), ("ev_sb_err", 18, 1), ("sb_tx", 19, 1), ("ev_retrain_drop", 22, 1)
+    COUNTED = ("link_init", "flush", "ev_retrain", "ev_repair", "ev_train_fail", "ev_sb_err",
+               "ev_retrain_drop")
 
     def __init__(self, dut, name):
         self.dut = dut

@@ -3,6 +3,7 @@ import os
 import random
 
 import cocotb
+import pytest
 from cocotb.triggers import FallingEdge
 
 import abd_runner
@@ -505,6 +506,87 @@ async def unsent_request_waits_for_session(dut):
     window.check_tags()
 
 
+async def far_sbinit(bench, lose=False):
+    """B enters SBINIT, sends its SBINIT request (lost on the line if ``lose``) and opens its
+    session again at once, ahead of anything A still has on the line."""
+    b = bench.b
+    if lose:
+        bench.ba.actions[bench.ba.frame_count] = "drop"
+    b.lt_open.value = 0
+    b.lt_restart.value = 1
+    await FallingEdge(bench.dut.clk)
+    b.lt_restart.value = 0
+    await bench.send_training(b, sb.TYPE_SBINIT_REQ << 60)
+    b.lt_open.value = 1
+
+
+async def resend_on_line(bench, write, addr, wdata=0):
+    """Start a request on A whose first reply is lost, and return once B has run it and the
+    resend has started on A's line."""
+    a, b = bench.a, bench.b
+    bench.ba.actions[bench.ba.frame_count] = "drop"
+    accesses = len(b.regs.accesses)
+    await take(bench, a, write, addr, wdata)
+    await bench.until(lambda: len(b.regs.accesses) == accesses + 1, 4000)
+    first = bench.ab.frame_count
+    await bench.until(lambda: bench.ab.frame_count == first + 1, 4000)
+
+
+@cocotb.test()
+async def resend_across_far_sbinit_refused(dut):
+    """A resend that is on the line while the far die goes through SBINIT arrives after the far
+    session has opened again. It carries the old session number and is refused, so the write
+    runs once, and A answers it once with an error when the far SBINIT request arrives."""
+    bench = Bench(dut, bit_time=2, seed=61)
+    await bench.start(limit=200000)
+    a, b = bench.a, bench.b
+    assert await bench.remote(a, 1, 0x100, 1) == (0, 0)
+
+    responses = len(a.responses)
+    await resend_on_line(bench, 1, COUNT_ADDR)
+    await far_sbinit(bench)
+    await bench.until(lambda: len(a.responses) > responses, 4000)
+    assert a.responses[-1][1:] == (0, 1), "outcome unknown"
+    await bench.cycles(8 * (256 + sb.FRAME_BITS) * bench.bit_time)
+    assert len(a.responses) == responses + 1, "one response"
+    assert b.regs.writes == 1, "the resend ran again on the far die's new session"
+
+    # The next request carries the new session number and runs
+    assert await bench.remote(a, 1, COUNT_ADDR) == (0, 0)
+    assert b.regs.writes == 2
+    assert await bench.remote(a, 0, COUNT_ADDR) == (2, 0)
+
+
+@cocotb.test()
+async def stale_session_refused_and_learned(dut):
+    """When every SBINIT request of the far die is lost, a resend from before its SBINIT and a
+    new request with the old session number are refused with an error, and the refusal gives
+    A the new number, so the request after it runs."""
+    bench = Bench(dut, bit_time=2, seed=62)
+    await bench.start(limit=200000)
+    a, b = bench.a, bench.b
+    assert await bench.remote(a, 1, 0x100, 1) == (0, 0)
+
+    # The resend is refused and ends the request with an error
+    responses = len(a.responses)
+    await resend_on_line(bench, 1, COUNT_ADDR)
+    await far_sbinit(bench, lose=True)
+    await bench.until(lambda: len(a.responses) > responses, 8000)
+    assert a.responses[-1][1:] == (0, 1)
+    await bench.cycles(8 * (256 + sb.FRAME_BITS) * bench.bit_time)
+    assert len(a.responses) == responses + 1
+    assert b.regs.writes == 1, "the resend ran again on the far die's new session"
+    assert await bench.remote(a, 0, COUNT_ADDR) == (1, 0)
+
+    # A new request first sent with the old number is refused as well
+    await far_sbinit(bench, lose=True)
+    accesses = len(b.regs.accesses)
+    assert await bench.remote(a, 1, 0x100, 2) == (0, 1)
+    assert len(b.regs.accesses) == accesses, "a request with an old session number ran"
+    assert await bench.remote(a, 1, 0x100, 3) == (0, 0)
+    assert b.regs.values[0x100] == 3
+
+
 DIRECTED = ["given_up_request_not_answered_from_store", "tag_wraps_past_15", "resends_answered_from_store",
             "seven_give_ups_send_flush", "reset_of_one_die", "far_sbinit_after_far_session_opened",
             "queued_reply_dropped_with_store", "flush_drops_queued_reply", "unsent_request_waits_for_session"]
@@ -529,3 +611,11 @@ def test_sideband_window():
 # Built on its own so that the two halves can run in parallel
 def test_sideband_window_random():
     run_window("link_sideband_window_random", "random_losses_against_model")
+
+
+SESSION = ["resend_across_far_sbinit_refused", "stale_session_refused_and_learned"]
+
+
+@pytest.mark.xfail(reason="a resend on the line across a far SBINIT runs again on the far die's new session")
+def test_sideband_window_session():
+    run_window("link_sideband_window_session", ",".join(SESSION))

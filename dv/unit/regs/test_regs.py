@@ -31,8 +31,8 @@ REGS = {
     0x034: ("SERVO_GAIN", 0x42, 0xFF, "RW"),
     0x038: ("SERVO_STEP", 0, 0xFFFFFFFF, "RW"),
     0x03C: ("LANE_FAIL_LIMIT", 3, 0xF, "RW"),
-    0x040: ("IRQ_STATUS", 0, 0xFF, "W1C"),
-    0x044: ("IRQ_ENABLE", 0, 0xFF, "RW"),
+    0x040: ("IRQ_STATUS", 0, 0x1FF, "W1C"),
+    0x044: ("IRQ_ENABLE", 0, 0x1FF, "RW"),
     0x048: ("TIME_INC", 0x03000000, 0xFFFFFFFF, "RW"),
     0x04C: ("TIME_CTRL", 0, 0, "WO"),
     0x050: ("TIME_VALUE_LO", 0, 0xFFFFFFFF, "RW"),
@@ -56,7 +56,7 @@ STATS = {
     0x20C: "ev_timeout", 0x210: "ev_retrain", 0x214: "ev_repair",
     0x218: "ev_sb_err", 0x21C: "ev_det_late", 0x224: "ev_flit_sent",
     0x228: "ev_payload_slots", 0x22C: "ev_marker_err", 0x230: "ev_train_fail",
-    0x234: "ev_rsp_err",
+    0x234: "ev_rsp_err", 0x238: "ev_beat_drop", 0x23C: "ev_retrain_drop",
 }
 for off in STATS:
     REGS[off] = ("STAT", 0, 0, "RO")
@@ -65,7 +65,7 @@ for lane in range(18):
     REGS[0x400 + 4 * lane] = ("LANE_ERR", None, 0, "RO")
 
 IRQ_BIT = {"ev_train_fail": 2, "ev_retrain": 3, "ev_timeout": 4,
-           "ev_det_late": 5, "ev_repair": 6}
+           "ev_det_late": 5, "ev_repair": 6, "ev_rsp_err": 8}
 EVENTS = list(STATS.values())
 
 CFG_RESET = {
@@ -346,7 +346,7 @@ async def slverr_cases(dut):
             assert await bench.read(off, err=True) == 0
         else:
             await bench.write(off, bench.rng.getrandbits(32), err=True)
-    for off in (0x094, 0x238, 0x2F8, 0x310, 0x448, 0x3FC, 0xFFC, 0x001, 0x006):
+    for off in (0x094, 0x240, 0x2F8, 0x310, 0x448, 0x3FC, 0xFFC, 0x001, 0x006):
         await bench.read(off, err=True)
     # L below its minimum is refused and the shadow keeps its value
     await bench.write(0x014, 31, err=True)
@@ -384,19 +384,19 @@ async def irq_w1c(dut):
         for _ in range(2):
             await RisingEdge(dut.clk)
         assert await bench.read(0x040) == model
-        enable = bench.rng.getrandbits(8)
+        enable = bench.rng.getrandbits(9)
         await bench.write(0x044, enable)
         await RisingEdge(dut.clk)
         await RisingEdge(dut.clk)
         await ReadOnly()
         assert int(dut.irq.value) == int(model & enable != 0)
         await FallingEdge(dut.clk)
-        clear = bench.rng.getrandbits(8)
+        clear = bench.rng.getrandbits(9)
         await bench.write(0x040, clear)
         model &= ~clear
         assert await bench.read(0x040) == model
     # an event in the cycle of its clear stays set
-    await bench.write(0x040, 0xFF)
+    await bench.write(0x040, 0x1FF)
     await settle(dut)
     task = cocotb.start_soon(raw_apb(dut, 1, 0x040, 0x10))
     await RisingEdge(dut.clk)
@@ -733,6 +733,84 @@ async def apb_and_far_die_random(dut):
         if new_far is not None:
             far_pending = new_far
     assert checked > 1000
+
+
+@cocotb.test()
+async def drop_counters_and_response_error_irq(dut):
+    """STAT_BEAT_DROP and STAT_RETRAIN_DROP count their own events only, saturate and clear
+    with STAT_CLEAR, and ev_rsp_err sets IRQ_STATUS[8] and counts in STAT_RSP_ERR."""
+    bench = Bench(dut, 21)
+    await bench.start()
+
+    # Counting, each counter from its own input
+    for _ in range(5):
+        await bench.pulse(["ev_beat_drop"])
+    for _ in range(3):
+        await bench.pulse(["ev_retrain_drop"])
+    await bench.pulse(["ev_beat_drop", "ev_retrain_drop"])
+    assert await bench.read(0x238) == 6
+    assert await bench.read(0x23C) == 4
+    assert await bench.read(0x210) == 0, "a refused retrain is not a retrain"
+    assert await bench.read(0x040) == 0, "drops raise no interrupt"
+
+    # STAT_CLEAR, with an event of each in the clear cycle
+    await settle(dut)
+    task = cocotb.start_soon(raw_apb(dut, 1, 0x2FC, 0))
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.ev_beat_drop.value = 1
+    dut.ev_retrain_drop.value = 1
+    await FallingEdge(dut.clk)
+    dut.ev_beat_drop.value = 0
+    dut.ev_retrain_drop.value = 0
+    await task
+    assert await bench.read(0x238) == 1
+    assert await bench.read(0x23C) == 1
+    await bench.write(0x2FC, 0)
+    assert await bench.read(0x238) == 0
+    assert await bench.read(0x23C) == 0
+
+    # Saturation, from a preset value
+    dut.stat_reg[13].value = 0xFFFFFFFD
+    dut.stat_reg[14].value = 0xFFFFFFFE
+    await FallingEdge(dut.clk)
+    for _ in range(4):
+        await bench.pulse(["ev_beat_drop", "ev_retrain_drop"])
+    assert await bench.read(0x238) == 0xFFFFFFFF
+    assert await bench.read(0x23C) == 0xFFFFFFFF
+    await bench.write(0x2FC, 0)
+    assert await bench.read(0x238) == 0 and await bench.read(0x23C) == 0
+
+    # Response error: status bit 8 in the cycle after the event, irq only when enabled
+    await settle(dut)
+    await FallingEdge(dut.clk)
+    dut.ev_rsp_err.value = 1
+    await ReadOnly()
+    assert int(dut.irq_status_reg.value) == 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.irq_status_reg.value) == 1 << 8
+    await FallingEdge(dut.clk)
+    dut.ev_rsp_err.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.irq.value) == 0
+    assert await bench.read(0x040) == 1 << 8
+    assert await bench.read(0x234) == 1
+    await bench.write(0x044, 1 << 8)
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.irq.value) == 1
+    await FallingEdge(dut.clk)
+    await bench.write(0x040, 0xFF)
+    assert await bench.read(0x040) == 1 << 8, "W1C of the low byte leaves bit 8"
+    await bench.write(0x040, 1 << 8)
+    assert await bench.read(0x040) == 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.irq.value) == 0
 
 
 def test_regs():

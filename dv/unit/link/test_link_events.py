@@ -1,0 +1,119 @@
+"""Link unit events around training: refused retrain requests and training replies
+dropped with their store."""
+import os
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import abd_runner
+import lane_model as lm
+import sb_model as sb
+from test_link import (CHECKERS, REPAIR_LIMIT, STATE_LANETEST, STATE_SBINIT, TRAIN_LIMIT, Pair,
+                       Registers, train)
+
+HERE = os.path.dirname(__file__)
+
+async def pulse(pair, die, port, cycles=1):
+    """Hold a request input of one die high for ``cycles`` of its clock edges."""
+    clock = pair.dut.clk if die is pair.a else pair.dut.clk_b
+    die.write(port, 1)
+    for _ in range(cycles):
+        await RisingEdge(clock)
+    await FallingEdge(clock)
+    die.write(port, 0)
+
+
+@cocotb.test()
+async def retrain_request_refused_outside_active(dut):
+    """A CTRL retrain request outside ACTIVE is refused with one ev_retrain_drop pulse per
+    request cycle. One in ACTIVE starts a retrain and is not counted."""
+    pair = Pair(dut, seed=15)
+    await pair.start(limit=TRAIN_LIMIT + 4 * REPAIR_LIMIT)
+    a, b = pair.a, pair.b
+
+    # One request in SBINIT, one in LANETEST and a level held for three cycles
+    for state in (STATE_SBINIT, STATE_LANETEST):
+        await pair.until(lambda: a.status.get("state") == state, TRAIN_LIMIT, f"state {state}")
+        await pulse(pair, a, "cfg_retrain_req")
+    await pulse(pair, a, "cfg_retrain_req", cycles=3)
+    await pair.cycles(3)
+    assert a.status["state"] == STATE_LANETEST
+    assert a.counts["ev_retrain_drop"] == 5
+    assert a.counts["ev_retrain"] == 0
+
+    await train(pair)
+    assert a.counts["ev_retrain_drop"] == 5
+
+    # In ACTIVE the request is taken, and a second one during the retrain is refused
+    await pulse(pair, a, "cfg_retrain_req")
+    await pair.until(lambda: a.status["retrain"] == 1, 20, "retrain start")
+    await pulse(pair, a, "cfg_retrain_req")
+    await pair.cycles(3)
+    assert a.counts["ev_retrain"] == 1 and a.counts["ev_retrain_drop"] == 6
+    await pair.until(pair.both_active, 2 * REPAIR_LIMIT, "ACTIVE after retrain")
+    for d in (a, b):
+        assert d.counts["ev_retrain"] == 1 and d.counts["flush"] == 0
+    assert b.counts["ev_retrain_drop"] == 0
+
+
+@cocotb.test()
+async def waiting_reply_dropped_with_training_store(dut):
+    """A training reply that waits for the line when the die enters SBINIT is dropped with
+    the store. Die B fails training and, near the end of its back-off, answers a repeated test
+    request from its store while its own register request holds the line."""
+    rng = random.Random(16)
+    ab = lm.Direction(rng, dead=set(range(11)))
+    pair = Pair(dut, seed=16, ab=ab)
+    await pair.start(limit=5 * TRAIN_LIMIT)
+    a, b = pair.a, pair.b
+    regs_a = Registers(a, pair)
+    cocotb.start_soon(regs_a.run())
+
+    await pair.until(lambda: b.status.get("failed") == 1, TRAIN_LIMIT, "training failure")
+    failed_at = pair.cycle
+    tests = [m for m in (sb.decode(f) for _, f in pair.wire_ab.frames)
+             if m is not None and sb.msg_type(m) == sb.TYPE_LT_REQ]
+    assert tests, "no test request seen from A"
+
+    # SBINIT follows the back-off of 1,024 bit times and 16 cycles of RESET
+    sbinit_at = failed_at + 1024 * pair.bit_time + 17
+    await pair.cycles(sbinit_at - 420 - pair.cycle)
+    pair.wire_ab.inject(tests[-1])
+    await pair.cycles(sbinit_at - 200 - pair.cycle)
+    b.write("rg_rw_req_write", 0)
+    b.write("rg_rw_req_addr", 0x090)
+    b.write("rg_rw_req_valid", 1)
+    await RisingEdge(dut.clk_b)
+    await FallingEdge(dut.clk_b)
+    b.write("rg_rw_req_valid", 0)
+    await pair.until(lambda: b.status["state"] == STATE_SBINIT, 1000, "SBINIT on B")
+    entered = pair.cycle
+    await pair.cycles(2 * sb.FRAME_BITS * pair.bit_time)
+
+    # The test request arrived while the register request held B's line, before SBINIT
+    injected_at = pair.wire_ab.injected[-1][0]
+    arrived = injected_at + sb.FRAME_BITS * pair.bit_time
+    held = [start for start, f in pair.wire_ba.frames
+            if sb.decode(f) is not None and sb.msg_type(sb.decode(f)) == sb.TYPE_RW_REQ]
+    assert held and held[-1] < arrived < entered < held[-1] + sb.FRAME_BITS * pair.bit_time, \
+        (held, arrived, entered)
+
+    late = [sb.msg_type(sb.decode(f)) for start, f in pair.wire_ba.frames
+            if start >= entered and sb.decode(f) is not None]
+    assert sb.TYPE_LT_RSP not in late, f"test reply sent after SBINIT: {late}"
+    ab.dead.clear()
+    await train(pair, limit=3 * TRAIN_LIMIT)
+
+
+
+def test_link_events():
+    abd_runner.run(
+        toplevel="tb_link_pair",
+        test_module="test_link_events",
+        filelists=["abd_link.f"],
+        test_dir=HERE,
+        build_name="link_pair_events",
+        timescale=("1ns", "1fs"),
+        extra_sources=CHECKERS + [os.path.join(HERE, "tb_link_pair.v")],
+    )
