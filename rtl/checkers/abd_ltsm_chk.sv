@@ -1,5 +1,6 @@
 // Assertions for abd_ltsm
 `include "abd_defines.vh"
+`include "link/abd_sb_msg.vh"
 module abd_ltsm_chk (
     input logic                  clk,
     input logic                  rst_n,
@@ -20,10 +21,14 @@ module abd_ltsm_chk (
     input logic                  ev_retrain,
     input logic                  ev_repair,
     input logic                  ev_train_fail,
+    input logic                  cfg_retrain_req,
+    input logic                  ev_retrain_drop,
     input logic                  lt_req_valid,
     input logic                  sb_lt_req_ready,
     input logic                  lt_rsp_valid,
     input logic                  sb_lt_rsp_ready,
+    input logic [          63:0] lt_rsp_msg,
+    input logic                  rs_store_empty,
     input logic [           3:0] rq_tries,
     input logic                  rq_active,
     input logic                  rq_inflight
@@ -52,6 +57,11 @@ module abd_ltsm_chk (
   logic [`ABD_LANES-1:0] rx_map_before;
   logic [`ABD_LANES-1:0] tx_map_before;
   logic [           3:0] state_before;
+  logic                  retrain_req_before;
+  logic                  rst_before;
+  logic [           3:0] rsp_type;
+
+  assign rsp_type   = lt_rsp_msg[63:60];
 
   assign rx_in_use  = (ls_rx_mode == `ABD_LMODE_ALIGN) || (ls_rx_mode == `ABD_LMODE_DATA);
   assign tx_in_data = (ls_tx_mode == `ABD_LMODE_DATA);
@@ -60,14 +70,16 @@ module abd_ltsm_chk (
 
   // Last cycle's values, for the checks below
   always_ff @(posedge clk) begin
-    up_before         <= ls_link_up;
-    retrain_before    <= ls_retrain;
-    active_before     <= ls_active;
-    rx_in_use_before  <= rx_in_use;
-    tx_in_data_before <= tx_in_data;
-    rx_map_before     <= ls_rx_map;
-    tx_map_before     <= ls_tx_map;
-    state_before      <= ls_state;
+    up_before          <= ls_link_up;
+    retrain_before     <= ls_retrain;
+    active_before      <= ls_active;
+    rx_in_use_before   <= rx_in_use;
+    tx_in_data_before  <= tx_in_data;
+    rx_map_before      <= ls_rx_map;
+    tx_map_before      <= ls_tx_map;
+    state_before       <= ls_state;
+    retrain_req_before <= cfg_retrain_req;
+    rst_before         <= rst_n;
   end
 
   // Status follows the state
@@ -103,6 +115,12 @@ module abd_ltsm_chk (
   a_retrain_event :
   assert property (@(posedge clk) disable iff (!rst_n) ev_retrain |-> ls_retrain && !retrain_before);
 
+  // A software retrain request either starts a retrain or is counted as refused
+  a_retrain_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_before |-> ev_retrain_drop == (retrain_req_before &&
+      !(state_before == `ABD_LS_ACTIVE && ls_state == `ABD_LS_RETRAIN)));
+
   // Maps hold while the lanes use them
   a_rx_map_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,7 +142,13 @@ module abd_ltsm_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lt_req_valid && !sb_lt_req_ready |=> lt_req_valid || !rq_active || (ls_state != state_before));
   a_rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n) lt_rsp_valid && !sb_lt_rsp_ready |=> lt_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lt_rsp_valid && !sb_lt_rsp_ready && !rs_store_empty |=> lt_rsp_valid);
+  a_stale_rsp_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lt_rsp_valid && !sb_lt_rsp_ready && rs_store_empty &&
+      (rsp_type == `ABD_SBM_LT_RSP || rsp_type == `ABD_SBM_MAP_RSP || rsp_type == `ABD_SBM_ALN_RSP)
+      |=> !lt_rsp_valid || rsp_type == `ABD_SBM_SBINIT_RSP);
 
 endmodule
 
@@ -148,10 +172,14 @@ bind abd_ltsm abd_ltsm_chk u_ltsm_chk (
     .ev_retrain     (ev_retrain),
     .ev_repair      (ev_repair),
     .ev_train_fail  (ev_train_fail),
+    .cfg_retrain_req(cfg_retrain_req),
+    .ev_retrain_drop(ev_retrain_drop),
     .lt_req_valid   (lt_req_valid),
     .sb_lt_req_ready(sb_lt_req_ready),
     .lt_rsp_valid   (lt_rsp_valid),
     .sb_lt_rsp_ready(sb_lt_rsp_ready),
+    .lt_rsp_msg     (lt_rsp_msg),
+    .rs_store_empty (rs_store_empty),
     .rq_tries       (u_request.tries_reg),
     .rq_active      (u_request.active_reg),
     .rq_inflight    (u_request.inflight_reg)

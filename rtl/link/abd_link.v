@@ -103,6 +103,7 @@ module abd_link (
       .ev_retrain     (ev_retrain),
       .ev_repair      (ev_repair),
       .ev_train_fail  (ev_train_fail),
+      .ev_retrain_drop(ev_retrain_drop),
       .lt_req_valid   (lt_req_valid),
       .lt_req_msg     (lt_req_msg),
       .sb_lt_req_ready(sb_lt_req_ready),
@@ -154,7 +155,5 @@ module abd_link (
       .sb_tick        (sb_tick),
       .ev_sb_err      (ev_sb_err)
   );
-
-  assign ev_retrain_drop = 1'b0;
 
 endmodule

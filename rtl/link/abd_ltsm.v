@@ -37,6 +37,7 @@ module abd_ltsm (
     output wire                     ev_retrain,
     output wire                     ev_repair,
     output wire                     ev_train_fail,
+    output wire                     ev_retrain_drop,
     // sideband messages
     output wire                     lt_req_valid,
     output wire [             63:0] lt_req_msg,
@@ -111,6 +112,7 @@ module abd_ltsm (
   reg              ev_retrain_reg;
   reg              ev_repair_reg;
   reg              ev_fail_reg;
+  reg              retrain_drop_reg;
   reg              error_send_reg;
 
   // Training requester
@@ -254,6 +256,12 @@ module abd_ltsm (
 
   wire enter = (state_next != state_reg);
 
+  // A software retrain request that does not start one is refused
+  wire       retrain_refused = cfg_retrain_req &&
+      !((state_reg == `ABD_LS_ACTIVE) && (state_next == `ABD_LS_RETRAIN));
+
+  assign ev_retrain_drop = rst_n && retrain_drop_reg;
+
   wire rq_idle = rq_idle_channel && !rq_issue_reg;
   wire rq_cancel = enter && (state_next != `ABD_LS_MAP) && (state_next != `ABD_LS_DESKEW);
 
@@ -317,21 +325,25 @@ module abd_ltsm (
       ev_retrain_reg    <= 1'b0;
       ev_repair_reg     <= 1'b0;
       ev_fail_reg       <= 1'b0;
+      retrain_drop_reg  <= 1'b0;
       error_send_reg    <= 1'b0;
       rq_issue_reg      <= 1'b0;
       rq_issue_type_reg <= 4'd0;
     end else begin
-      test_clear_reg <= 1'b0;
-      judge_reg      <= 1'b0;
-      rescan_reg     <= 1'b0;
-      restart_reg    <= 1'b0;
-      init_reg       <= 1'b0;
-      flush_reg      <= 1'b0;
-      ev_retrain_reg <= 1'b0;
-      ev_repair_reg  <= 1'b0;
-      ev_fail_reg    <= 1'b0;
-      rq_issue_reg   <= 1'b0;
-      state_reg      <= state_next;
+      test_clear_reg   <= 1'b0;
+      judge_reg        <= 1'b0;
+      rescan_reg       <= 1'b0;
+      restart_reg      <= 1'b0;
+      init_reg         <= 1'b0;
+      flush_reg        <= 1'b0;
+      ev_retrain_reg   <= 1'b0;
+      ev_repair_reg    <= 1'b0;
+      ev_fail_reg      <= 1'b0;
+      rq_issue_reg     <= 1'b0;
+      state_reg        <= state_next;
+
+      // Refused software retrain
+      retrain_drop_reg <= retrain_refused;
 
       // Timers
       if (enter) begin
@@ -563,6 +575,14 @@ module abd_ltsm (
   reg rs_send_tag;
   reg rs_send_echo;
 
+  // Emptying the store also drops a stored-type reply that has not started on the line,
+  // so that it cannot answer a request of the far die's next session.
+  wire [3:0] rs_slot_type = rs_msg_reg[`ABD_SBM_TYPE];
+  wire rs_store_empty = rx_sbinit || restart_reg;
+  wire       rs_drop = rs_store_empty && rs_valid_reg && !sb_lt_rsp_ready &&
+      ((rs_slot_type == `ABD_SBM_LT_RSP) || (rs_slot_type == `ABD_SBM_MAP_RSP) ||
+       (rs_slot_type == `ABD_SBM_ALN_RSP));
+
   // The SBINIT reply echoes the heard bit of the request it answers
   always @* begin
     rs_send      = 1'b0;
@@ -605,20 +625,23 @@ module abd_ltsm (
     end else begin
       if (sb_lt_rsp_ready) begin
         rs_valid_reg        <= 1'b0;
-        rs_aln_inflight_reg <= (rs_msg_reg[`ABD_SBM_TYPE] == `ABD_SBM_ALN_RSP);
+        rs_aln_inflight_reg <= (rs_slot_type == `ABD_SBM_ALN_RSP);
       end
       if (sb_lt_rsp_done) begin
         rs_aln_inflight_reg <= 1'b0;
       end
-      if (enter) begin
+      if (enter || rs_drop) begin
         aln_rsp_wait_reg <= 1'b0;
+      end
+      if (rs_drop) begin
+        rs_valid_reg <= 1'b0;
       end
 
       // Stored tag and reply
       if (enter && (state_next == `ABD_LS_RETRAIN)) begin
         aln_pending_reg <= 1'b0;
       end
-      if (rx_sbinit || restart_reg) begin
+      if (rs_store_empty) begin
         rs_store_valid_reg <= 1'b0;
         aln_pending_reg    <= 1'b0;
       end else if (lt_new || map_new) begin
@@ -638,7 +661,7 @@ module abd_ltsm (
       end
 
       // One reply slot, a reply that finds it taken is dropped and the far die resends
-      if (rs_send && !rs_valid_reg) begin
+      if (rs_send && (!rs_valid_reg || rs_drop)) begin
         rs_valid_reg <= 1'b1;
         rs_msg_reg <= {
           rs_send_type,
@@ -704,5 +727,4 @@ module abd_ltsm (
 
   assign lt_open       = open_reg;
   assign lt_restart    = restart_reg;
-
 endmodule
