@@ -7,16 +7,18 @@
 //   one at a time.
 // * The far requester is a model. It sends copies of its current request or of the last one
 //   delivered, any number of times, never in two cycles running. A new request, which may be a
-//   flush, takes the next tag. When the far die enters SBINIT its tag restarts, and its first
-//   request carries tag 1. When it handles our SBINIT request it keeps its tag and moves on to
-//   a new request if the current one was sent.
+//   flush, takes the next tag and any session stamp. When the far die enters SBINIT its tag
+//   restarts, and its first request carries tag 1. When it handles our SBINIT request, or sends
+//   us an SBINIT reply, it keeps its tag and moves on to a new request if the current one was
+//   sent.
 // * Our own requester runs against any received message, and the harness checks that its tags
 //   step by one per new request and that a request other than a flush is never more than 7
 //   tags past the last matching reply or our own SBINIT.
-// * The line keeps order: an SBINIT request of the far die comes after every copy it sent
-//   before, and the far die sends no register request until one SBINIT request of its own has
-//   arrived. After we enter SBINIT, our session reopens only once the far die has handled our
-//   SBINIT request, and no copy sent before that arrives while the session is open.
+// * The line keeps order: an SBINIT request or reply of the far die comes after every copy it
+//   sent before, and the far die sends no register request until one SBINIT request of its own
+//   has arrived. Our session opens and closes at will, also before the far die has handled our
+//   SBINIT request, and our die may be reset at any time. We enter SBINIT fewer than 15 times
+//   between a run and a later copy of the same request, because the session number has 4 bits.
 `include "abd_defines.vh"
 `include "link/abd_sb_msg.vh"
 module abd_sideband_fv (
@@ -27,6 +29,7 @@ module abd_sideband_fv (
     input logic        far_enter_sbinit,
     input logic        far_open,
     input logic        far_handle_ours,
+    input logic [ 3:0] far_stamp,
     input logic        send_current,
     input logic        lt_restart,
     input logic        lt_open,
@@ -82,13 +85,16 @@ module abd_sideband_fv (
   );
 
   // Frame layer choices
-  wire        rx_valid = u_sb.rx_valid;
+  wire        rx_valid = rst_n && u_sb.rx_valid;
   wire [63:0] rx_data = u_sb.rx_data;
   wire [ 3:0] rx_type = rx_data[`ABD_SBM_TYPE];
   wire [ 3:0] rx_tag = rx_data[`ABD_SBM_RW_TAG];
   wire        rx_flush = rx_data[`ABD_SBM_FLUSH];
+  wire [ 3:0] rx_stamp = rx_data[`ABD_SBM_SESSION];
   wire        rx_request = rx_valid && rx_type == `ABD_SBM_RW_REQ;
   wire        rx_sbinit = rx_valid && rx_type == `ABD_SBM_SBINIT_REQ;
+  wire        rx_sbinit_rsp = rx_valid && rx_type == `ABD_SBM_SBINIT_RSP;
+  wire        far_moves_on = far_handle_ours || rx_sbinit_rsp;
 
   logic tx_busy;
   always_ff @(posedge clk) begin
@@ -106,13 +112,17 @@ module abd_sideband_fv (
 
   // Far requester
   logic [3:0] current_tag;
+  logic [3:0] current_stamp;
   logic current_flush;
   logic current_sent;
   logic last_valid;
   logic [3:0] last_tag;
+  logic [3:0] last_stamp;
   logic last_flush;
   logic last_ran;
-  logic last_stale;
+  logic last_gone;
+  logic [3:0] ran_restarts;
+  logic ran_reset;
   logic far_in_sbinit;
   logic far_sbinit_seen;
   logic ours_pending;
@@ -120,6 +130,7 @@ module abd_sideband_fv (
   logic rx_valid_q;
 
   wire [3:0] sent_tag = send_current ? current_tag : last_tag;
+  wire [3:0] sent_stamp = send_current ? current_stamp : last_stamp;
   wire sent_flush = send_current ? current_flush : last_flush;
 
   always_ff @(posedge clk) rx_valid_q <= rst_n && rx_valid;
@@ -127,34 +138,39 @@ module abd_sideband_fv (
   always_comb begin
     if (rst_n) begin
       assume (!(rx_valid && rx_valid_q));
-      assume (!(far_new && far_enter_sbinit) && !(far_new && far_handle_ours));
-      assume (!(far_enter_sbinit && far_handle_ours));
+      assume (!(far_new && far_enter_sbinit) && !(far_new && far_moves_on));
+      assume (!(far_enter_sbinit && far_moves_on));
       assume (!far_new || !far_in_sbinit);
       assume (!far_open || (far_in_sbinit && far_sbinit_seen));
       assume (!far_handle_ours || (ours_pending && !ours_handled));
       assume (!rx_sbinit || far_in_sbinit);
       if (rx_request) begin
         assume (rx_tag == sent_tag);
+        assume (rx_stamp == sent_stamp);
         assume (rx_flush == sent_flush);
         assume (send_current ? !far_in_sbinit : last_valid);
-        assume (send_current || !lt_open || !last_stale);
-        assume (!far_new && !far_enter_sbinit && !far_handle_ours);
+        assume (send_current || !last_gone);
+        assume ((send_current && !current_sent) || !last_ran || ran_restarts < 4'd15);
+        assume (!far_new && !far_enter_sbinit && !far_moves_on);
       end
       assume (!lt_restart || !lt_open);
-      assume (!lt_open || !ours_pending || ours_handled);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (init) begin
       current_tag     <= 4'd1;
+      current_stamp   <= 4'd0;
       current_flush   <= 1'b0;
       current_sent    <= 1'b0;
       last_valid      <= 1'b0;
       last_tag        <= 4'd0;
+      last_stamp      <= 4'd0;
       last_flush      <= 1'b0;
       last_ran        <= 1'b0;
-      last_stale      <= 1'b0;
+      last_gone       <= 1'b0;
+      ran_restarts    <= 4'd0;
+      ran_reset       <= 1'b0;
       far_in_sbinit   <= 1'b1;
       far_sbinit_seen <= 1'b0;
       ours_pending    <= 1'b1;
@@ -162,16 +178,19 @@ module abd_sideband_fv (
     end else begin
       if (far_new) begin
         current_tag   <= current_tag + 4'd1;
+        current_stamp <= far_stamp;
         current_flush <= far_new_flush;
         current_sent  <= 1'b0;
       end
       if (far_enter_sbinit) begin
         current_tag   <= 4'd1;
+        current_stamp <= far_stamp;
         current_flush <= 1'b0;
         current_sent  <= 1'b0;
       end
-      if (far_handle_ours && current_sent) begin
+      if (far_moves_on && current_sent) begin
         current_tag   <= current_tag + 4'd1;
+        current_stamp <= far_stamp;
         current_flush <= far_new_flush;
         current_sent  <= 1'b0;
       end
@@ -199,17 +218,31 @@ module abd_sideband_fv (
         current_sent <= 1'b1;
         last_valid   <= 1'b1;
         last_tag     <= current_tag;
+        last_stamp   <= current_stamp;
         last_flush   <= current_flush;
         if (!current_sent) begin
-          last_ran   <= 1'b0;
-          last_stale <= 1'b0;
+          last_ran  <= 1'b0;
+          last_gone <= 1'b0;
         end
       end
+
+      // Our SBINIT entries and resets since the last request ran
       if (sb_ra_req_valid) begin
-        last_ran <= 1'b1;
+        last_ran     <= 1'b1;
+        ran_restarts <= lt_restart ? 4'd1 : 4'd0;
+        ran_reset    <= 1'b0;
+      end else begin
+        if (lt_restart && ran_restarts != 4'd15) begin
+          ran_restarts <= ran_restarts + 4'd1;
+        end
+        if (!rst_n) begin
+          ran_reset <= 1'b1;
+        end
       end
-      if (rx_sbinit || far_handle_ours) begin
-        last_stale <= 1'b1;
+
+      // Copies sent before an SBINIT message of the far die arrive before it
+      if (rx_sbinit || rx_sbinit_rsp) begin
+        last_gone <= 1'b1;
       end
     end
   end
@@ -230,23 +263,35 @@ module abd_sideband_fv (
     end
   end
 
-  // Why not: a request that ran is in the store, or its copies can no longer arrive
+  // Why not: a request that ran is in the store, or our session has moved on from its stamp,
+  // or we have not heard the far die since a reset, or its copies can no longer arrive
+  wire [3:0] session = u_sb.session_reg;
+  wire heard = u_sb.heard_reg;
+  wire stored = u_sb.rs_store_valid_reg && u_sb.rs_tag_reg == last_tag;
+
   always_comb begin
-    if (!init && rst_n && last_valid && last_ran) begin
-      assert ((u_sb.rs_store_valid_reg && u_sb.rs_tag_reg == last_tag) || last_stale ||
-              (ours_pending && !ours_handled));
+    if (!init && rst_n && last_valid && last_ran && !last_gone) begin
+      if (ran_reset) begin
+        assert (!heard);
+      end else begin
+        assert (heard);
+        if (ran_restarts != 4'd15) begin
+          assert (session == last_stamp + ran_restarts);
+        end
+        if (ran_restarts == 4'd0) begin
+          assert (stored);
+        end
+      end
     end
-    if (!init && rst_n && current_sent) begin
-      assert (last_valid && last_tag == current_tag && last_flush == current_flush &&
-              !last_stale && !far_in_sbinit);
+    if (!init && current_sent) begin
+      assert (last_valid && last_tag == current_tag && last_stamp == current_stamp &&
+              last_flush == current_flush && !last_gone && !far_in_sbinit);
     end
-    if (!init && rst_n && last_flush) begin
+    if (!init && last_flush) begin
       assert (!last_ran);
     end
     if (!init && rst_n && sb_ra_req_valid) begin
-      assert (u_sb.rs_store_valid_reg && u_sb.rs_tag_reg == last_tag || last_stale ||
-              (ours_pending && !ours_handled));
-      assert (last_valid && !rx_valid);
+      assert (stored && last_valid && !rx_valid);
     end
   end
 
@@ -287,7 +332,7 @@ module abd_sideband_fv (
     end else if (rq_taken && rq_first) begin
       rq_last_tag <= tx_tag;
       rq_new_tags <= (rq_new_tags == 4'd15) ? rq_new_tags : rq_new_tags + 4'd1;
-    end else if (u_sb.rq_match) begin
+    end else if (u_sb.rq_answer) begin
       rq_new_tags <= 4'd0;
     end
   end

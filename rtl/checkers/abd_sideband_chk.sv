@@ -27,10 +27,12 @@ module abd_sideband_chk (
     input logic        rw_req_taken,
     input logic [63:0] tx_data,
     input logic        rq_first,
-    input logic        rq_match,
+    input logic        rq_answer,
     input logic [ 2:0] rq_give_ups_reg,
     input logic        rs_flush,
-    input logic        rs_store_valid_reg
+    input logic        rs_store_valid_reg,
+    input logic [ 3:0] session_reg,
+    input logic [ 3:0] far_session_reg
 );
 
   localparam logic [2:0] RW_TRIES = 3'd5;
@@ -118,17 +120,22 @@ module abd_sideband_chk (
   // own SBINIT, so it never meets the far store of an older request.
   wire  [TAG_W-1:0] sent_tag = tx_data[`ABD_SBM_RW_TAG];
   wire              sent_flush = tx_data[`ABD_SBM_FLUSH];
+  wire  [      3:0] sent_stamp = tx_data[`ABD_SBM_SESSION];
   logic [TAG_W-1:0] last_tag;
+  logic [      3:0] last_stamp;
   logic [      3:0] new_tags;
   always_ff @(posedge clk) begin
+    if (rw_req_taken && rq_first) begin
+      last_stamp <= sent_stamp;
+    end
     if (!rst_n || lt_restart) begin
       last_tag <= '0;
       new_tags <= '0;
     end else begin
       if (rw_req_taken && rq_first) begin
         last_tag <= sent_tag;
-        new_tags <= rq_match ? 4'd0 : (new_tags == 4'd15 ? new_tags : new_tags + 4'd1);
-      end else if (rq_match) begin
+        new_tags <= rq_answer ? 4'd0 : (new_tags == 4'd15 ? new_tags : new_tags + 4'd1);
+      end else if (rq_answer) begin
         new_tags <= '0;
       end
     end
@@ -140,6 +147,20 @@ module abd_sideband_chk (
   a_tag_repeat :
   assert property (@(posedge clk) disable iff (!rst_n)
       rw_req_taken && !rq_first |-> sent_tag == last_tag);
+
+  // Sessions: a request is stamped with the far session at its first send and
+  // keeps the stamp, and SBINIT messages carry our own session
+  a_stamp_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_req_taken && rq_first |-> sent_stamp == far_session_reg);
+  a_stamp_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_req_taken && !rq_first |-> sent_stamp == last_stamp);
+  a_sbinit_session :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sb_lt_req_ready || sb_lt_rsp_ready) &&
+      (tx_data[63:60] == `ABD_SBM_SBINIT_REQ || tx_data[63:60] == `ABD_SBM_SBINIT_RSP)
+      |-> tx_data[`ABD_SBM_SESSION] == session_reg);
   a_tag_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       rw_req_taken && rq_first && !sent_flush |-> new_tags < 4'd7);
@@ -183,8 +204,10 @@ bind abd_sideband abd_sideband_chk u_sideband_chk (
     .rw_req_taken      (accepted[SRC_RW_REQ]),
     .tx_data           (tx_data),
     .rq_first          (rq_first),
-    .rq_match          (rq_match),
+    .rq_answer         (rq_answer),
     .rq_give_ups_reg   (rq_give_ups_reg),
     .rs_flush          (rs_flush),
-    .rs_store_valid_reg(rs_store_valid_reg)
+    .rs_store_valid_reg(rs_store_valid_reg),
+    .session_reg       (session_reg),
+    .far_session_reg   (far_session_reg)
 );

@@ -7,8 +7,12 @@
 `define ABD_SBM_TAG         59
 `define ABD_SBM_RW_TAG      59:56
 `define ABD_SBM_RW_TAG_W    4
+`define ABD_SBM_SESSION     55:52
+`define ABD_SBM_SESSION_W   4
 `define ABD_SBM_FLUSH       49
+`define ABD_SBM_REFUSED     49
 `define ABD_SBM_FLAG        48
+`define ABD_SBM_RFS_SESSION 3:0
 `define ABD_SBM_CODE        55:48
 `define ABD_SBM_ADDR        43:32
 `define ABD_SBM_DATA        31:0

@@ -1,9 +1,11 @@
 // Sideband channel: frames, message arbitration and the remote register window
 // Four sources share the transmit line in fixed priority (training reply,
 // training request, register reply, register request). Training messages go
-// to and from the ltsm unchanged. The register window keeps one request in
-// flight with a 4-bit tag, and the responder keeps the last tag and reply so
-// that a resent request is answered from the store and never run twice.
+// to and from the ltsm unchanged, except that we put our session number into
+// SBINIT messages. The register window keeps one request in flight with a
+// 4-bit tag and a stamp of the far session, and the responder keeps the last
+// tag and reply, so a resend is answered from the store and never run twice,
+// and a copy from an earlier session of ours is refused.
 `include "abd_defines.vh"
 `include "link/abd_sb_msg.vh"
 module abd_sideband (
@@ -52,6 +54,7 @@ module abd_sideband (
   localparam [2:0] RW_TRIES = 3'd5;
   localparam [2:0] RW_GIVE_UP_LIMIT = 3'd7;
   localparam integer TAG_W = `ABD_SBM_RW_TAG_W;
+  localparam integer SESSION_W = `ABD_SBM_SESSION_W;
 
   // Transmit sources in priority order
   localparam integer SRC_LT_RSP = 0;
@@ -120,6 +123,7 @@ module abd_sideband (
   reg  [`ABD_APB_AW-1:0] rq_addr_reg;
   reg  [`ABD_APB_DW-1:0] rq_wdata_reg;
   reg  [      TAG_W-1:0] rq_tag_reg;
+  reg  [  SESSION_W-1:0] rq_stamp_reg;
   reg                    rq_flush_reg;
   reg                    rq_queued_reg;
   reg                    rq_sent_reg;
@@ -132,20 +136,32 @@ module abd_sideband (
 
   reg                    rs_store_valid_reg;
   reg  [      TAG_W-1:0] rs_tag_reg;
+  reg  [  SESSION_W-1:0] rs_stamp_reg;
   reg                    rs_pending_reg;
   reg                    rs_err_reg;
   reg  [`ABD_APB_DW-1:0] rs_rdata_reg;
   reg                    rs_queued_reg;
+  reg                    refuse_queued_reg;
+  reg  [      TAG_W-1:0] refuse_tag_reg;
+  reg  [  SESSION_W-1:0] refuse_stamp_reg;
   reg                    ra_valid_reg;
   reg                    ra_write_reg;
   reg  [`ABD_APB_AW-1:0] ra_addr_reg;
   reg  [`ABD_APB_DW-1:0] ra_wdata_reg;
 
-  // The tag and the flush choice are taken when a request goes out for the
-  // first time, so a request that waits for the session uses neither.
+  // Session numbers
+  reg  [  SESSION_W-1:0] session_reg;
+  reg  [  SESSION_W-1:0] far_session_reg;
+  reg                    heard_reg;
+  wire [  SESSION_W-1:0] rx_session = rx_data[`ABD_SBM_SESSION];
+  wire                   rx_refused = rx_data[`ABD_SBM_REFUSED];
+
+  // The tag, stamp and flush choice are taken when a request goes out for the
+  // first time, so a request that waits for the session uses none of them.
   wire                   rq_first = (rq_tries_reg == 3'd0);
   wire                   rq_closed = (rq_give_ups_reg == RW_GIVE_UP_LIMIT);
   wire [      TAG_W-1:0] rq_send_tag = rq_first ? rq_tag_reg + 1'b1 : rq_tag_reg;
+  wire [  SESSION_W-1:0] rq_send_stamp = rq_first ? far_session_reg : rq_stamp_reg;
   wire                   rq_send_flush = rq_first ? rq_closed : rq_flush_reg;
 
   // Arbiter
@@ -155,16 +171,29 @@ module abd_sideband (
   wire [    SOURCES-1:0] grant;
   wire [           63:0] rw_req_msg;
   wire [           63:0] rw_rsp_msg;
+  wire [           63:0] lt_req_out;
+  wire [           63:0] lt_rsp_out;
 
   // A flush carries no access
   assign rw_req_msg = rq_send_flush ?
-      {`ABD_SBM_RW_REQ, rq_send_tag, 6'd0, 1'b1, 49'd0} :
-      {`ABD_SBM_RW_REQ, rq_send_tag, 7'd0, rq_write_reg, 4'd0, rq_addr_reg, rq_wdata_reg};
-  assign rw_rsp_msg = {`ABD_SBM_RW_RSP, rs_tag_reg, 7'd0, rs_err_reg, 16'd0, rs_rdata_reg};
+      {`ABD_SBM_RW_REQ, rq_send_tag, rq_send_stamp, 2'd0, 1'b1, 49'd0} :
+      {`ABD_SBM_RW_REQ, rq_send_tag, rq_send_stamp, 3'd0, rq_write_reg, 4'd0, rq_addr_reg,
+       rq_wdata_reg};
+
+  // The stored reply goes ahead of a refusal
+  assign rw_rsp_msg = rs_queued_reg ?
+      {`ABD_SBM_RW_RSP, rs_tag_reg, rs_stamp_reg, 3'd0, rs_err_reg, 16'd0, rs_rdata_reg} :
+      {`ABD_SBM_RW_RSP, refuse_tag_reg, refuse_stamp_reg, 2'd0, 1'b1, 1'b1, 44'd0, session_reg};
+
+  // Our session number goes into every SBINIT message
+  assign lt_req_out = (lt_req_msg[`ABD_SBM_TYPE] == `ABD_SBM_SBINIT_REQ) ?
+      {lt_req_msg[63:56], session_reg, lt_req_msg[51:0]} : lt_req_msg;
+  assign lt_rsp_out = (lt_rsp_msg[`ABD_SBM_TYPE] == `ABD_SBM_SBINIT_RSP) ?
+      {lt_rsp_msg[63:56], session_reg, lt_rsp_msg[51:0]} : lt_rsp_msg;
 
   assign offer[SRC_LT_RSP] = lt_rsp_valid;
   assign offer[SRC_LT_REQ] = lt_req_valid;
-  assign offer[SRC_RW_RSP] = rs_queued_reg;
+  assign offer[SRC_RW_RSP] = rs_queued_reg || refuse_queued_reg;
   assign offer[SRC_RW_REQ] = rq_queued_reg && lt_open;
 
   assign grant[SRC_LT_RSP] = offer[SRC_LT_RSP];
@@ -173,8 +202,8 @@ module abd_sideband (
   assign grant[SRC_RW_REQ] = offer[SRC_RW_REQ] && !(|offer[SRC_RW_RSP:SRC_LT_RSP]);
 
   assign tx_valid = |offer && !line_busy;
-  assign tx_data = grant[SRC_LT_RSP] ? lt_rsp_msg :
-                   grant[SRC_LT_REQ] ? lt_req_msg :
+  assign tx_data = grant[SRC_LT_RSP] ? lt_rsp_out :
+                   grant[SRC_LT_REQ] ? lt_req_out :
                    grant[SRC_RW_RSP] ? rw_rsp_msg : rw_req_msg;
 
   wire               tx_accept = tx_valid && tx_ready;
@@ -203,6 +232,7 @@ module abd_sideband (
   wire             rx_rw_req = rx_valid && (rx_type == `ABD_SBM_RW_REQ);
   wire             rx_rw_rsp = rx_valid && (rx_type == `ABD_SBM_RW_RSP);
   wire             rx_sbinit = rx_valid && (rx_type == `ABD_SBM_SBINIT_REQ);
+  wire             rx_sbinit_rsp = rx_valid && (rx_type == `ABD_SBM_SBINIT_RSP);
   wire             rx_train = rx_valid && (rx_type != 4'h0) && (rx_type <= `ABD_SBM_ALN_RSP);
   wire             rx_error_msg = rx_valid && (rx_type == `ABD_SBM_ERROR);
   wire             rx_unknown = rx_valid && !rx_train && !rx_error_msg && !rx_rw_req && !rx_rw_rsp;
@@ -226,13 +256,42 @@ module abd_sideband (
   // on the line after the far die has run one of our requests.
   wire restart = lt_restart || rx_sbinit;
 
+  // A refusal that answers our request tells us the far session
+  wire rq_match;
+  wire rq_refused = rq_match && rx_refused;
+  wire rq_answer = rq_match && !rx_refused;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      session_reg     <= {SESSION_W{1'b0}};
+      far_session_reg <= {SESSION_W{1'b0}};
+      heard_reg       <= 1'b0;
+    end else begin
+      if (lt_restart) begin
+        session_reg <= session_reg + 1'b1;
+      end
+      if (rx_sbinit || rx_sbinit_rsp) begin
+        far_session_reg <= rx_session;
+        heard_reg       <= 1'b1;
+      end else if (rq_refused) begin
+        far_session_reg <= rx_data[`ABD_SBM_RFS_SESSION];
+      end
+    end
+  end
+
   // Register requester
   wire rq_accept = rg_rw_req_valid && sb_rw_req_ready;
   wire rq_out = !rq_first || accepted[SRC_RW_REQ];
-  wire rq_match = rx_rw_rsp && rq_busy_reg && rq_sent_reg && (rx_tag == rq_tag_reg);
+  assign rq_match = rx_rw_rsp && rq_busy_reg && rq_sent_reg && (rx_tag == rq_tag_reg) &&
+      (rx_session == rq_stamp_reg);
   wire rq_waiting = rq_busy_reg && rq_sent_reg && !rq_queued_reg && !inflight_reg[SRC_RW_REQ];
   wire rq_timeout = rq_waiting && sb_tick && (rq_timer_reg == RESEND_TICKS - 9'd1);
   wire rq_give_up = rq_timeout && (rq_tries_reg == RW_TRIES);
+
+  // A flush or a refusal ends the request with an error and no data
+  wire rq_no_data = rq_flush_reg || rx_refused;
+  wire [`ABD_APB_DW-1:0] rq_reply_rdata = rq_no_data ? {`ABD_APB_DW{1'b0}} : rx_data[`ABD_SBM_DATA];
+  wire rq_reply_err = rq_no_data || rx_data[`ABD_SBM_FLAG];
   wire rq_far_fail = rx_sbinit && rq_busy_reg && rq_out;
 
   assign sb_rw_req_ready = rst_n && !rq_busy_reg && !inflight_reg[SRC_RW_REQ];
@@ -247,6 +306,7 @@ module abd_sideband (
       rq_addr_reg      <= {`ABD_APB_AW{1'b0}};
       rq_wdata_reg     <= {`ABD_APB_DW{1'b0}};
       rq_tag_reg       <= {TAG_W{1'b0}};
+      rq_stamp_reg     <= {SESSION_W{1'b0}};
       rq_flush_reg     <= 1'b0;
       rq_queued_reg    <= 1'b0;
       rq_sent_reg      <= 1'b0;
@@ -265,6 +325,7 @@ module abd_sideband (
         rq_tries_reg  <= rq_tries_reg + 3'd1;
         if (rq_first) begin
           rq_tag_reg   <= rq_send_tag;
+          rq_stamp_reg <= rq_send_stamp;
           rq_flush_reg <= rq_send_flush;
         end
       end
@@ -299,8 +360,8 @@ module abd_sideband (
         rq_busy_reg      <= 1'b0;
         rq_queued_reg    <= 1'b0;
         rq_rsp_valid_reg <= 1'b1;
-        rq_rsp_rdata_reg <= rq_flush_reg ? {`ABD_APB_DW{1'b0}} : rx_data[`ABD_SBM_DATA];
-        rq_rsp_err_reg   <= rq_flush_reg || rx_data[`ABD_SBM_FLAG];
+        rq_rsp_rdata_reg <= rq_reply_rdata;
+        rq_rsp_err_reg   <= rq_reply_err;
       end else if (rq_give_up) begin
         rq_busy_reg      <= 1'b0;
         rq_rsp_valid_reg <= 1'b1;
@@ -310,28 +371,31 @@ module abd_sideband (
         rq_queued_reg <= 1'b1;
       end
 
-      // Give-ups in a row; a request failed by a far SBINIT counts as one
+      // Give-ups in a row; a request failed by a far SBINIT or refused counts as one
       if (lt_restart) begin
         rq_tag_reg      <= {TAG_W{1'b0}};
         rq_give_ups_reg <= 3'd0;
-      end else if (rq_match) begin
+      end else if (rq_answer) begin
         rq_give_ups_reg <= 3'd0;
-      end else if ((rq_give_up || rq_far_fail) && !rq_closed) begin
+      end else if ((rq_give_up || rq_far_fail || rq_refused) && !rq_closed) begin
         rq_give_ups_reg <= rq_give_ups_reg + 3'd1;
       end
     end
   end
 
   // Register responder
-  // Requests are served only while our own session is open, so that a resend
-  // from before our SBINIT cannot run a second time on a store we emptied.
-  // A flush is served even while a local access is open, empties the store
-  // and is answered with its own tag.
+  // Requests are served only while our own session is open and after we have
+  // heard the far die since reset, and only with our session number as stamp.
+  // A copy stamped with an earlier session is refused, so that it cannot run a
+  // second time on a store we emptied. A flush is served even while a local
+  // access is open, empties the store and is answered with its own tag.
   wire rs_repeat = rs_store_valid_reg && (rx_tag == rs_tag_reg);
-  wire rs_serve = rx_rw_req && lt_open && !restart;
-  wire rs_flush = rs_serve && rx_flush;
-  wire rs_run = rs_serve && !rx_flush && !rs_pending_reg && !rs_repeat;
-  wire rs_resend = rs_serve && !rx_flush && !rs_pending_reg && rs_repeat;
+  wire rs_serve = rx_rw_req && lt_open && heard_reg && !restart;
+  wire rs_current = (rx_session == session_reg);
+  wire rs_refuse = rs_serve && !rs_current;
+  wire rs_flush = rs_serve && rs_current && rx_flush;
+  wire rs_run = rs_serve && rs_current && !rx_flush && !rs_pending_reg && !rs_repeat;
+  wire rs_resend = rs_serve && rs_current && !rx_flush && !rs_pending_reg && rs_repeat;
 
   assign sb_ra_req_valid = rst_n && ra_valid_reg;
   assign sb_ra_req_write = ra_write_reg;
@@ -342,10 +406,14 @@ module abd_sideband (
     if (!rst_n) begin
       rs_store_valid_reg <= 1'b0;
       rs_tag_reg         <= {TAG_W{1'b0}};
+      rs_stamp_reg       <= {SESSION_W{1'b0}};
       rs_pending_reg     <= 1'b0;
       rs_err_reg         <= 1'b0;
       rs_rdata_reg       <= {`ABD_APB_DW{1'b0}};
       rs_queued_reg      <= 1'b0;
+      refuse_queued_reg  <= 1'b0;
+      refuse_tag_reg     <= {TAG_W{1'b0}};
+      refuse_stamp_reg   <= {SESSION_W{1'b0}};
       ra_valid_reg       <= 1'b0;
       ra_write_reg       <= 1'b0;
       ra_addr_reg        <= {`ABD_APB_AW{1'b0}};
@@ -354,7 +422,20 @@ module abd_sideband (
       ra_valid_reg <= 1'b0;
 
       if (accepted[SRC_RW_RSP]) begin
-        rs_queued_reg <= 1'b0;
+        if (rs_queued_reg) begin
+          rs_queued_reg <= 1'b0;
+        end else begin
+          refuse_queued_reg <= 1'b0;
+        end
+      end
+
+      // One refusal is held, and a newer one replaces it
+      if (restart) begin
+        refuse_queued_reg <= 1'b0;
+      end else if (rs_refuse) begin
+        refuse_queued_reg <= 1'b1;
+        refuse_tag_reg    <= rx_tag;
+        refuse_stamp_reg  <= rx_session;
       end
 
       // A local access still running when the store is emptied finishes, and
@@ -375,12 +456,14 @@ module abd_sideband (
       end else if (rs_flush) begin
         rs_store_valid_reg <= 1'b0;
         rs_tag_reg         <= rx_tag;
+        rs_stamp_reg       <= rx_session;
         rs_err_reg         <= 1'b0;
         rs_rdata_reg       <= {`ABD_APB_DW{1'b0}};
         rs_queued_reg      <= 1'b1;
       end else if (rs_run) begin
         rs_store_valid_reg <= 1'b1;
         rs_tag_reg         <= rx_tag;
+        rs_stamp_reg       <= rx_session;
         rs_pending_reg     <= 1'b1;
         rs_queued_reg      <= 1'b0;
         ra_valid_reg       <= 1'b1;

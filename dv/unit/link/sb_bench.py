@@ -90,6 +90,19 @@ class Bench:
         self.b.rst_n.value = 1
         cocotb.start_soon(self.run())
 
+        # Each die hears the other once, as the ltsm makes sure of before the session opens,
+        # and the lines start counting frames afterwards
+        cocotb.start_soon(self.send_training(self.b, sb.TYPE_SBINIT_REQ << 60))
+        await self.send_training(self.a, sb.TYPE_SBINIT_REQ << 60)
+        await self.until(lambda: self.a.messages and self.b.messages, 4 * sb.FRAME_BITS * self.bit_time)
+        await self.cycles(4)
+        self.ab = sb.Wire(self.bit_time)
+        self.ba = sb.Wire(self.bit_time)
+        for s in (self.a, self.b):
+            s.messages.clear()
+            s.req_done = 0
+            s.rsp_done = 0
+
     async def run(self):
         while True:
             await FallingEdge(self.dut.clk)

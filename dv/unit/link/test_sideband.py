@@ -148,12 +148,14 @@ async def reset_one_side_restarts_tags(dut):
     bench.a.rg_rw_req_valid.value = 0
     a_responses = len(bench.a.responses)
 
-    # A opens with SBINIT, which B receives
+    # A opens with SBINIT, which B receives and answers
     bench.a.lt_restart.value = 1
     await FallingEdge(dut.clk)
     bench.a.lt_restart.value = 0
     await bench.send_training(bench.a, sb.TYPE_SBINIT_REQ << 60)
     await bench.until(lambda: any(sb.msg_type(m) == sb.TYPE_SBINIT_REQ for _, m in bench.b.messages), 2000)
+    await bench.send_training(bench.b, sb.TYPE_SBINIT_RSP << 60, response=True)
+    await bench.until(lambda: any(sb.msg_type(m) == sb.TYPE_SBINIT_RSP for _, m in bench.a.messages), 2000)
     bench.a.lt_open.value = 1
 
     await bench.until(lambda: len(bench.a.responses) > a_responses, 20000)

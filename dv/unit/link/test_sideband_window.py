@@ -3,7 +3,6 @@ import os
 import random
 
 import cocotb
-import pytest
 from cocotb.triggers import FallingEdge
 
 import abd_runner
@@ -87,8 +86,10 @@ class Window:
         """One die enters SBINIT and its SBINIT request reaches the other die."""
         bench = self.bench
         wire = bench.ab if side is bench.a else bench.ba
+        back = bench.ba if side is bench.a else bench.ab
         other = bench.b if side is bench.a else bench.a
         wire.actions.pop(wire.frame_count, None)
+        back.actions.pop(back.frame_count, None)
         side.lt_open.value = 0
         side.lt_restart.value = 1
         await FallingEdge(bench.dut.clk)
@@ -96,6 +97,11 @@ class Window:
         seen = len(other.messages)
         await bench.send_training(side, sb.TYPE_SBINIT_REQ << 60)
         await bench.until(lambda: len(other.messages) > seen, 4000)
+
+        # The other die answers, so this one has heard it before its session opens
+        seen = len(side.messages)
+        await bench.send_training(other, sb.TYPE_SBINIT_RSP << 60, response=True)
+        await bench.until(lambda: len(side.messages) > seen, 4000)
         side.lt_open.value = 1
         await bench.cycles(4)
 
@@ -103,9 +109,8 @@ class Window:
         self.model.responder_restart()
         if side is bench.a:
             self.model.requester_restart()
-            self.model.request_frames += 1
-        else:
-            self.model.reply_frames += 1
+        self.model.request_frames += 1
+        self.model.reply_frames += 1
 
 
 def last_tag(window):
@@ -485,12 +490,12 @@ async def unsent_request_waits_for_session(dut):
     a.lt_restart.value = 0
     window.model.requester_restart()
     await take(bench, a, 1, COUNT_ADDR, 0)
-    frames = bench.ab.frame_count
+    requests = len(window.line_tags()[0])
     await bench.cycles(8 * (256 + sb.FRAME_BITS + 1) * bench.bit_time)
     await window.sbinit_from(b)
     await bench.cycles(2 * (256 + sb.FRAME_BITS + 1) * bench.bit_time)
     assert not a.responses[1:], "an unsent request is not given up"
-    assert bench.ab.frame_count == frames, "nothing is sent while the session is closed"
+    assert len(window.line_tags()[0]) == requests, "nothing is sent while the session is closed"
 
     # A's own SBINIT request reaches B, A's session opens, and the write runs with tag 1
     await bench.send_training(a, sb.TYPE_SBINIT_REQ << 60)
@@ -587,6 +592,43 @@ async def stale_session_refused_and_learned(dut):
     assert b.regs.values[0x100] == 3
 
 
+@cocotb.test()
+async def resend_across_far_reset_dropped(dut):
+    """A resend on the line while the far die is reset, enters SBINIT and opens its session
+    again arrives with the far die's session number back on its stamp. The far die has not
+    heard us since its reset, so it drops the copy, and it serves again once it has."""
+    bench = Bench(dut, bit_time=2, seed=63)
+    await bench.start(limit=200000)
+    a, b = bench.a, bench.b
+
+    # One SBINIT of B takes it to session 1, and A learns the number
+    seen = len(a.messages)
+    await far_sbinit(bench)
+    await bench.until(lambda: len(a.messages) > seen, 4000)
+    assert await bench.remote(a, 1, 0x100, 1) == (0, 0)
+
+    # B is reset and enters SBINIT, back in session 1, while the resend is on the line
+    responses = len(a.responses)
+    await resend_on_line(bench, 1, COUNT_ADDR)
+    b.rst_n.value = 0
+    b.lt_open.value = 0
+    await bench.cycles(3)
+    b.rst_n.value = 1
+    await far_sbinit(bench)
+    await bench.until(lambda: len(a.responses) > responses, 4000)
+    assert a.responses[-1][1:] == (0, 1)
+    await bench.cycles(8 * (256 + sb.FRAME_BITS) * bench.bit_time)
+    assert len(a.responses) == responses + 1
+    assert b.regs.writes == 1, "the resend ran again after the far die's reset"
+
+    # A answers B's SBINIT request, and the window works again
+    seen = len(b.messages)
+    await bench.send_training(a, sb.TYPE_SBINIT_RSP << 60, response=True)
+    await bench.until(lambda: len(b.messages) > seen, 4000)
+    assert await bench.remote(a, 1, COUNT_ADDR) == (0, 0)
+    assert b.regs.writes == 2
+
+
 DIRECTED = ["given_up_request_not_answered_from_store", "tag_wraps_past_15", "resends_answered_from_store",
             "seven_give_ups_send_flush", "reset_of_one_die", "far_sbinit_after_far_session_opened",
             "queued_reply_dropped_with_store", "flush_drops_queued_reply", "unsent_request_waits_for_session"]
@@ -613,9 +655,9 @@ def test_sideband_window_random():
     run_window("link_sideband_window_random", "random_losses_against_model")
 
 
-SESSION = ["resend_across_far_sbinit_refused", "stale_session_refused_and_learned"]
+SESSION = ["resend_across_far_sbinit_refused", "stale_session_refused_and_learned",
+           "resend_across_far_reset_dropped"]
 
 
-@pytest.mark.xfail(reason="a resend on the line across a far SBINIT runs again on the far die's new session")
 def test_sideband_window_session():
     run_window("link_sideband_window_session", ",".join(SESSION))
