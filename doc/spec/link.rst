@@ -8,8 +8,8 @@ when flits may flow, and the sideband channel, which carries the training
 handshakes, the remote register window and an error message. Every request on
 the sideband has a timeout and is resent, so a lost or corrupted message only
 delays things. A resent request is not run twice, because the responder
-keeps the tag and reply of the last request it ran (see Register window for
-the one exception).
+keeps the tag and reply of the last request it ran, and a register request
+carries the session of the far die that it was meant for.
 
 Sideband frame
 --------------
@@ -51,14 +51,17 @@ Messages
 
 Bits 63:60 of every message hold its type. Training requests and replies
 carry a one-bit tag in bit 59 with bits 58:56 zero, and register requests and
-replies carry a 4-bit tag in bits 59:56. Fields not listed are zero when sent
-and ignored when received.
+replies carry a 4-bit tag in bits 59:56. SBINIT messages and register
+messages carry a 4-bit session number in bits 55:52 (see Sessions). Fields not
+listed are zero when sent and ignored when received.
 
 ======  ================  ===================================================
 Type    Name              Fields
 ======  ================  ===================================================
-0x1     SBINIT request    bit 48 ``heard``, no tag
-0x2     SBINIT reply      bit 48 echoes ``heard`` of the request, no tag
+0x1     SBINIT request    bits 55:52 session of the sender, bit 48
+                          ``heard``, no tag
+0x2     SBINIT reply      bits 55:52 session of the sender, bit 48 echoes
+                          ``heard`` of the request, no tag
 0x3     test request      tag; the sender transmits the lane test pattern
 0x4     test reply        tag
 0x5     map request       tag; bits 17:0 lane map, bit 18 reversal, bit 19
@@ -67,10 +70,14 @@ Type    Name              Fields
 0x6     map reply         tag
 0x7     aligned request   tag; the sender's receiver is aligned
 0x8     aligned reply     tag; both receivers are aligned
-0x9     register request  4-bit tag; bit 49 flush, bit 48 write, bits 43:32
-                          register address, bits 31:0 write data (bits 48:0
-                          are zero in a flush)
-0xA     register reply    4-bit tag; bit 48 error, bits 31:0 read data
+0x9     register request  4-bit tag; bits 55:52 session stamp, bit 49
+                          flush, bit 48 write, bits 43:32 register address,
+                          bits 31:0 write data (bits 48:0 are zero in a
+                          flush)
+0xA     register reply    4-bit tag; bits 55:52 session stamp of the request,
+                          bit 49 refused, bit 48 error, bits 31:0 read data
+                          (in a refusal bits 3:0 hold the session of the
+                          sender and the other data bits are zero)
 0xB     error             bits 55:48 code (0x01 training failed), no tag,
                           no reply
 ======  ================  ===================================================
@@ -90,8 +97,9 @@ after a tag restart carries tag 1. If no reply with the same type pair and tag
 has arrived 256 bit times after the frame ended, the request is sent again
 with the same tag. A training request is sent at most 8 times and a register
 request at most 5 times. A reply matches only the outstanding request, and for
-the register window only once the first frame of that request has been sent.
-Any other reply is ignored.
+the register window only once the first frame of that request has been sent
+and only when it carries the tag and the session stamp of that request. Any
+other reply is ignored.
 
 A responder runs a request whose tag differs from its stored tag, or any
 request while its store is empty, and then stores the tag with the reply. A
@@ -102,11 +110,21 @@ DESKEW) is not answered until the reply is ready.
 The SBINIT request carries no tag and can be repeated without harm. A die
 restarts both of its tags and empties both of its stores whenever it enters
 SBINIT. It also empties both stores whenever it receives an SBINIT request,
-but it keeps its tags then. When the register store is emptied, a register
-reply that has not started on the line is dropped as well. The first request
-that a die sends after it enters SBINIT is therefore always run. This matters
-after a reset of one die, whose tag restarts from zero while the other die
-still holds the last tag it saw.
+but it keeps its tags then. When a store is emptied, a reply of its channel
+that has not started on the line is dropped as well. For the training channel
+that is a test, map or aligned reply, while an SBINIT reply or an error
+message waiting for the line is kept, and the SBINIT reply to a request
+received in that cycle takes the place of the dropped reply. An SBINIT reply
+that finds the slot taken by a kept reply or an error message is dropped, and
+the far die sends its SBINIT request again. Without the drop
+the old reply could carry the tag of the far die's next request after its own
+restart and answer it. The first request that a die sends after it enters
+SBINIT is therefore always run. This matters after a reset of one die, whose
+tag restarts from zero while the other die still holds the last tag it saw.
+
+A die in DESKEW whose aligned reply is dropped this way does not enter ACTIVE
+on it. The far die sends its aligned request again, which finds the store
+empty and is answered again.
 
 At most one frame is on the line at a time. When the line is free the next
 frame is taken in this order: training reply, training request, register
@@ -127,9 +145,10 @@ exactly once on ``sb_rw_rsp_valid`` with ``sb_rw_rsp_rdata`` and
 ``sb_rw_rsp_err``.
 
 The requester counts give-ups in a row, up to 7. A request counts when it
-ends after 5 sends without a matching reply, and also when it had been sent
-and is then failed by a received SBINIT request. A matching reply clears the
-count, and so do reset and entering SBINIT. Receiving an SBINIT request does
+ends after 5 sends without a matching reply, when it had been sent and is
+then failed by a received SBINIT request, and when it is refused (see
+Sessions). A matching reply other than a refusal clears the count, and so do
+reset and entering SBINIT. Receiving an SBINIT request does
 not clear it, because the far die may already have run one of our requests
 after its own SBINIT.
 
@@ -146,6 +165,8 @@ Case                                              Response
 ================================================  ==========================
 far die ran the access                            its read data and error
                                                   flag (write data reads 0)
+far die refused the request (session stamp        ``err`` = 1, data 0, on the
+differs from its session)                         refusal
 no matching reply after 5 sends                   ``err`` = 1, data 0, about
                                                   1,650 bit times after the
                                                   first send
@@ -184,13 +205,62 @@ access is open, the access still completes and its reply is discarded. The
 responder serves requests and flushes only while its own session is open and
 drops them otherwise.
 
-A die can leave SBINIT while one of its own SBINIT requests is still on the
-line. A resend of one of our requests that was sent before that SBINIT request
-reached us can then arrive after the far session has opened and run on the
-emptied far store, a second time if the far die had already run it. We will
-have answered the request with an error (outcome unknown) when the SBINIT
-request arrived. This is a known limit, and it matters only for registers
-with a side effect on access, such as a counter that clears on read.
+Sessions
+--------
+
+A resend that is still on the line when the far die enters SBINIT can reach
+it after its session has opened again. The far store is empty by then, so the
+tag alone would let the resend run a second time. Session numbers stop it.
+
+Each die keeps its own session number of 4 bits. It is 0 after reset and goes
+up by one, modulo 16, in every entry into SBINIT, and the die sends it in
+bits 55:52 of every SBINIT request and SBINIT reply. Each die also keeps the
+far session number, which is 0 after reset and takes bits 55:52 of every
+SBINIT request or SBINIT reply received, and bits 3:0 of a refusal that
+matches the outstanding request. A die has heard the far die once it has
+received an SBINIT request or SBINIT reply since its reset. Entering SBINIT
+does not change that.
+
+A register request, a flush too, carries a session stamp. The stamp is the
+far session number when the request is first sent, and it is kept for every
+resend, like the tag and the flush choice. A register reply carries the stamp
+of the request it answers. The responder serves a request only while its
+session is open and it has heard the far die, and only when the stamp equals
+its own session number. While the session is closed or the far die has not
+been heard, a request is dropped without an answer. Any other request is
+refused. It is not run, the store and an open local access are left alone,
+and it is answered with a refusal, which is a register reply with the tag and
+stamp of the request, the refused and error bits set and the responder's own
+session number in bits 3:0. The responder holds one refusal, and a newer one
+replaces a refusal that has not started on the line. Refusals wait behind the
+stored reply, and emptying the store drops a refusal that has not started, as
+it drops the stored reply.
+
+A requester that receives a refusal for its outstanding request ends the
+request with ``err`` = 1 and data 0, takes the far session number from the
+refusal and counts a give-up. A refusal does not clear the count. The request
+may have run in an earlier session of the far die, so the outcome is unknown
+as for any other error. A refusal that matches nothing is ignored.
+
+For example, die A sends a write with tag 3 and stamp 5 to die B, whose
+session is 5. B runs it and the reply is lost, so A sends the write again.
+While the copy is on the line B enters SBINIT, goes to session 6 and opens
+its session again before the copy arrives. B refuses the copy. A has already
+ended the write with an error when B's SBINIT request (session 6) arrived, so
+it ignores the refusal, and its next request carries stamp 6 and runs. If
+every SBINIT request of B is lost, the refusal ends the write instead and
+tells A the number 6.
+
+A reset brings the session number back to 0, and after a few entries into
+SBINIT it can meet the stamp of a copy sent before the reset. The reset also
+clears the heard state, so such a copy is dropped until the die hears the far
+die again. Every copy that arrives after the far die's SBINIT request or reply
+was first sent after it, because the line keeps order, the far die sends
+SBINIT requests only in its own SBINIT, and it sends an SBINIT reply only for
+an SBINIT request of ours, which has already ended its sent request. Without
+a reset, a stale copy can run only if this die entered SBINIT a multiple of
+16 times while the request was outstanding, which is at most about 1,650 bit
+times.
 
 Training
 --------
@@ -305,7 +375,12 @@ cycle after any of these.
 * A map request with a new tag arrives from the far die.
 
 The request inputs are sampled only in ACTIVE, so a level that stays high
-starts a new retrain in every ACTIVE cycle.
+starts a new retrain in every ACTIVE cycle. A cycle in which
+``cfg_retrain_req`` is high and which does not lead into RETRAIN is a refused
+software request: outside ACTIVE, and in ACTIVE when the die leaves for RESET
+in that cycle. ``ev_retrain_drop`` then pulses for one cycle, in the next
+cycle, once for each such cycle. A software request that meets another
+retrain cause in ACTIVE starts that one retrain and is not refused.
 
 On entry the die removes the lanes of ``ls_rx_map`` with ``dk_lane_failed``
 set from its good lanes and picks its map again by the MAP rule, without a new
@@ -375,6 +450,8 @@ CRC error, low stop bit or unknown type            frame dropped, one ``ev_sb_er
 start bit shorter than half a bit                  ignored, no ``ev_sb_err``
 lost or corrupted request or reply                 resend after 256 bit times, same tag
 repeated request, reply stored                     stored reply sent, request not run
+register request with a stamp of another session   refused, requester ends it with ``err``
+register request before the far die was heard      dropped, no answer
 repeated request, reply not ready                  no answer, the requester resends
 training request unanswered 8 times                FAILED in training, RESET in RETRAIN
 register request unanswered 5 times                ``sb_rw_rsp_err``
@@ -387,7 +464,7 @@ fewer than 8 good lanes in LANETEST or RETRAIN     FAILED, error message to the 
 mapped lane dies during RETRAIN                    no alignment, the retrain times out and
                                                    the link is trained again from RESET
 failure of an unmapped lane                        ignored until the next full training
-retrain requested outside ACTIVE                   ignored
+retrain requested outside ACTIVE                   refused, one ``ev_retrain_drop`` pulse
 map request and local retrain cause in one cycle   one retrain, as the far die's follower
 both dies start a retrain at once                  both send map requests, both send aligned
                                                    requests, both return to ACTIVE
@@ -452,6 +529,8 @@ Port                   Dir   Width  Meaning
                                     changed the receive map
 ``ev_train_fail``      out   1      one-cycle pulse on entering FAILED
 ``ev_sb_err``          out   1      one-cycle pulse per dropped frame
+``ev_retrain_drop``    out   1      one-cycle pulse per refused ``cfg_retrain_req``
+                                    cycle
 =====================  ====  =====  ==================================================
 
 Timing constants
@@ -465,6 +544,7 @@ request resend period                      256 bit times after the frame
 training request sends                     8
 register request sends                     5
 register give-ups before a flush           7
+session number                             4 bits, modulo 16
 lane test settle, window                   128 cycles, 512 cycles
 lane error limit                           below 4 errors in the window
 alignment hold-off                         4 cycles after entry

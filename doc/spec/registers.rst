@@ -126,7 +126,9 @@ the access phase:
 ==================  =====================  =====================================
 Field               Port                   Notes
 ==================  =====================  =====================================
-CTRL[1]             ``cfg_retrain_req``
+CTRL[1]             ``cfg_retrain_req``    starts a retrain from ACTIVE, and is
+                                           counted in STAT_RETRAIN_DROP when
+                                           it does not
 DET_COMMIT[0]       ``cfg_det_l_commit``
 TIME_CTRL[0]        ``cfg_time_set``       ``cfg_time_value`` holds the new time
 TIME_CTRL[1]        ``cfg_time_step``      ``cfg_time_value`` holds the signed step;
@@ -195,8 +197,12 @@ STAT_RSP_ERR        R descriptor received by the AXI slave side whose follow
 STAT_BEAT_DROP      second beat that the lane receiver drops because the
                     first beat of its flit slot was filler (lanes
                     specification)
-STAT_RETRAIN_DROP   ``CTRL[1]`` retrain request written while the link is not
-                    in ACTIVE, which the link refuses (link specification)
+STAT_RETRAIN_DROP   ``CTRL[1]`` retrain request that the link refuses. The
+                    state in the cycle of the ``cfg_retrain_req`` pulse, one
+                    cycle after the access phase, decides: the write counts
+                    when the ltsm is not in ACTIVE then, or leaves ACTIVE for
+                    RESET in that cycle (link specification, Retrain and
+                    repair)
 ==================  ==========================================================
 
 ``STAT_DET_SLACK`` reads the smallest slack of the deterministic class, as
