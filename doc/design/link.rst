@@ -77,14 +77,28 @@ registers unit is working, a queued flag for the reply and the
 ``sb_ra_req_*`` output registers. A flush writes its own tag with a zero reply
 into the same registers, clears the store valid flag and queues the reply.
 An access that is still pending then finishes into nothing, because its
-result is written only while the store is valid. The register window needs
-about 190 flops.
+result is written only while the store is valid.
+
+Session numbers add three small registers: ``session_reg`` (our own number,
+stepped by ``lt_restart``), ``far_session_reg`` (the number we stamp on new
+requests) and ``heard_reg`` (set by any SBINIT message since reset). The
+sideband fills bits 55:52 of the ltsm's SBINIT messages on their way into the
+transmit mux, so the ltsm never sees session numbers. The requester registers
+its stamp together with the tag at the first send (``rq_stamp_reg``), and a
+reply matches only on tag and stamp. The responder compares the received stamp
+with ``session_reg`` next to the tag compare. A mismatch fills a one-entry
+refusal holder (tag and stamp of the request), which the register reply
+source sends after the stored reply. The refusal is built in the transmit mux
+with our current session number in its data bits, so a refusal that waits
+across an SBINIT entry is dropped with the store rather than sent with a stale
+number. Sessions add 26 flops to the register window.
 
 The restart has two sources with different effects. ``lt_restart`` (we
-entered SBINIT) empties the store, drops a queued reply, ends a sent request
-with an error and restarts the tag and the give-up count. A received SBINIT
-request does the same to the store and the request, but it keeps the tag and
-adds the failed request to the give-up count. Restarting the tag there would
+entered SBINIT) empties the store, drops a queued reply and refusal, steps the
+session number, ends a sent request with an error and restarts the tag and
+the give-up count. A received SBINIT request does the same to the store and
+the request, but it keeps the tag and adds the failed request to the give-up
+count, and it takes the far session number from the message. Restarting the tag there would
 be unsafe. The far die can still have one SBINIT request on the line after it
 has left SBINIT and run one of our requests, and a restarted tag would then
 meet that request's tag in the far store.
@@ -107,11 +121,23 @@ response. It is cancelled on entry to every state except MAP and DESKEW, so a
 request from an old state never completes a new one. The training responder
 stays in ``abd_ltsm``, because its replies depend on the state. It keeps one
 stored tag, the reply type for that tag and one reply slot. A reply that finds
-the slot busy is dropped, and the far die resends. The aligned reply is the
+the slot busy is dropped, and the far die resends. When the store is emptied
+(``rs_store_empty``, a received SBINIT request or our own SBINIT entry) a test,
+map or aligned reply that still waits in the slot is dropped too
+(``rs_drop``), and the SBINIT reply of that cycle may take its place. The slot
+can wait up to one frame behind the line, which is long enough for our own
+SBINIT entry to arrive, for example when the back-off in FAILED ends while a
+repeated test request is being answered from the store. The aligned reply is the
 one reply that can wait. The aligned request is stored with a pending flag,
 and the reply is put in the slot once our own receiver is aligned. When that
 reply leaves the line the ltsm enters ACTIVE, which keeps the two dies' mode
 changes a few cycles apart.
+
+A software retrain request is refused when it does not lead into RETRAIN.
+``retrain_refused`` compares ``state_reg`` and ``state_next`` in the cycle of
+``cfg_retrain_req``, and ``retrain_drop_reg`` turns it into the one-cycle
+``ev_retrain_drop`` in the next cycle, the same cycle in which
+``ev_retrain`` would have pulsed.
 
 The lane test runs on the cycle counter. The far die's test request starts a
 128-cycle settle time, then ``ls_test_clear`` is pulsed and 512 cycles later
@@ -201,19 +227,30 @@ next tag and a resend repeats it (``a_tag_step``, ``a_tag_repeat``), that a
 request other than a flush is at most 7 tags past the last matching reply or
 our own SBINIT (``a_tag_window``), that a flush goes out exactly when
 the give-up count is 7, and that a flush empties the store and runs no
-access. A planted fault (``ls_link_init`` held for two cycles) was caught by
+access. For sessions they check that a request is stamped with the far session
+number at its first send and keeps the stamp (``a_stamp_first``,
+``a_stamp_repeat``), that SBINIT messages carry our session number
+(``a_sbinit_session``), and that only a request with our number, received
+after we heard the far die, runs (``a_run_in_session``). The ltsm checker adds
+``a_retrain_refused`` (``ev_retrain_drop`` exactly when a request does not
+start a retrain) and ``a_stale_rsp_dropped`` (a test, map or aligned reply
+waiting in the slot is gone after the store is emptied). A planted fault (``ls_link_init`` held for two cycles) was caught by
 ``a_init_on_entry`` in ``train_clean``.
 
 The SymbiYosys proof in ``formal/sideband`` (``make -C formal sideband``,
 k-induction of depth 6) puts the sideband against a far requester model that
-sends copies of its current or last request, flushes included, with the frame
-layer replaced by free inputs. It proves that no register request runs twice
-on our responder outside the stated SBINIT limit, and for our own requester
-the same tag rules as the checkers (one step per new request, resends repeat
-the tag, a request that is not a flush at most 7 tags past the last matching
-reply or our own SBINIT). A copy of
-the RTL that restarts the register tag on a received SBINIT request fails the
-proof in its base case.
+sends copies of its current or last request, flushes included, each with any
+session stamp, with the frame layer replaced by free inputs. Our session opens
+and closes at will and our die can be reset at any time, so copies of an old
+request can arrive in a new session. The model keeps two facts of the real
+pair: a copy sent before an SBINIT request or reply of the far die never
+arrives after it, and we enter SBINIT fewer than 15 times between a run and a
+later copy of the same request. It proves that no register request runs twice
+on our responder, and for our own requester the same tag rules as the
+checkers (one step per new request, resends repeat the tag, a request that is
+not a flush at most 7 tags past the last matching reply other than a refusal,
+or our own SBINIT). Copies of the RTL without the stamp compare or without
+the heard check fail the proof.
 
 All tests run with the checkers bound and ``--assert``.
 
@@ -256,6 +293,13 @@ Test (``dv/unit/link``)                          What it shows
                                                  training frames replaces it with the flush reply
 ``unsent_request_waits_for_session``             a request taken in SBINIT waits eight resend periods
                                                  and a far SBINIT unsent, then runs with tag 1
+``resend_across_far_sbinit_refused``             a resend on the line while the far die goes through
+                                                 SBINIT and reopens is refused, the write runs once
+``stale_session_refused_and_learned``            with the far SBINIT requests lost, the resend and a
+                                                 new request with the old stamp are refused, the
+                                                 refusal gives the new number
+``resend_across_far_reset_dropped``              a resend across a far reset, with the far number back
+                                                 on its stamp, is dropped until the far die hears us
 ``test_link: train_clean``                       training to ACTIVE on 16 lanes, state sequence
 ``train_with_failed_lanes_and_reversal``         one dead and two noisy lanes, reversal found
 ``train_three_failed_lanes_gives_8``             three bad lanes give 8 lanes in that direction only
@@ -272,6 +316,12 @@ Test (``dv/unit/link``)                          What it shows
 ``random_events``                                ten resets, retrain requests and lane failures at
                                                  random times, frames lost and corrupted, 100 ppm
 ``repair_at_bit_time_2``, ``_6``                 repair time at other bit times
+``test_link_events:``                            ``cfg_retrain_req`` in SBINIT, LANETEST, as a
+``retrain_request_refused_outside_active``       three-cycle level and in RETRAIN pulses
+                                                 ``ev_retrain_drop`` once per cycle, not in ACTIVE
+``waiting_reply_dropped_with_training_store``    a test reply answered from the store near the end of
+                                                 the back-off waits behind a register request and is
+                                                 not sent after SBINIT entry
 ``test_link_lanes: train_through_lane_units``    with ``abd_lane_tx``, ``abd_deskew`` and
                                                  ``abd_lane_rx``: reversal, skew 0 to 2, dead lane
 ``three_dead_lanes_through_lane_units``          8 lanes one way through the lane units
