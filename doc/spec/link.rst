@@ -114,12 +114,12 @@ but it keeps its tags then. When a store is emptied, a reply of its channel
 that has not started on the line is dropped as well. For the training channel
 that is a test, map or aligned reply, while an SBINIT reply or an error
 message waiting for the line is kept, and the SBINIT reply to a request
-received in that cycle takes the place of the dropped reply. An SBINIT reply
-that finds the slot taken by a kept reply or an error message is dropped, and
-the far die sends its SBINIT request again. Without the drop
+received in that cycle takes the place of the dropped reply. Without the drop
 the old reply could carry the tag of the far die's next request after its own
-restart and answer it. The first request that a die sends after it enters
-SBINIT is therefore always run. This matters after a reset of one die, whose
+restart and answer it. An SBINIT reply that finds the slot taken by a kept
+reply or an error message is dropped, and the far die sends its SBINIT request
+again. The first request that a die sends after it enters SBINIT is therefore
+always run. This matters after a reset of one die, whose
 tag restarts from zero while the other die still holds the last tag it saw.
 
 A die in DESKEW whose aligned reply is dropped this way does not enter ACTIVE
