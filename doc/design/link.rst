@@ -197,19 +197,19 @@ Every path is short. The longest runs from the received message register
 through a 4-bit type compare and a tag compare to ``state_next``, then to the
 ``enter`` compare and the enables of the ltsm flops, about ten gate levels.
 The map module's popcounts are registered on both sides. The register window
-adds a 4-bit increment in front of the transmit mux and 4-bit tag compares
-behind the receive register, which are short next to that path. The unit has
+adds a 4-bit increment in front of the transmit mux and 4-bit tag and session
+compares behind the receive register, which are short next to that path. The unit has
 no RAM.
 
 ==============================================  ============================
 ``make -C syn synth-unit UNIT=abd_link``        ASAP7, slow corner, 3.0 ns
 ==============================================  ============================
-cells                                           4,151
-flops                                           653
-worst setup slack                               +1,510 ps, from
-                                                ``dk_lane_failed[1]`` to the
-                                                ltsm request valid flop,
-                                                depth 12
+cells                                           4,310
+flops                                           680
+worst setup slack                               +1,445 ps, from
+                                                ``dk_lane_failed[13]`` to the
+                                                ltsm request send count,
+                                                depth 13
 ==============================================  ============================
 
 Verification
