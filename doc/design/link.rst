@@ -250,7 +250,8 @@ on our responder, and for our own requester the same tag rules as the
 checkers (one step per new request, resends repeat the tag, a request that is
 not a flush at most 7 tags past the last matching reply other than a refusal,
 or our own SBINIT). Copies of the RTL without the stamp compare or without
-the heard check fail the proof.
+the heard check fail the proof. The cover task reaches a run after an earlier
+run and an SBINIT entry, and a refused copy of a request that ran.
 
 All tests run with the checkers bound and ``--assert``.
 

@@ -295,7 +295,8 @@ module abd_sideband_fv (
     end
   end
 
-  // A run after an earlier run and a restart in between
+  // A run after an earlier run and a restart in between, and a copy of a request that ran
+  // refused in a later session
   logic ran_before;
   logic restarted;
   always_ff @(posedge clk) begin
@@ -311,6 +312,7 @@ module abd_sideband_fv (
   always_comb begin
     if (!init && rst_n) begin
       cover (sb_ra_req_valid && restarted);
+      cover (u_sb.rs_refuse && last_ran && !last_gone);
     end
   end
 
