@@ -323,6 +323,8 @@ Test (``dv/unit/link``)                          What it shows
 ``waiting_reply_dropped_with_training_store``    a test reply answered from the store near the end of
                                                  the back-off waits behind a register request and is
                                                  not sent after SBINIT entry
+``sbinit_reply_dropped_behind_error_message``    an SBINIT request in FAILED while the error message
+                                                 waits for the line gets no reply, the next one does
 ``test_link_lanes: train_through_lane_units``    with ``abd_lane_tx``, ``abd_deskew`` and
                                                  ``abd_lane_rx``: reversal, skew 0 to 2, dead lane
 ``three_dead_lanes_through_lane_units``          8 lanes one way through the lane units

@@ -74,16 +74,22 @@ class Wire:
         self.drop_all = False
         self.injections = []
         self.injected = []
+        self.at_once = False
         self.levels = []
 
-    def inject(self, msg):
-        """Send ``msg`` as a frame of this line's own, once the sender leaves the line idle.
-        A frame of the sender that starts meanwhile is lost."""
+    def inject(self, msg, at_once=False):
+        """Send ``msg`` as a frame of this line's own, once the sender leaves the line idle, or
+        at once, cutting into the sender's frame. A frame of the sender that starts meanwhile, or
+        is cut, is lost."""
         self.injections.append(msg)
+        self.at_once = at_once
 
     def step(self, level):
         out = level
-        if not self.levels and self.injections and self.start is None and level == 1:
+        if not self.levels and self.injections and self.start is not None and self.at_once:
+            self.action = "drop"
+        if not self.levels and self.injections and ((self.start is None and level == 1) or
+                                                    self.at_once):
             msg = self.injections.pop(0)
             self.injected.append((self.cycle, msg))
             self.levels = [b for b in frame_bits(msg) for _ in range(self.bit_time)] + [1]

@@ -9,8 +9,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import abd_runner
 import lane_model as lm
 import sb_model as sb
-from test_link import (CHECKERS, REPAIR_LIMIT, STATE_LANETEST, STATE_SBINIT, TRAIN_LIMIT, Pair,
-                       Registers, train)
+from test_link import (CHECKERS, REPAIR_LIMIT, STATE_FAILED, STATE_LANETEST, STATE_SBINIT,
+                       TRAIN_LIMIT, Pair, Registers, train)
 
 HERE = os.path.dirname(__file__)
 
@@ -105,6 +105,63 @@ async def waiting_reply_dropped_with_training_store(dut):
     ab.dead.clear()
     await train(pair, limit=3 * TRAIN_LIMIT)
 
+
+
+@cocotb.test()
+async def sbinit_reply_dropped_behind_error_message(dut):
+    """An SBINIT request that reaches a die in FAILED while its error message still waits for
+    the line finds the reply slot taken, and its reply is dropped. Die B fails training on a
+    test request that A never answers, with its own register request holding the line."""
+    pair = Pair(dut, seed=17)
+    await pair.start(limit=4 * TRAIN_LIMIT)
+    a, b = pair.a, pair.b
+    regs_a = Registers(a, pair)
+    cocotb.start_soon(regs_a.run())
+    bit = pair.bit_time
+
+    await pair.until(lambda: b.status.get("state") == STATE_LANETEST, TRAIN_LIMIT, "LANETEST on B")
+    pair.wire_ab.drop_all = True
+
+    def tests_sent():
+        return [start for start, f in pair.wire_ba.frames
+                if sb.decode(f) is not None and sb.msg_type(sb.decode(f)) == sb.TYPE_LT_REQ]
+
+    await pair.until(lambda: len(tests_sent()) == 8, 12 * (sb.FRAME_BITS + 256) * bit, "eighth test request")
+    failed_at = tests_sent()[-1] + (sb.FRAME_BITS + 256) * bit + 1
+
+    # The SBINIT request arrives about 100 cycles after the failure, the register request
+    # starts 50 cycles before it
+    await pair.cycles(failed_at - 196 - pair.cycle)
+    errors = b.counts["ev_sb_err"]
+    pair.wire_ab.inject(sb.TYPE_SBINIT_REQ << 60 | 1 << 48, at_once=True)
+    await pair.cycles(failed_at - 50 - pair.cycle)
+    b.write("rg_rw_req_write", 0)
+    b.write("rg_rw_req_addr", 0x090)
+    b.write("rg_rw_req_valid", 1)
+    await RisingEdge(dut.clk_b)
+    await FallingEdge(dut.clk_b)
+    b.write("rg_rw_req_valid", 0)
+    await pair.until(lambda: b.status["state"] == STATE_FAILED, 1000, "FAILED on B")
+    entered = pair.cycle
+    await pair.cycles(3 * sb.FRAME_BITS * bit)
+
+    arrived = pair.wire_ab.injected[-1][0] + sb.FRAME_BITS * bit
+    later = [(start, sb.msg_type(sb.decode(f))) for start, f in pair.wire_ba.frames
+             if start >= entered - sb.FRAME_BITS * bit and sb.decode(f) is not None]
+    held = [start for start, kind in later if kind == sb.TYPE_RW_REQ]
+    assert held and held[0] < entered < arrived < held[0] + sb.FRAME_BITS * bit, (later, entered, arrived)
+    kinds = [kind for _, kind in later]
+    assert sb.TYPE_ERROR in kinds, kinds
+    assert sb.TYPE_SBINIT_RSP not in kinds, f"SBINIT reply sent although the slot was taken: {kinds}"
+    assert b.counts["ev_sb_err"] == errors, "the SBINIT request did not arrive intact"
+
+    # With the slot free, the next SBINIT request in FAILED is answered
+    pair.wire_ab.inject(sb.TYPE_SBINIT_REQ << 60 | 1 << 48, at_once=True)
+    await pair.cycles(3 * sb.FRAME_BITS * bit)
+    assert b.status["state"] == STATE_FAILED
+    answered = [sb.msg_type(sb.decode(f)) for start, f in pair.wire_ba.frames
+                if start > arrived and sb.decode(f) is not None]
+    assert sb.TYPE_SBINIT_RSP in answered, answered
 
 
 def test_link_events():
