@@ -72,14 +72,34 @@ class Wire:
         self.samples = []
         self.action = None
         self.drop_all = False
+        self.injections = []
+        self.injected = []
+        self.at_once = False
+        self.levels = []
+
+    def inject(self, msg, at_once=False):
+        """Send ``msg`` as a frame of this line's own, once the sender leaves the line idle, or
+        at once, cutting into the sender's frame. A frame of the sender that starts meanwhile, or
+        is cut, is lost."""
+        self.injections.append(msg)
+        self.at_once = at_once
 
     def step(self, level):
         out = level
+        if not self.levels and self.injections and self.start is not None and self.at_once:
+            self.action = "drop"
+        if not self.levels and self.injections and ((self.start is None and level == 1) or
+                                                    self.at_once):
+            msg = self.injections.pop(0)
+            self.injected.append((self.cycle, msg))
+            self.levels = [b for b in frame_bits(msg) for _ in range(self.bit_time)] + [1]
         if self.start is None:
             if level == 0:
                 self.start = self.cycle
                 self.samples = []
                 self.action = "drop" if self.drop_all else self.actions.get(self.frame_count)
+                if self.levels:
+                    self.action = "drop"
                 self.frame_count += 1
         if self.start is not None:
             offset = self.cycle - self.start
@@ -94,6 +114,8 @@ class Wire:
             if offset == FRAME_BITS * self.bit_time - 1:
                 self.frames.append((self.start, list(self.samples)))
                 self.start = None
+        if self.levels:
+            out = self.levels.pop(0)
         self.cycle += 1
         return out
 
