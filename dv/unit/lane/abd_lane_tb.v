@@ -38,6 +38,7 @@ module abd_lane_tb (
     output wire                     lr_beat_first,
     output wire [  `ABD_TIME_W-1:0] lr_beat_stamp,
     output wire [`ABD_LANES*16-1:0] lr_test_err,
+    output wire                     ev_beat_drop,
     // cycle count used as tm_mono
     output wire [  `ABD_TIME_W-1:0] tm_mono
 );
@@ -112,7 +113,8 @@ module abd_lane_tb (
       .lr_beat_data (lr_beat_data),
       .lr_beat_first(lr_beat_first),
       .lr_beat_stamp(lr_beat_stamp),
-      .lr_test_err  (lr_test_err)
+      .lr_test_err  (lr_test_err),
+      .ev_beat_drop (ev_beat_drop)
   );
 
 endmodule

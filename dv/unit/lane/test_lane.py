@@ -63,6 +63,12 @@ class Link:
         self.filler_damage = []
         self.filler_next = 0
         self.fillers_damaged = 0
+        self.blank_first = 0
+        self.blank_next = 0
+        self.blanked = 0
+        self.drop_second = False
+        self.drops_expected = []
+        self.drop_pulses = 0
         self.tx_mode = MODE_OFF
         self.rx_mode = MODE_OFF
         self.test_clear = 0
@@ -155,6 +161,8 @@ class Link:
             self.tx_marker_ordinal.append(self.markers_sent)
             if self.filler_damage:
                 self.damage_filler(len(self.tx_words) - 1)
+            if self.blank_first:
+                self.blank_first_beat(len(self.tx_words) - 1)
             if self.model.word_time_first:
                 self.stamp_expect.append(tm)
             exp_ready = self.model.ready(self.tx_mode)
@@ -164,7 +172,11 @@ class Link:
             taken = self.model.take(self.tx_mode, self.tx_map, self.reverse, self.width8,
                                     self.period, valid, data, first, time)
             if taken:
-                self.beats_taken.append((data, first, len(self.tx_words)))
+                if self.drop_second and not first:
+                    self.drops_expected.append(len(self.tx_words))
+                    self.drop_second = False
+                else:
+                    self.beats_taken.append((data, first, len(self.tx_words)))
                 self.source_pos += 1
                 self.current = None
         else:
@@ -179,6 +191,8 @@ class Link:
             self.slot_next += 1
         if int(dut.ev_marker_err.value):
             self.marker_err_pulses += 1
+        if int(dut.ev_beat_drop.value):
+            self.check_drop(tm)
         if int(dut.lr_beat_valid.value):
             self.check_beat(int(dut.lr_beat_data.value), int(dut.lr_beat_first.value),
                             int(dut.lr_beat_stamp.value), tm)
@@ -205,6 +219,42 @@ class Link:
         self.beats_taken.append((1 << (64 * logical + bit), not second, target))
         self.filler_next = m + 40
         self.fillers_damaged += 1
+
+    def blank_first_beat(self, m):
+        """Turn the first beat of the flit that starts at word m into filler on the channel.
+
+        The second beat still arrives intact, and the receiver must drop it and count it.
+        """
+        model = self.model
+        if (not model.word_payload or model.word_slot_pos != 0 or self.tx_mode != MODE_DATA
+                or self.rx_mode != MODE_DATA or self.resync or self.beats_got < 10
+                or m < self.blank_next):
+            return
+        data, first, where = self.beats_taken[-1]
+        assert first and where == m, f"word {m}: no first beat to blank"
+        self.beats_taken.pop()
+        mask = (1 << 64) - 1
+        for logical in range(8 if self.width8 else 16):
+            lane = self.mapped[logical]
+            self.word_errors[(m, lane)] = self.word_errors.get((m, lane), 0) ^ \
+                ((data >> (64 * logical)) & mask)
+            if self.width8:
+                self.word_errors[(m + 1, lane)] = self.word_errors.get((m + 1, lane), 0) ^ \
+                    ((data >> (512 + 64 * logical)) & mask)
+        self.drop_second = True
+        self.blank_first -= 1
+        self.blank_next = m + 40
+        self.blanked += 1
+
+    def check_drop(self, tm):
+        self.drop_pulses += 1
+        if not self.check_on:
+            return
+        assert self.drops_expected, f"cycle {self.cycle}: ev_beat_drop without a dropped beat"
+        m = self.drops_expected.pop(0)
+        last_word = m + (1 if self.width8 else 0)
+        latency = tm - self.slot_tm[self.latest_slot(last_word)]
+        assert latency == 3, f"cycle {self.cycle}: ev_beat_drop {latency} cycles after the beat"
 
     def check_beat(self, data, first, stamp, tm):
         if not self.check_on:
@@ -357,6 +407,7 @@ async def run_data(dut, rng, cfg, flits=150, tx_first=False):
     await link.drain()
     assert int(dut.dk_lane_failed.value) == 0
     assert link.marker_err_pulses == 0
+    assert link.drop_pulses == 0, f"{link.drop_pulses} beats dropped"
     assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
     return link
 
@@ -752,8 +803,35 @@ async def lane_filler_error(dut):
         assert link.beats_got == 800 + 12
         assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
         assert int(dut.dk_lane_failed.value) == 0 and link.marker_err_pulses == 0
-        dut._log.info("filler errors at %d lanes: %d beats, %d damaged fillers delivered",
-                      8 if width8 else 16, link.beats_got, link.fillers_damaged)
+        dut._log.info("filler errors at %d lanes: %d beats, %d damaged fillers, %d dropped",
+                      8 if width8 else 16, link.beats_got, link.fillers_damaged,
+                      link.drop_pulses)
+
+
+@cocotb.test(expect_fail=True)
+async def lane_filler_first_beat(dut):
+    """A flit whose first beat arrives as filler: its second beat is dropped and counted.
+    Expected to fail: the lane receiver still delivers a second beat after a filler first beat."""
+    rng = random.Random(21)
+    start(dut)
+    for width8 in (False, True):
+        cfg = dict(width8=width8, period=64, p_ready=0.95, p_valid=0.9, p_flit=0.7,
+                   skew=[rng.randint(0, 2) for _ in range(LANES)])
+        link = Link(dut, rng, cfg)
+        await link.reset()
+        await link.train()
+        link.add_flits(300)
+        link.blank_first = 8
+        await link.start_data()
+        await link.drain()
+        assert link.blanked == 8, f"{link.blanked} first beats blanked"
+        assert link.beats_got == 600 - 16
+        assert link.drop_pulses == 8 and not link.drops_expected, \
+            f"{link.drop_pulses} beats dropped, {len(link.drops_expected)} expected drops missing"
+        assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
+        assert int(dut.dk_lane_failed.value) == 0 and link.marker_err_pulses == 0
+        dut._log.info("filler first beats at %d lanes: %d beats, %d dropped",
+                      8 if width8 else 16, link.beats_got, link.drop_pulses)
 
 
 def test_lane():
