@@ -243,21 +243,37 @@ beat can never belong to a flit, because its last four bytes would have to
 hold the CRC-32 of 124 zero bytes, which is ``0x15D70E0C``. Every other beat
 is labelled by its place in its flit slot, counted from the marker exactly as
 the transmitter places it. The first beat word of a slot gives
-``lr_beat_first`` high and the second beat word gives it low, whether or not
-the other beat of the slot was filler. In ``DATA`` mode the beats are delivered on
-``lr_beat_valid``, starting with the first beat of a flit, so when the
-receiver enters ``DATA`` mode halfway through a flit it drops the rest of that
-flit. No beat is delivered in any other mode. ``lr_beat_stamp`` carries
+``lr_beat_first`` high and the second beat word gives it low. In ``DATA`` mode
+every first beat is delivered on ``lr_beat_valid``, and a second beat is
+delivered only when the first beat of its own slot was delivered. No beat is
+delivered in any other mode, so when the receiver enters ``DATA`` mode halfway
+through a flit it drops the rest of that flit. ``lr_beat_stamp`` carries
 ``dk_stamp`` of the beat's first word.
 
-Because the label comes from the position and not from the beats seen, beats
-of two different flit slots are never paired. A bit error in a filler word
-costs only its own slot. The damaged word arrives as a lone first beat, which
-the receive check drops when the next first beat comes, or as a second beat
-without a first, which it drops too. For example, at 16 lanes with a damaged
-word in the second beat position of an empty slot, the receive check sees one
-stray second beat, and the flits in the slots before and after it pair as
-usual.
+A second beat that is not filler, arrives in ``DATA`` mode and follows a
+filler first beat in its own slot is dropped and counted. It gives one pulse of
+``ev_beat_drop`` in the cycle in which ``lr_beat_valid`` would have carried
+it, which is 3 cycles after its last word reached the latest lane. The first
+beat is tested on all of its words, whatever the mode in which they arrived,
+so a slot that started in ``ALIGN`` mode with filler counts as well. A second
+beat whose first beat was not filler but arrived before ``DATA`` mode is
+dropped without a pulse. The register ``STAT_BEAT_DROP`` counts the pulses.
+
+Because the label comes from the position and the second beat needs its own
+first beat, every second beat on ``lr_beat_valid`` directly follows the first
+beat of its own slot, and beats of two flit slots are never paired. A flit
+never starts with a filler beat, so a second beat after filler can only be
+damage. A bit error in a filler word costs only its own slot. In the first
+beat position the damaged word arrives as a lone first beat, which the receive
+check drops when the next first beat comes. In the second beat position it is
+dropped here. For example, at 16 lanes flit A goes out with filler in place of
+its second beat (its source did not offer it), the next slot is empty, and the
+second word of that slot takes a bit error. The receive check holds A's first
+beat, the lane receiver drops the damaged word with one ``ev_beat_drop``
+pulse, and A's first beat is dropped when the next flit starts. Were the
+damaged word delivered, the receive check would pair it with A's first beat,
+and four particular bit errors in a filler word are enough to pass the CRC of
+the second half.
 
 ``dk_stamp`` is ``tm_mono`` of the cycle in which the word was presented with
 ``phy_rx_valid`` on the earliest mapped lane, that is the lane with the
@@ -288,8 +304,10 @@ Errors and corner cases
 Case                                              Outcome
 ================================================  =============================================
 bit error in a data word                          passed on in the beat, the CRC finds it
-bit error in a filler word                        delivered as a lone beat with the label of
-                                                  its place in the slot, no other beat moves
+bit error in a filler word, first beat position  delivered as a lone first beat, no other
+                                                  beat moves
+bit error in a filler word, second beat position  dropped, one ``ev_beat_drop`` pulse, no
+                                                  other beat moves
 bit error in a marker of a mapped lane            one ``ev_marker_err`` pulse, lane kept,
                                                   data intact
 ``cfg_lane_fail_limit`` bad markers in a row      ``dk_lane_failed[l]`` set, data of the
@@ -325,9 +343,9 @@ Reset
 -----
 
 While ``rst_n`` is low ``phy_tx_data`` is zero and ``lt_beat_ready``,
-``lt_time_stamp_valid``, ``dk_valid``, ``ev_marker_err`` and ``lr_beat_valid``
-are low. After reset the marker count is 0, no lane is seen or aligned, no
-lane has failed and every lane test counter is zero. The lane units have no
+``lt_time_stamp_valid``, ``dk_valid``, ``ev_marker_err``, ``lr_beat_valid``
+and ``ev_beat_drop`` are low. After reset the marker count is 0, no lane is
+seen or aligned, no lane has failed and every lane test counter is zero. The lane units have no
 state that survives a reset, and a reset of the far die looks like lanes that
 stop showing good markers.
 
@@ -359,4 +377,6 @@ Signal                   Dir  Width  Meaning
 ``ev_marker_err``        out  1      a marker position with a bad marker
 ``lr_beat_*``            out         beat, first flag and arrival stamp
 ``lr_test_err``          out  288    lane test one-bit counts
+``ev_beat_drop``         out  1      second beat dropped after a filler first
+                                     beat
 =======================  ===  =====  =========================================
