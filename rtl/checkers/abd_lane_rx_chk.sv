@@ -7,16 +7,22 @@ module abd_lane_rx_chk (
     input logic          ls_test_clear,
     input logic          group_marker,
     input logic          beat_done,
+    input logic          beat_zero,
     input logic          lr_beat_valid,
     input logic          lr_beat_first,
     input logic [1023:0] lr_beat_data,
-    input logic [ 287:0] lr_test_err
+    input logic [ 287:0] lr_test_err,
+    input logic          ev_beat_drop
 );
 
   localparam logic [1:0] MODE_DATA = 2'd3;
 
   logic         slot_second_reg;
   logic         label_first_reg;
+  logic         word_out_reg;
+  logic         first_out_reg;
+  logic         first_zero_reg;
+  logic         drop_due_reg;
   logic         mode_data_q;
   logic         width8_q;
   logic [287:0] err_q;
@@ -31,6 +37,28 @@ module abd_lane_rx_chk (
     end
     if (beat_done) begin
       label_first_reg <= !slot_second_reg;
+    end
+  end
+
+  // First beat of the slot: filler, and delivered or not
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_out_reg   <= 1'b0;
+      first_out_reg  <= 1'b0;
+      first_zero_reg <= 1'b0;
+      drop_due_reg   <= 1'b0;
+    end else begin
+      word_out_reg <= beat_done;
+      drop_due_reg <= beat_done && slot_second_reg && !beat_zero && first_zero_reg &&
+          (ls_rx_mode == MODE_DATA);
+      if (group_marker) begin
+        first_zero_reg <= 1'b0;
+      end else if (beat_done && !slot_second_reg) begin
+        first_zero_reg <= beat_zero;
+      end
+      if (word_out_reg && label_first_reg) begin
+        first_out_reg <= lr_beat_valid;
+      end
     end
   end
 
@@ -58,6 +86,21 @@ module abd_lane_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lr_beat_valid |-> (lr_beat_first == label_first_reg));
 
+  // A second beat only behind the first beat of its own slot
+  a_second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lr_beat_valid && !lr_beat_first |-> first_out_reg);
+
+  // Dropped exactly when the first beat was filler
+  a_drop_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_beat_drop == drop_due_reg);
+
+  a_drop_not_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_beat_drop |-> !lr_beat_valid);
+
+  a_drop_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !ev_beat_drop);
+
   // One beat every other cycle at 8 lanes
   a_width8_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,8 +126,10 @@ bind abd_lane_rx abd_lane_rx_chk u_abd_lane_rx_chk (
     .ls_test_clear(ls_test_clear),
     .group_marker (group_marker),
     .beat_done    (beat_done),
+    .beat_zero    (beat_zero),
     .lr_beat_valid(lr_beat_valid),
     .lr_beat_first(lr_beat_first),
     .lr_beat_data (lr_beat_data),
-    .lr_test_err  (lr_test_err)
+    .lr_test_err  (lr_test_err),
+    .ev_beat_drop (ev_beat_drop)
 );

@@ -3,8 +3,10 @@
 // the mapped lanes are read in ascending order into beats, and a beat that is
 // all zero after descrambling is filler and is dropped. Each beat is labelled
 // first or second by its place in its flit slot, counted from the marker, so a
-// damaged filler word never shifts the pairing of the beats after it. In TEST
-// mode we count the one bits of every descrambled word per lane.
+// damaged filler word never shifts the pairing of the beats after it. A second
+// beat goes out only behind the first beat of its own slot, and one that follows
+// a filler first beat is dropped and counted. In TEST mode we count the one bits
+// of every descrambled word per lane.
 `include "abd_defines.vh"
 module abd_lane_rx (
     input  wire                     clk,
@@ -55,7 +57,9 @@ module abd_lane_rx (
   // Beat assembly
   reg                      half_reg;
   reg                      beat_index_reg;
-  reg                      live_reg;
+  reg                      first_kept_reg;
+  reg                      first_filler_reg;
+  reg                      drop_reg;
   reg  [       HALF_W-1:0] lower_reg;
   reg                      lower_zero_reg;
   reg  [       TIME_W-1:0] lower_stamp_reg;
@@ -186,19 +190,23 @@ module abd_lane_rx (
   wire beat_zero = ls_rx_width8 ? (lower_zero_reg && lower_zero) : (lower_zero && upper_zero);
   wire beat_real = beat_done && !beat_zero;
   wire beat_first = !beat_index_reg;
-  wire beat_deliver = beat_real && mode_data && (beat_first || live_reg);
+  wire beat_deliver = beat_real && mode_data && (beat_first || first_kept_reg);
+  wire beat_drop = beat_real && mode_data && !beat_first && first_filler_reg;
 
   // Beat assembly
   always @(posedge clk) begin
     if (!rst_n) begin
-      half_reg       <= 1'b0;
-      beat_index_reg <= 1'b0;
-      live_reg       <= 1'b0;
-      beat_valid_reg <= 1'b0;
-      beat_first_reg <= 1'b0;
-      lower_zero_reg <= 1'b1;
+      half_reg         <= 1'b0;
+      beat_index_reg   <= 1'b0;
+      first_kept_reg   <= 1'b0;
+      first_filler_reg <= 1'b0;
+      drop_reg         <= 1'b0;
+      beat_valid_reg   <= 1'b0;
+      beat_first_reg   <= 1'b0;
+      lower_zero_reg   <= 1'b1;
     end else begin
       beat_valid_reg <= beat_deliver;
+      drop_reg       <= beat_drop;
       if (group_marker) begin
         half_reg       <= 1'b0;
         beat_index_reg <= 1'b0;
@@ -211,11 +219,18 @@ module abd_lane_rx (
           lower_zero_reg <= lower_zero;
         end
       end
-      if (!mode_data) begin
-        live_reg <= 1'b0;
-      end else if (beat_deliver) begin
-        live_reg <= 1'b1;
+
+      // First beat of the slot, kept for its second
+      if (group_marker) begin
+        first_kept_reg   <= 1'b0;
+        first_filler_reg <= 1'b0;
+      end else if (beat_done && beat_first) begin
+        first_kept_reg   <= beat_deliver;
+        first_filler_reg <= beat_zero;
+      end else if (!mode_data) begin
+        first_kept_reg <= 1'b0;
       end
+
       if (beat_deliver) begin
         beat_first_reg <= beat_first;
       end
@@ -286,6 +301,6 @@ module abd_lane_rx (
   assign lr_beat_stamp = beat_stamp_reg;
   assign lr_test_err   = err_reg;
 
-  assign ev_beat_drop = 1'b0;
+  assign ev_beat_drop  = rst_n && drop_reg;
 
 endmodule

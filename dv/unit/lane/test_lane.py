@@ -216,7 +216,11 @@ class Link:
         logical = self.rng.randrange(8 if self.width8 else 16)
         bit = self.rng.randrange(64)
         self.word_errors[(target, self.mapped[logical])] = 1 << bit
-        self.beats_taken.append((1 << (64 * logical + bit), not second, target))
+        if second:
+            # the first beat of the slot is filler, so the receiver drops this one and counts it
+            self.drops_expected.append(target)
+        else:
+            self.beats_taken.append((1 << (64 * logical + bit), True, target))
         self.filler_next = m + 40
         self.fillers_damaged += 1
 
@@ -800,7 +804,9 @@ async def lane_filler_error(dut):
         await link.drain()
         assert not link.filler_damage, f"{len(link.filler_damage)} damaged fillers not placed"
         assert link.fillers_damaged == 12
-        assert link.beats_got == 800 + 12
+        assert link.beats_got == 800 + 6
+        assert link.drop_pulses == 6 and not link.drops_expected, \
+            f"{link.drop_pulses} beats dropped, {len(link.drops_expected)} expected drops missing"
         assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
         assert int(dut.dk_lane_failed.value) == 0 and link.marker_err_pulses == 0
         dut._log.info("filler errors at %d lanes: %d beats, %d damaged fillers, %d dropped",
@@ -808,10 +814,9 @@ async def lane_filler_error(dut):
                       link.drop_pulses)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def lane_filler_first_beat(dut):
-    """A flit whose first beat arrives as filler: its second beat is dropped and counted.
-    Expected to fail: the lane receiver still delivers a second beat after a filler first beat."""
+    """A flit whose first beat arrives as filler: its second beat is dropped and counted."""
     rng = random.Random(21)
     start(dut)
     for width8 in (False, True):
