@@ -8,7 +8,8 @@
 `include "abd_defines.vh"
 module abd_replay #(
     parameter integer DEPTH  = `ABD_REPLAY_DEPTH,
-    parameter integer ADDR_W = `ABD_REPLAY_AW
+    parameter integer ADDR_W = `ABD_REPLAY_AW,
+    parameter integer SEQ_W  = `ABD_SEQ_W
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -49,7 +50,7 @@ module abd_replay #(
     output wire                       ev_flit_sent
 );
 
-  localparam integer SEQ_W = `ABD_SEQ_W;
+  localparam integer FIELD_W = `ABD_SEQ_W;
   localparam integer CONTENT_W = `ABD_CONTENT_W;
   localparam integer HALF_W = 992;
   localparam integer CRC_W = `ABD_CRC_W;
@@ -170,11 +171,12 @@ module abd_replay #(
   wire [CRC_W-1:0] new_crc1;
 
   // Acks and naks
+  wire [SEQ_W-1:0] ack_in = rx_ack_seq[SEQ_W-1:0];
   wire [SEQ_W-1:0] count = wr_seq_reg - ack_seq_reg;
-  wire [SEQ_W-1:0] ack_delta = rx_ack_seq - ack_seq_reg;
+  wire [SEQ_W-1:0] ack_delta = ack_in - ack_seq_reg;
   wire ack_ok = rx_ack_valid && (ack_delta <= count);
   wire ack_move = ack_ok && (ack_delta != {SEQ_W{1'b0}});
-  wire [SEQ_W-1:0] ack_next = ack_move ? rx_ack_seq : ack_seq_reg;
+  wire [SEQ_W-1:0] ack_next = ack_move ? ack_in : ack_seq_reg;
   wire [SEQ_W-1:0] count_next = wr_seq_reg - ack_next;
   wire nak_new = ack_ok && rx_nak && (rx_nak_id != last_nak_id_reg);
 
@@ -203,8 +205,9 @@ module abd_replay #(
 
   // Stored form: sequence number in place, ack, nak and nak id empty, time flits unnumbered
   wire [SEQ_W-1:0] store_seq = accept_seq ? wr_seq_reg : {SEQ_W{1'b0}};
+  wire [FIELD_W-1:0] store_field = store_seq;
   wire [CONTENT_W-1:0] store_data = {
-    pk_flit_data[CONTENT_W-1:20], 10'd0, store_seq, pk_flit_data[1:0]
+    pk_flit_data[CONTENT_W-1:20], 10'd0, store_field, pk_flit_data[1:0]
   };
 
   // Both halves of a new flit enter the CRC in the hand-over cycle

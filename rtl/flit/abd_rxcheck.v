@@ -6,7 +6,9 @@
 // accepted flit to the next. The parse of slots 0 to 6 runs while the first half waits for the
 // second, and slots 7 to 14 are parsed when the flit completes.
 `include "abd_defines.vh"
-module abd_rxcheck (
+module abd_rxcheck #(
+    parameter integer SEQ_W = `ABD_SEQ_W
+) (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           ls_active,
@@ -48,7 +50,6 @@ module abd_rxcheck (
     output wire                           ev_nak_sent
 );
 
-  localparam integer SEQ_W = `ABD_SEQ_W;
   localparam integer HALF_W = 992;
   localparam integer SLOTS = `ABD_SLOTS;
   localparam integer SLOT_W = `ABD_SLOT_W;
