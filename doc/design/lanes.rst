@@ -91,6 +91,21 @@ flag and stamp. The first-beat flag comes from a one-bit counter of beat words
 since the marker, filler included, so it follows the flit slots of the
 transmitter and a damaged filler word cannot shift the labels of later beats.
 
+At the first beat word of each slot we also note whether that beat was
+delivered (``first_kept_reg``) and whether it was filler
+(``first_filler_reg``). A second beat is delivered only when
+``first_kept_reg`` is set, so the receive check never sees a second beat that
+does not belong to the first beat just before it. A second beat that is not
+filler but follows a filler first beat is dropped and sets ``drop_reg``,
+which drives ``ev_beat_drop`` one cycle later, in the cycle the beat would
+have left. Both flags clear at a marker, and ``first_kept_reg`` also clears
+when the mode leaves ``DATA``. The filler test of the first beat runs in every
+mode, so a slot that starts in ``ALIGN`` with filler still counts its second
+beat. For example, at 16 lanes a flit whose first beat is lost to filler and
+whose second beat arrives intact gives no beat on ``lr_beat_valid`` and one
+pulse of ``ev_beat_drop`` three cycles after the second word reached the
+latest lane.
+
 The lane test counters sit on a separate three-stage pipeline (descrambled
 word, 64-bit popcount, saturating add) that only runs in ``TEST`` mode, so the
 popcount tree is kept off the beat path.
@@ -166,7 +181,8 @@ per-lane skew from 0 to 2 words, reversal, stuck and random lanes,
 reference model written from the specification predicts every transmitted
 word, including the scrambler, checked bit for bit against its own PRBS31, and
 every ``lt_beat_ready``. Every received beat is checked for data, order, first
-flag, stamp and latency.
+flag, stamp and latency, and every ``ev_beat_drop`` pulse for its beat and
+timing.
 
 ===========================  ===================================================
 Test                         What it covers
@@ -196,9 +212,15 @@ Test                         What it covers
                              lanes
 ``lane_filler_error``        one bit flipped in a filler word of an empty slot,
                              six times in the first and six in the second beat
-                             position, at 16 and 8 lanes. Each damaged word
-                             arrives alone with the label of its position and
-                             every other beat keeps its label
+                             position, at 16 and 8 lanes. A damaged first word
+                             arrives alone as a first beat, a damaged second
+                             word is dropped with one ``ev_beat_drop`` pulse,
+                             and every other beat keeps its label
+``lane_filler_first_beat``   the first beat of eight flits turned into filler
+                             on the channel, at 16 and 8 lanes. Each second
+                             beat is dropped with one ``ev_beat_drop`` pulse 3
+                             cycles after its last word, and all other flits
+                             arrive intact
 ===========================  ===================================================
 
 Concurrent assertions in ``rtl/checkers/abd_lane_tx_chk.sv``,
@@ -207,5 +229,8 @@ held word, ready only with ``phy_tx_ready``, one beat every other cycle at 8
 lanes, whole flits from the source), the frame bound, markers on all lanes at
 once, deskew delays of at most two words, group markers on exactly the mapped
 lanes, delivery only when aligned, every beat labelled by its place in its
-flit slot (a parity the checker keeps from the marker), filler never delivered, a lane failure only with a marker error event, and lane test
-counters that only grow until cleared.
+flit slot (a parity the checker keeps from the marker), a second beat only
+right after the delivered first beat of its own slot, a drop pulse exactly
+for a non-filler second beat after a filler first beat in ``DATA`` mode,
+filler never delivered, a lane failure only with a marker error event, and
+lane test counters that only grow until cleared.

@@ -345,9 +345,9 @@ Reset
 While ``rst_n`` is low ``phy_tx_data`` is zero and ``lt_beat_ready``,
 ``lt_time_stamp_valid``, ``dk_valid``, ``ev_marker_err``, ``lr_beat_valid``
 and ``ev_beat_drop`` are low. After reset the marker count is 0, no lane is
-seen or aligned, no lane has failed and every lane test counter is zero. The lane units have no
-state that survives a reset, and a reset of the far die looks like lanes that
-stop showing good markers.
+seen or aligned, no lane has failed and every lane test counter is zero. The
+lane units have no state that survives a reset, and a reset of the far die
+looks like lanes that stop showing good markers.
 
 Signals
 -------
