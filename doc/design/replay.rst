@@ -186,15 +186,53 @@ packer flit taken to its first beat offered       2         2         design
 ``ls_active`` rising to the first beat            2         2         design
 ================================================  ========  ========  ===========
 
-Both budgets of the replay segment are 6 cycles at the PHY, and the lane
-transmit unit adds one cycle to the PHY port. At 16 lanes both are met, 5 or 6
-cycles for the restart and 4 to 6 for the nak. At 8 lanes both reach 8,
-because lane transmit starts a flit only every fourth cycle. A replayed flit
-is ready two cycles after the nak reaches the replay unit, and its first beat
-can wait up to three more cycles for the next flit slot. Meeting 6 there would
-need the lane to cut a flit short, which the lane protocol does not allow.
-``restart_budget_8`` checks the 6-cycle figure at 8 lanes and is kept as an
-expected failure.
+The replay segment has two budgets of our own, the nak out and the restart,
+both counted at the PHY, where lane transmit adds one cycle. They are not
+requirements. What sets them is the flit timing of lane transmit: a flit can
+only start at the first word of a flit slot, and a slot is 2 words at 16 lanes
+and 4 words at 8 lanes. A replayed flit is ready two cycles after the nak
+reaches the replay unit, and its first beat then waits for the next slot, at
+most 1 cycle at 16 lanes and at most 3 at 8 lanes. So the restart budget is 6
+cycles at 16 lanes and 8 at 8 lanes. The nak rides in the header of the next
+flit that starts, so it waits for a slot in the same way and has the same
+budgets. An alignment marker word in the window adds one cycle to either
+segment.
+
+==========================================  ==========  =========  ===========================
+Budget at the PHY                           16 lanes    8 lanes    Measured
+==========================================  ==========  =========  ===========================
+nak out, bad beat to the nak's first beat   6           8          4 to 6, 5 to 8
+restart, nak in to the replayed first beat  6           8          5 or 6, 5 to 8
+either, with a marker word in the window    7           9          5 to 7, 6 to 9
+==========================================  ==========  =========  ===========================
+
+The measured column gives the 16-lane figures of ``nak_offsets_16`` and then
+the 8-lane figures of ``restart_budget_8``, both in
+``dv/unit/replay/test_replay.py``. At 16 lanes the nak figures are not split by
+marker, and only restarts with a marker word are in the last row.
+``restart_budget_8`` fails if a nak or a restart takes more than 8 cycles, or
+more than 9 with a marker word in its window.
+
+L = 96 still covers one replay at 8 lanes. A message that meets one replay
+goes through the segments of the latency budget in the design overview
+(Design, Latency budget). At 8 lanes, with the standard channel of 8 cycles
+each way, they add up as follows.
+
+===============================================  ========================
+Segment, 8 lanes                                 Cycles
+===============================================  ========================
+wait for the reserved slot                       4 or less
+packer commit to PHY                             9 or less
+channel, three crossings                         3 x 8 = 24
+PHY to release buffer, three receive paths       3 x 12 = 36
+nak out                                          8 or less
+replay restart                                   8 or less
+one replay in all                                89
+===============================================  ========================
+
+That leaves 7 cycles of margin under L = 96. A marker word in each of the two
+replay segments takes 2 of them, and at the default marker period a marker
+comes only once in 257 words.
 
 Verification
 ------------
@@ -249,8 +287,7 @@ Test                           What it shows                                    
                                every offset from -3 to +4 cycles around the nak, sent
                                in its turn after the replayed flits; both budgets
 ``nak_offsets_8``              the same at 8 lanes, order only                          pass
-``restart_budget_8``           6-cycle restart at 8 lanes                               expected
-                                                                                        failure
+``restart_budget_8``           restart within 8 cycles at 8 lanes, 9 with a marker      pass
 ``full_ram_and_wrap``          nak with all 64 flits outstanding, and three flits lost  pass
                                across the sequence wrap; restart 6 at the PHY
 ``replay_rate``                a long replay from the RAM sends a flit every 2 cycles   pass
