@@ -15,10 +15,15 @@
 // * ls_link_init and ls_flush stay low after reset, ls_active and ls_retrain move freely.
 // * Registers without reset start at zero (see replay.sby), and the replay timeout is any value
 //   from 0 to 12 cycles.
+// * Buffer and sequence width are parameters of both units, so a small run reaches the wrap of
+//   the sequence number. With WARM set, the first WARM flits go through a clean link with
+//   every handshake taken at once, and only then is the solver free.
 `include "abd_defines.vh"
 module abd_replay_fv #(
-    parameter int DEPTH  = 4,
-    parameter int ADDR_W = 2
+    parameter int DEPTH  = 2,
+    parameter int ADDR_W = 1,
+    parameter int SEQ_W  = 2,
+    parameter int WARM   = 0
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -77,7 +82,8 @@ module abd_replay_fv #(
 
   abd_replay #(
       .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .SEQ_W (SEQ_W)
   ) u_replay (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -111,6 +117,18 @@ module abd_replay_fv #(
       .ev_timeout        (),
       .ev_flit_sent      ()
   );
+
+  // Warm start: until WARM flits are accepted the link is clean and every handshake is taken at
+  // once, so the solver reaches the sequence wrap with few free steps
+  wire warm = rst_n && (recv_count < NUM_W'(WARM));
+
+  always_comb begin
+    if (warm) begin
+      assume (!drop && !damage && ls_active && !ls_retrain && !pk_time);
+      assume (lt_beat_ready && ret_sample && ret_deliver);
+      assume (pk_flit_valid == !rp_full);
+    end
+  end
 
   // Packer rules: no sequenced flit while the buffer is full, nothing while the link is down
   always_comb begin
@@ -155,7 +173,9 @@ module abd_replay_fv #(
   wire rx_flit_valid;
   wire [`ABD_SLOTS_W-1:0] rx_flit_slots;
 
-  abd_rxcheck u_rxcheck (
+  abd_rxcheck #(
+      .SEQ_W(SEQ_W)
+  ) u_rxcheck (
       .clk            (clk),
       .rst_n          (rst_n),
       .ls_active      (ls_active),
@@ -222,10 +242,27 @@ module abd_replay_fv #(
     end
   end
 
+  // Replay across the sequence wrap: when it starts, the last flit before the wrap is not yet
+  // accepted and the first flit after it has been handed over, so both are sent again
+  localparam int WRAP = 1 << SEQ_W;
+  logic [NUM_W-1:0] sent_prev;
+  logic wrap_replay;
+
+  always_ff @(posedge clk) begin
+    sent_prev <= sent_count;
+    if (!rst_n) begin
+      wrap_replay <= 1'b0;
+    end else if (u_replay.ev_replay_reg && recv_count < NUM_W'(WRAP) &&
+                 sent_prev > NUM_W'(WRAP)) begin
+      wrap_replay <= 1'b1;
+    end
+  end
+
   // Reached states
   always_comb begin
     if (!init && rst_n) begin
       cover (rx_flit_valid && recv_count == NUM_W'(3) && u_rxcheck.nak_id_reg);
+      cover (rx_flit_valid && recv_number == NUM_W'(WRAP) && wrap_replay);
     end
   end
 
