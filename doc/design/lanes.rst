@@ -184,44 +184,49 @@ every ``lt_beat_ready``. Every received beat is checked for data, order, first
 flag, stamp and latency, and every ``ev_beat_drop`` pulse for its beat and
 timing.
 
-===========================  ===================================================
-Test                         What it covers
-===========================  ===================================================
-``lane_maps_and_skew``       no failed lane, reversal, one and two failed lanes
-                             stuck or random, 8 lanes, random skew, gaps,
-                             filler slots, time stamps
-``lane_skew_sweep``          every lane alone at skew 1 and 2, all lanes at 2,
-                             alternating 0 and 2, no alignment at skew 3
-``lane_latency``             receive latency at 16 and 8 lanes
-``lane_test_mode``           exact one-bit counts with injected errors, clear,
-                             a damaged marker that costs nothing, dead lanes,
-                             lane numbers with and without reversal, saturation
-``lane_test_clear_timing``   count latency of 5 cycles, the words just before
-                             and after ``ls_test_clear``
-``lane_marker_errors``       single bad markers, ``limit - 1`` in a row keep the
-                             lane, ``limit`` in a row fail it, a missing marker,
-                             limits 1, 2 and 3, data intact throughout
-``lane_reset_in_traffic``    reset in mid-``DATA``, training again, and ``DATA``
-                             from the first cycle after reset
-``lane_far_restart``         the far transmitter restarts its frames while the
-                             receiver is aligned in ``ALIGN``, then ``DATA``
-``lane_random_configs``      random maps, widths, marker periods from 4 to 256,
-                             gap rates and start order
-``lane_repair_and_degrade``  a lane dies, failure reported, retrain onto the
-                             spare, then two more die and the link goes to 8
-                             lanes
-``lane_filler_error``        one bit flipped in a filler word of an empty slot,
-                             six times in the first and six in the second beat
-                             position, at 16 and 8 lanes. A damaged first word
-                             arrives alone as a first beat, a damaged second
-                             word is dropped with one ``ev_beat_drop`` pulse,
-                             and every other beat keeps its label
-``lane_filler_first_beat``   the first beat of eight flits turned into filler
-                             on the channel, at 16 and 8 lanes. Each second
-                             beat is dropped with one ``ev_beat_drop`` pulse 3
-                             cycles after its last word, and all other flits
-                             arrive intact
-===========================  ===================================================
+=============================  ===================================================
+Test                           What it covers
+=============================  ===================================================
+``lane_maps_and_skew``         no failed lane, reversal, one and two failed lanes
+                               stuck or random, 8 lanes, random skew, gaps,
+                               filler slots, time stamps
+``lane_skew_sweep``            every lane alone at skew 1 and 2, all lanes at 2,
+                               alternating 0 and 2, no alignment at skew 3
+``lane_latency``               receive latency at 16 and 8 lanes
+``lane_test_mode``             exact one-bit counts with injected errors, clear,
+                               a damaged marker that costs nothing, dead lanes,
+                               lane numbers with and without reversal, saturation
+``lane_test_clear_timing``     count latency of 5 cycles, the words just before
+                               and after ``ls_test_clear``
+``lane_marker_errors``         single bad markers, ``limit - 1`` in a row keep the
+                               lane, ``limit`` in a row fail it, a missing marker,
+                               limits 1, 2 and 3, data intact throughout
+``lane_reset_in_traffic``      reset in mid-``DATA``, training again, and ``DATA``
+                               from the first cycle after reset
+``lane_far_restart``           the far transmitter restarts its frames while the
+                               receiver is aligned in ``ALIGN``, then ``DATA``
+``lane_random_configs``        random maps, widths, marker periods from 4 to 256,
+                               gap rates and start order
+``lane_repair_and_degrade``    a lane dies, failure reported, retrain onto the
+                               spare, then two more die and the link goes to 8
+                               lanes
+``lane_filler_error``          one bit flipped in a filler word of an empty slot,
+                               six times in the first and six in the second beat
+                               position, at 16 and 8 lanes. A damaged first word
+                               arrives alone as a first beat, a damaged second
+                               word is dropped with one ``ev_beat_drop`` pulse,
+                               and every other beat keeps its label
+``lane_filler_first_beat``     the first beat of eight flits turned into filler
+                               on the channel, at 16 and 8 lanes. Each second
+                               beat is dropped with one ``ev_beat_drop`` pulse 3
+                               cycles after its last word, and all other flits
+                               arrive intact
+``lane_entry_between_beats``   the receiver enters ``DATA`` between the two beats
+                               of a flit, at 16 and 8 lanes. The second beat is
+                               dropped, with one ``ev_beat_drop`` pulse when the
+                               first beat was filler and none when it was not,
+                               and delivery starts with the next flit
+=============================  ===================================================
 
 Concurrent assertions in ``rtl/checkers/abd_lane_tx_chk.sv``,
 ``abd_deskew_chk.sv`` and ``abd_lane_rx_chk.sv`` check the handshakes (the

@@ -304,9 +304,9 @@ Errors and corner cases
 Case                                              Outcome
 ================================================  =============================================
 bit error in a data word                          passed on in the beat, the CRC finds it
-bit error in a filler word, first beat position  delivered as a lone first beat, no other
+bit error in the first beat of an empty slot      delivered as a lone first beat, no other
                                                   beat moves
-bit error in a filler word, second beat position  dropped, one ``ev_beat_drop`` pulse, no
+bit error in the second beat of an empty slot     dropped, one ``ev_beat_drop`` pulse, no
                                                   other beat moves
 bit error in a marker of a mapped lane            one ``ev_marker_err`` pulse, lane kept,
                                                   data intact

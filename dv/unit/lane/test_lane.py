@@ -69,6 +69,8 @@ class Link:
         self.drop_second = False
         self.drops_expected = []
         self.drop_pulses = 0
+        self.present_cycle = {}
+        self.entry = None
         self.tx_mode = MODE_OFF
         self.rx_mode = MODE_OFF
         self.test_clear = 0
@@ -163,6 +165,8 @@ class Link:
                 self.damage_filler(len(self.tx_words) - 1)
             if self.blank_first:
                 self.blank_first_beat(len(self.tx_words) - 1)
+            if self.entry is not None and self.entry.get("first") is None:
+                self.plan_entry(len(self.tx_words) - 1)
             if self.model.word_time_first:
                 self.stamp_expect.append(tm)
             exp_ready = self.model.ready(self.tx_mode)
@@ -188,6 +192,7 @@ class Link:
             self.stamps_checked += 1
         if self.rx_valid:
             self.slot_tm[self.slot_next] = tm
+            self.present_cycle[self.slot_next] = self.cycle
             self.slot_next += 1
         if int(dut.ev_marker_err.value):
             self.marker_err_pulses += 1
@@ -224,15 +229,15 @@ class Link:
         self.filler_next = m + 40
         self.fillers_damaged += 1
 
-    def blank_first_beat(self, m):
+    def blank_first_beat(self, m, entry=False):
         """Turn the first beat of the flit that starts at word m into filler on the channel.
 
         The second beat still arrives intact, and the receiver must drop it and count it.
         """
         model = self.model
-        if (not model.word_payload or model.word_slot_pos != 0 or self.tx_mode != MODE_DATA
-                or self.rx_mode != MODE_DATA or self.resync or self.beats_got < 10
-                or m < self.blank_next):
+        if not entry and (not model.word_payload or model.word_slot_pos != 0
+                          or self.tx_mode != MODE_DATA or self.rx_mode != MODE_DATA
+                          or self.resync or self.beats_got < 10 or m < self.blank_next):
             return
         data, first, where = self.beats_taken[-1]
         assert first and where == m, f"word {m}: no first beat to blank"
@@ -288,7 +293,28 @@ class Link:
         self.expect_idx += 1
         self.beats_got += 1
 
+    def plan_entry(self, m):
+        """Pick the flit that starts at word m for a receiver that enters DATA between its beats."""
+        model = self.model
+        if (not model.word_payload or model.word_slot_pos != 0 or self.tx_mode != MODE_DATA
+                or len(self.beats_taken) < 10):
+            return
+        self.entry["first"] = m
+        if self.entry["blank"]:
+            self.blank_first += 1
+            self.blank_next = 0
+            self.blank_first_beat(m, entry=True)
+            self.entry["after"] = len(self.beats_taken)
+        else:
+            self.entry["after"] = len(self.beats_taken) + 1
+
     async def step(self):
+        entry = self.entry
+        if entry is not None and entry.get("first") is not None:
+            # the mode changes in the cycle the second beat's first word leaves deskew
+            word = entry["first"] + (2 if self.width8 else 1)
+            if self.present_cycle.get(word, -10) + 2 == self.cycle:
+                self.rx_mode = MODE_DATA
         self.drive()
         await ReadOnly()
         self.sample()
@@ -838,6 +864,35 @@ async def lane_filler_first_beat(dut):
         dut._log.info("filler first beats at %d lanes: %d beats, %d dropped",
                       8 if width8 else 16, link.beats_got, link.drop_pulses)
 
+
+
+@cocotb.test()
+async def lane_entry_between_beats(dut):
+    """The receiver enters DATA between the two beats of a flit: the second beat is dropped, and
+    counted only when the first beat was filler."""
+    rng = random.Random(22)
+    start(dut)
+    for width8 in (False, True):
+        for blank in (True, False):
+            link = Link(dut, rng, dict(width8=width8, period=64))
+            await link.reset()
+            await link.train()
+            link.add_flits(60)
+            link.entry = dict(blank=blank)
+            link.resync = True
+            link.tx_mode = MODE_DATA
+            link.offer = True
+            await link.until(lambda: link.rx_mode == MODE_DATA, 2000, "DATA at the receiver")
+            await link.drain()
+            assert link.beats_got == len(link.beats_taken) - link.entry["after"], (
+                f"{link.beats_got} beats after the entry flit, "
+                f"{len(link.beats_taken) - link.entry['after']} expected")
+            assert link.drop_pulses == int(blank) and not link.drops_expected, \
+                f"{link.drop_pulses} beats dropped with blank={blank}"
+            assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
+            dut._log.info("entry between beats at %d lanes, first beat %s: %d beats, %d dropped",
+                          8 if width8 else 16, "filler" if blank else "kept", link.beats_got,
+                          link.drop_pulses)
 
 def test_lane():
     extra = [os.path.join(HERE, "abd_lane_tb.v")] + [
