@@ -23,24 +23,41 @@ Induction proofs hold for every reachable state. A bounded (BMC) proof holds
 for every input sequence of the stated number of cycles after reset, and says
 nothing beyond it. Every proof also has a cover task, which shows that
 the harness reaches the interesting case within the bound, so the proof is not
-vacuous. Run times are wall-clock times of both tasks of a proof in one
-``make formal`` run with three proofs at a time, on a shared machine with a
-load of about 24 on 8 cores. The whole run took 6.0 minutes.
+vacuous. The replay and release buffer proofs have two BMC tasks each, one at
+the unit's usual size and one reduced so that the bound reaches a case that
+the first cannot. Run times are wall-clock times of each task in
+one ``make -C formal -j 2`` run, two proofs at a time, on a shared machine
+with a load of about 28 on 8 cores. The whole run took 9.1 minutes.
 
-=========  ===============================  ============  ==================  ==========  ========
-Proof      Unit and size                    Method        Engine              Run time    Result
-=========  ===============================  ============  ==================  ==========  ========
-replay     ``abd_replay`` with 4-flit       BMC, 16       smtbmc yices        6.0 min     pass
-           buffer, ``abd_rxcheck``          cycles
-credit     ``abd_credit``, full size        k-induction,  smtbmc yices        1.3 min     pass
-                                            depth 2
-tags       ``abd_axi_slave_tags``, 4 tags,  k-induction,  smtbmc yices        3.5 min     pass
-           2-bit IDs                        depth 3
-det        ``abd_det_release`` with         BMC, 12       smtbmc yices        3.7 min     pass
-           4-entry RAM                      cycles
-sideband   ``abd_sideband``                 k-induction,  smtbmc yices        15 s        pass
-                                            depth 6
-=========  ===============================  ============  ==================  ==========  ========
+==============  ================================  ============  ============  ==========  ========
+Proof and task  Unit and size                     Method        Engine        Run time    Result
+==============  ================================  ============  ============  ==========  ========
+replay bmc      ``abd_replay`` with 4-flit        BMC, 16       smtbmc yices  2.4 min     pass
+                buffer and 8-bit sequence         cycles
+                numbers, ``abd_rxcheck``
+replay wrap     the same with 2-flit buffer and   BMC, 28       abc bmc3      5.4 min     pass
+                2-bit sequence numbers, first     cycles
+                two flits clean
+replay cover    ``wrap`` configuration            cover, 26     smtbmc yices  71 s        reached
+                                                  cycles
+credit          ``abd_credit``, full size         k-induction,  smtbmc yices  20 s        pass
+                                                  depth 2
+tags            ``abd_axi_slave_tags``, 4 tags,   k-induction,  smtbmc yices  48 s        pass
+                2-bit IDs                         depth 3
+det bmc         ``abd_det_release`` with 4-entry  BMC, 12       smtbmc yices  60 s        pass
+                RAM                               cycles
+det wait        the same, release at most 8       BMC, 12       smtbmc yices  3.4 min     pass
+                cycles after arrival              cycles
+det cover       ``wait`` configuration            cover, 12     smtbmc yices  7 s         reached
+                                                  cycles
+sideband        ``abd_sideband``                  k-induction,  smtbmc yices  7 s         pass
+                                                  depth 6
+==============  ================================  ============  ============  ==========  ========
+
+The run times of credit, tags and sideband include their cover tasks. The
+replay proof took 9.0 minutes in all and the release buffer proof 4.5 minutes.
+At this load the replay proof is above the aim of about five minutes per
+proof, mostly because of the ``wrap`` task.
 
 Replay and receive check
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -69,11 +86,28 @@ What is abstracted:
   nak and nak id are free. That is enough to exercise the CRC correction for
   the filled fields, and a wider ack made the proof several times slower.
 * ``ls_link_init`` and ``ls_flush`` stay low after reset.
-* The 8-bit sequence number cannot wrap within 16 cycles, so the wrap is not
-  covered. The replay buffer is reduced to 4 flits (parameter ``DEPTH``) so
+* The ``bmc`` task keeps the 8-bit sequence number, which cannot wrap within
+  16 cycles. The replay buffer is reduced to 4 flits (parameter ``DEPTH``) so
   that a full buffer is reached.
 
-The cover task reaches the delivery of the fourth flit after a nak.
+The ``wrap`` task reaches the wrap of the sequence number. Both units take
+the sequence width as a parameter (``SEQ_W``), and the task runs them with
+2-bit numbers and a 2-flit buffer, which is the largest go-back-N window that
+2 bits allow. The number then wraps after four flits. The flit number that
+the harness puts in slot 0 stays 8 bits wide, so a flit taken from the wrong
+lap of the sequence would fail the property. To keep the solver within
+time, the first two flits go through a clean link (no drop, no damage, the
+link active and not in retrain, no time flit, every beat and every ack taken
+at once, a new flit offered whenever the buffer has room), and only then are
+all inputs free. So the task holds for every input sequence of 28 cycles that
+starts that way.
+
+The cover task runs the ``wrap`` configuration. It reaches the delivery of
+the fourth flit after a nak (step 19), and at step 25 the delivery of flit 4,
+the first after the wrap, after a replay that started while flit 3 was not yet
+accepted and flit 4 had been handed over. That replay sends flits 3 and 4 a
+second time, with sequence numbers 3 and 0, so the 28-cycle bound covers a
+replay across the wrap with three cycles to spare.
 
 Credit unit
 ~~~~~~~~~~~
@@ -125,10 +159,28 @@ without the late bit is released no earlier than its release time.
 
 What is abstracted: ``tm_mono`` has no fraction below 1/16 ns and advances by
 48 units a cycle from any start value (so the 32-bit wrap is covered), and
-message bits other than the number are zero. The RAM is reduced to 4 entries
-(parameters ``DEPTH`` and ``AW``). A message due less than about 6 cycles
-after arrival is released within the bound, a later one is only shown not to
-leave early. The cover task reaches the fourth release.
+message bits other than the number are zero. Registers of the unit without
+reset start at zero, so that Yosys removes the message bits that never
+change. The RAM is reduced to 4 entries (parameters ``DEPTH`` and ``AW``).
+
+In the ``bmc`` task a release time may lie anywhere within 2,048 ns of the
+arrival. A message due less than about 6 cycles after arrival is released
+within the bound, a later one is only shown not to leave early.
+
+The ``wait`` task reduces the range of L instead. A release time is at most 8
+cycles (384 units) after arrival, which stands for an L at most 8 cycles
+longer than the flight from the sender, and release times are at least 384
+units apart, as the send queue keeps them. Late arrivals stay as in ``bmc``.
+Within 12 cycles a message that arrives in the first three cycles after reset
+is followed through its whole wait. The task adds one property: the oldest
+message held, if it arrived without the late bit at least 6 cycles before its
+release time, is released in the first cycle at or after that time. A copy of
+the RTL that releases one cycle late (``head_past`` in place of ``head_wait``
+in the pop condition) fails it at step 7.
+
+The cover task runs the ``wait`` configuration. It reaches the release of a
+message that waited its full 8 cycles (step 9) and the fourth release (step
+11). The ``bmc`` configuration reaches the fourth release at step 11 too.
 
 Sideband register window
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -184,10 +236,11 @@ Checker                           Assertions                                  Un
 ================================  ==========================================  ==================================
 
 With these checkers in, the unit tests of the credit unit, the AXI slave side,
-the deterministic class and the link pass. ``test_replay`` passed with them
-before the latest change to the receive check, and now fails its own compare
-of slot classes (its model of response runs is behind the receive check) with
-no checker assertion firing.
+the deterministic class and the link pass. ``test_replay`` passes with them
+as well. The ``wrap`` and ``wait`` tasks have no checker of their own, because
+they check the same properties at a reduced size, apart from the first due
+cycle of the ``wait`` task, which the deterministic class tests measure in
+simulation (Deterministic class, Measured results).
 
 The replay and receive checkers split the end-to-end property in two, because
 no single bound checker sees both dies: the sender numbers flits in order and
@@ -200,9 +253,13 @@ Limits
 The replay and release buffer proofs are bounded, because their data path
 state (the replay RAM and the flits in flight, the head pair and RAM of the
 release buffer) would need invariants that we have not written. An ABC PDR run
-of the replay proof had not finished after 15 minutes. Both bounds are short:
-the replay proof does not reach the sequence number wrap, and the release
-buffer proof does not reach the release of a message that waits its full L.
+of the replay proof had not finished after 15 minutes, and one of the 2-bit
+configuration was stopped after 5 minutes at frame 7. Both bounds are short.
+The replay proof reaches the sequence number wrap only at the reduced size
+and after a clean start, and at full width it stays at 16 cycles. The release
+buffer proof follows a message through its whole wait only for waits up to 8
+cycles, and a message of the real L range (32 to 255 cycles) is only shown
+not to leave early.
 
 The credit proof covers the send side only, and the far receive buffer is
 represented by the units owed. A first version that closed the loop through a
