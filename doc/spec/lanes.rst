@@ -254,8 +254,8 @@ A second beat that is not filler, arrives in ``DATA`` mode and follows a
 filler first beat in its own slot is dropped and counted. It gives one pulse of
 ``ev_beat_drop`` in the cycle in which ``lr_beat_valid`` would have carried
 it, which is 3 cycles after its last word reached the latest lane. The first
-beat is tested on all of its words, whatever the mode in which they arrived,
-so a slot that started in ``ALIGN`` mode with filler counts as well. A second
+beat is tested on all of its words, in ``ALIGN`` mode as in ``DATA`` mode, so a
+slot that started in ``ALIGN`` mode with filler counts as well. A second
 beat whose first beat was not filler but arrived before ``DATA`` mode is
 dropped without a pulse. The register ``STAT_BEAT_DROP`` counts the pulses.
 
