@@ -107,7 +107,7 @@ the fourth flit after a nak (step 19), and at step 25 the delivery of flit 4,
 the first after the wrap, after a replay that started while flit 3 was not yet
 accepted and flit 4 had been handed over. That replay sends flits 3 and 4 a
 second time, with sequence numbers 3 and 0, so the 28-cycle bound covers a
-replay across the wrap with three cycles to spare.
+replay across the wrap with two cycles to spare.
 
 Credit unit
 ~~~~~~~~~~~
