@@ -225,7 +225,10 @@ Test                           What it covers
                                of a flit, at 16 and 8 lanes. The second beat is
                                dropped, with one ``ev_beat_drop`` pulse when the
                                first beat was filler and none when it was not,
-                               and delivery starts with the next flit
+                               and delivery starts with the next flit. At 8
+                               lanes also between the two words of the first
+                               beat, where a filler first beat gives one pulse
+                               and a real one delivers the whole flit
 =============================  ===================================================
 
 Concurrent assertions in ``rtl/checkers/abd_lane_tx_chk.sv``,

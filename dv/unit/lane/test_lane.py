@@ -305,14 +305,21 @@ class Link:
             self.blank_next = 0
             self.blank_first_beat(m, entry=True)
             self.entry["after"] = len(self.beats_taken)
+        elif self.entry.get("inside"):
+            # DATA by the last word of the first beat, so the whole flit is delivered
+            self.entry["after"] = len(self.beats_taken) - 1
         else:
             self.entry["after"] = len(self.beats_taken) + 1
 
     async def step(self):
         entry = self.entry
         if entry is not None and entry.get("first") is not None:
-            # the mode changes in the cycle the second beat's first word leaves deskew
-            word = entry["first"] + (2 if self.width8 else 1)
+            # the mode changes in the cycle the second beat's first word leaves deskew, or at 8
+            # lanes optionally the first beat's second word
+            if entry.get("inside"):
+                word = entry["first"] + 1
+            else:
+                word = entry["first"] + (2 if self.width8 else 1)
             if self.present_cycle.get(word, -10) + 2 == self.cycle:
                 self.rx_mode = MODE_DATA
         self.drive()
@@ -869,30 +876,34 @@ async def lane_filler_first_beat(dut):
 @cocotb.test()
 async def lane_entry_between_beats(dut):
     """The receiver enters DATA between the two beats of a flit: the second beat is dropped, and
-    counted only when the first beat was filler."""
+    counted only when the first beat was filler. At 8 lanes also between the two words of the
+    first beat, where both words decide whether it was filler."""
     rng = random.Random(22)
     start(dut)
-    for width8 in (False, True):
-        for blank in (True, False):
-            link = Link(dut, rng, dict(width8=width8, period=64))
-            await link.reset()
-            await link.train()
-            link.add_flits(60)
-            link.entry = dict(blank=blank)
-            link.resync = True
-            link.tx_mode = MODE_DATA
-            link.offer = True
-            await link.until(lambda: link.rx_mode == MODE_DATA, 2000, "DATA at the receiver")
-            await link.drain()
-            assert link.beats_got == len(link.beats_taken) - link.entry["after"], (
-                f"{link.beats_got} beats after the entry flit, "
-                f"{len(link.beats_taken) - link.entry['after']} expected")
-            assert link.drop_pulses == int(blank) and not link.drops_expected, \
-                f"{link.drop_pulses} beats dropped with blank={blank}"
-            assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
-            dut._log.info("entry between beats at %d lanes, first beat %s: %d beats, %d dropped",
-                          8 if width8 else 16, "filler" if blank else "kept", link.beats_got,
-                          link.drop_pulses)
+    cases = [(False, False, True), (False, False, False), (True, False, True), (True, False, False),
+             (True, True, True), (True, True, False)]
+    for width8, inside, blank in cases:
+        link = Link(dut, rng, dict(width8=width8, period=64))
+        await link.reset()
+        await link.train()
+        link.add_flits(60)
+        link.entry = dict(blank=blank, inside=inside)
+        link.resync = True
+        link.tx_mode = MODE_DATA
+        link.offer = True
+        await link.until(lambda: link.rx_mode == MODE_DATA, 2000, "DATA at the receiver")
+        await link.drain()
+        assert link.beats_got == len(link.beats_taken) - link.entry["after"], (
+            f"{link.beats_got} beats after the entry flit, "
+            f"{len(link.beats_taken) - link.entry['after']} expected")
+        assert link.drop_pulses == int(blank) and not link.drops_expected, \
+            f"{link.drop_pulses} beats dropped with blank={blank}"
+        assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
+        dut._log.info("entry %s at %d lanes, first beat %s: %d beats, %d dropped",
+                      "inside the first beat" if inside else "between beats",
+                      8 if width8 else 16, "filler" if blank else "real", link.beats_got,
+                      link.drop_pulses)
+
 
 def test_lane():
     extra = [os.path.join(HERE, "abd_lane_tb.v")] + [
