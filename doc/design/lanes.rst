@@ -91,6 +91,21 @@ flag and stamp. The first-beat flag comes from a one-bit counter of beat words
 since the marker, filler included, so it follows the flit slots of the
 transmitter and a damaged filler word cannot shift the labels of later beats.
 
+At the first beat word of each slot we also note whether that beat was
+delivered (``first_kept_reg``) and whether it was filler
+(``first_filler_reg``). A second beat is delivered only when
+``first_kept_reg`` is set, so the receive check never sees a second beat that
+does not belong to the first beat just before it. A second beat that is not
+filler but follows a filler first beat is dropped and sets ``drop_reg``,
+which drives ``ev_beat_drop`` one cycle later, in the cycle the beat would
+have left. Both flags clear at a marker, and ``first_kept_reg`` also clears
+when the mode leaves ``DATA``. The filler test of the first beat runs in every
+mode, so a slot that starts in ``ALIGN`` with filler still counts its second
+beat. For example, at 16 lanes a flit whose first beat is lost to filler and
+whose second beat arrives intact gives no beat on ``lr_beat_valid`` and one
+pulse of ``ev_beat_drop`` three cycles after the second word reached the
+latest lane.
+
 The lane test counters sit on a separate three-stage pipeline (descrambled
 word, 64-bit popcount, saturating add) that only runs in ``TEST`` mode, so the
 popcount tree is kept off the beat path.
@@ -166,40 +181,55 @@ per-lane skew from 0 to 2 words, reversal, stuck and random lanes,
 reference model written from the specification predicts every transmitted
 word, including the scrambler, checked bit for bit against its own PRBS31, and
 every ``lt_beat_ready``. Every received beat is checked for data, order, first
-flag, stamp and latency.
+flag, stamp and latency, and every ``ev_beat_drop`` pulse for its beat and
+timing.
 
-===========================  ===================================================
-Test                         What it covers
-===========================  ===================================================
-``lane_maps_and_skew``       no failed lane, reversal, one and two failed lanes
-                             stuck or random, 8 lanes, random skew, gaps,
-                             filler slots, time stamps
-``lane_skew_sweep``          every lane alone at skew 1 and 2, all lanes at 2,
-                             alternating 0 and 2, no alignment at skew 3
-``lane_latency``             receive latency at 16 and 8 lanes
-``lane_test_mode``           exact one-bit counts with injected errors, clear,
-                             a damaged marker that costs nothing, dead lanes,
-                             lane numbers with and without reversal, saturation
-``lane_test_clear_timing``   count latency of 5 cycles, the words just before
-                             and after ``ls_test_clear``
-``lane_marker_errors``       single bad markers, ``limit - 1`` in a row keep the
-                             lane, ``limit`` in a row fail it, a missing marker,
-                             limits 1, 2 and 3, data intact throughout
-``lane_reset_in_traffic``    reset in mid-``DATA``, training again, and ``DATA``
-                             from the first cycle after reset
-``lane_far_restart``         the far transmitter restarts its frames while the
-                             receiver is aligned in ``ALIGN``, then ``DATA``
-``lane_random_configs``      random maps, widths, marker periods from 4 to 256,
-                             gap rates and start order
-``lane_repair_and_degrade``  a lane dies, failure reported, retrain onto the
-                             spare, then two more die and the link goes to 8
-                             lanes
-``lane_filler_error``        one bit flipped in a filler word of an empty slot,
-                             six times in the first and six in the second beat
-                             position, at 16 and 8 lanes. Each damaged word
-                             arrives alone with the label of its position and
-                             every other beat keeps its label
-===========================  ===================================================
+=============================  ===================================================
+Test                           What it covers
+=============================  ===================================================
+``lane_maps_and_skew``         no failed lane, reversal, one and two failed lanes
+                               stuck or random, 8 lanes, random skew, gaps,
+                               filler slots, time stamps
+``lane_skew_sweep``            every lane alone at skew 1 and 2, all lanes at 2,
+                               alternating 0 and 2, no alignment at skew 3
+``lane_latency``               receive latency at 16 and 8 lanes
+``lane_test_mode``             exact one-bit counts with injected errors, clear,
+                               a damaged marker that costs nothing, dead lanes,
+                               lane numbers with and without reversal, saturation
+``lane_test_clear_timing``     count latency of 5 cycles, the words just before
+                               and after ``ls_test_clear``
+``lane_marker_errors``         single bad markers, ``limit - 1`` in a row keep the
+                               lane, ``limit`` in a row fail it, a missing marker,
+                               limits 1, 2 and 3, data intact throughout
+``lane_reset_in_traffic``      reset in mid-``DATA``, training again, and ``DATA``
+                               from the first cycle after reset
+``lane_far_restart``           the far transmitter restarts its frames while the
+                               receiver is aligned in ``ALIGN``, then ``DATA``
+``lane_random_configs``        random maps, widths, marker periods from 4 to 256,
+                               gap rates and start order
+``lane_repair_and_degrade``    a lane dies, failure reported, retrain onto the
+                               spare, then two more die and the link goes to 8
+                               lanes
+``lane_filler_error``          one bit flipped in a filler word of an empty slot,
+                               six times in the first and six in the second beat
+                               position, at 16 and 8 lanes. A damaged first word
+                               arrives alone as a first beat, a damaged second
+                               word is dropped with one ``ev_beat_drop`` pulse,
+                               and every other beat keeps its label
+``lane_filler_first_beat``     the first beat of eight flits turned into filler
+                               on the channel, at 16 and 8 lanes. Each second
+                               beat is dropped with one ``ev_beat_drop`` pulse 3
+                               cycles after its last word, and all other flits
+                               arrive intact
+``lane_entry_between_beats``   the receiver enters ``DATA`` between the two beats
+                               of a flit, at 16 and 8 lanes. The second beat is
+                               dropped, with one ``ev_beat_drop`` pulse when the
+                               first beat was filler and none when it was not,
+                               and delivery starts with the next flit. At 8
+                               lanes also between the two words of the first
+                               beat, where a filler first beat gives one pulse
+                               and a real one delivers the whole flit
+=============================  ===================================================
 
 Concurrent assertions in ``rtl/checkers/abd_lane_tx_chk.sv``,
 ``abd_deskew_chk.sv`` and ``abd_lane_rx_chk.sv`` check the handshakes (the
@@ -207,5 +237,8 @@ held word, ready only with ``phy_tx_ready``, one beat every other cycle at 8
 lanes, whole flits from the source), the frame bound, markers on all lanes at
 once, deskew delays of at most two words, group markers on exactly the mapped
 lanes, delivery only when aligned, every beat labelled by its place in its
-flit slot (a parity the checker keeps from the marker), filler never delivered, a lane failure only with a marker error event, and lane test
-counters that only grow until cleared.
+flit slot (a parity the checker keeps from the marker), a second beat only
+right after the delivered first beat of its own slot, a drop pulse exactly
+for a non-filler second beat after a filler first beat in ``DATA`` mode,
+filler never delivered, a lane failure only with a marker error event, and
+lane test counters that only grow until cleared.

@@ -63,6 +63,14 @@ class Link:
         self.filler_damage = []
         self.filler_next = 0
         self.fillers_damaged = 0
+        self.blank_first = 0
+        self.blank_next = 0
+        self.blanked = 0
+        self.drop_second = False
+        self.drops_expected = []
+        self.drop_pulses = 0
+        self.present_cycle = {}
+        self.entry = None
         self.tx_mode = MODE_OFF
         self.rx_mode = MODE_OFF
         self.test_clear = 0
@@ -155,6 +163,10 @@ class Link:
             self.tx_marker_ordinal.append(self.markers_sent)
             if self.filler_damage:
                 self.damage_filler(len(self.tx_words) - 1)
+            if self.blank_first:
+                self.blank_first_beat(len(self.tx_words) - 1)
+            if self.entry is not None and self.entry.get("first") is None:
+                self.plan_entry(len(self.tx_words) - 1)
             if self.model.word_time_first:
                 self.stamp_expect.append(tm)
             exp_ready = self.model.ready(self.tx_mode)
@@ -164,7 +176,11 @@ class Link:
             taken = self.model.take(self.tx_mode, self.tx_map, self.reverse, self.width8,
                                     self.period, valid, data, first, time)
             if taken:
-                self.beats_taken.append((data, first, len(self.tx_words)))
+                if self.drop_second and not first:
+                    self.drops_expected.append(len(self.tx_words))
+                    self.drop_second = False
+                else:
+                    self.beats_taken.append((data, first, len(self.tx_words)))
                 self.source_pos += 1
                 self.current = None
         else:
@@ -176,9 +192,12 @@ class Link:
             self.stamps_checked += 1
         if self.rx_valid:
             self.slot_tm[self.slot_next] = tm
+            self.present_cycle[self.slot_next] = self.cycle
             self.slot_next += 1
         if int(dut.ev_marker_err.value):
             self.marker_err_pulses += 1
+        if int(dut.ev_beat_drop.value):
+            self.check_drop(tm)
         if int(dut.lr_beat_valid.value):
             self.check_beat(int(dut.lr_beat_data.value), int(dut.lr_beat_first.value),
                             int(dut.lr_beat_stamp.value), tm)
@@ -202,9 +221,49 @@ class Link:
         logical = self.rng.randrange(8 if self.width8 else 16)
         bit = self.rng.randrange(64)
         self.word_errors[(target, self.mapped[logical])] = 1 << bit
-        self.beats_taken.append((1 << (64 * logical + bit), not second, target))
+        if second:
+            # the first beat of the slot is filler, so the receiver drops this one and counts it
+            self.drops_expected.append(target)
+        else:
+            self.beats_taken.append((1 << (64 * logical + bit), True, target))
         self.filler_next = m + 40
         self.fillers_damaged += 1
+
+    def blank_first_beat(self, m, entry=False):
+        """Turn the first beat of the flit that starts at word m into filler on the channel.
+
+        The second beat still arrives intact, and the receiver must drop it and count it.
+        """
+        model = self.model
+        if not entry and (not model.word_payload or model.word_slot_pos != 0
+                          or self.tx_mode != MODE_DATA or self.rx_mode != MODE_DATA
+                          or self.resync or self.beats_got < 10 or m < self.blank_next):
+            return
+        data, first, where = self.beats_taken[-1]
+        assert first and where == m, f"word {m}: no first beat to blank"
+        self.beats_taken.pop()
+        mask = (1 << 64) - 1
+        for logical in range(8 if self.width8 else 16):
+            lane = self.mapped[logical]
+            self.word_errors[(m, lane)] = self.word_errors.get((m, lane), 0) ^ \
+                ((data >> (64 * logical)) & mask)
+            if self.width8:
+                self.word_errors[(m + 1, lane)] = self.word_errors.get((m + 1, lane), 0) ^ \
+                    ((data >> (512 + 64 * logical)) & mask)
+        self.drop_second = True
+        self.blank_first -= 1
+        self.blank_next = m + 40
+        self.blanked += 1
+
+    def check_drop(self, tm):
+        self.drop_pulses += 1
+        if not self.check_on:
+            return
+        assert self.drops_expected, f"cycle {self.cycle}: ev_beat_drop without a dropped beat"
+        m = self.drops_expected.pop(0)
+        last_word = m + (1 if self.width8 else 0)
+        latency = tm - self.slot_tm[self.latest_slot(last_word)]
+        assert latency == 3, f"cycle {self.cycle}: ev_beat_drop {latency} cycles after the beat"
 
     def check_beat(self, data, first, stamp, tm):
         if not self.check_on:
@@ -234,7 +293,35 @@ class Link:
         self.expect_idx += 1
         self.beats_got += 1
 
+    def plan_entry(self, m):
+        """Pick the flit that starts at word m for a receiver that enters DATA between its beats."""
+        model = self.model
+        if (not model.word_payload or model.word_slot_pos != 0 or self.tx_mode != MODE_DATA
+                or len(self.beats_taken) < 10):
+            return
+        self.entry["first"] = m
+        if self.entry["blank"]:
+            self.blank_first += 1
+            self.blank_next = 0
+            self.blank_first_beat(m, entry=True)
+            self.entry["after"] = len(self.beats_taken)
+        elif self.entry.get("inside"):
+            # DATA by the last word of the first beat, so the whole flit is delivered
+            self.entry["after"] = len(self.beats_taken) - 1
+        else:
+            self.entry["after"] = len(self.beats_taken) + 1
+
     async def step(self):
+        entry = self.entry
+        if entry is not None and entry.get("first") is not None:
+            # the mode changes in the cycle the second beat's first word leaves deskew, or at 8
+            # lanes optionally the first beat's second word
+            if entry.get("inside"):
+                word = entry["first"] + 1
+            else:
+                word = entry["first"] + (2 if self.width8 else 1)
+            if self.present_cycle.get(word, -10) + 2 == self.cycle:
+                self.rx_mode = MODE_DATA
         self.drive()
         await ReadOnly()
         self.sample()
@@ -357,6 +444,7 @@ async def run_data(dut, rng, cfg, flits=150, tx_first=False):
     await link.drain()
     assert int(dut.dk_lane_failed.value) == 0
     assert link.marker_err_pulses == 0
+    assert link.drop_pulses == 0, f"{link.drop_pulses} beats dropped"
     assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
     return link
 
@@ -749,11 +837,72 @@ async def lane_filler_error(dut):
         await link.drain()
         assert not link.filler_damage, f"{len(link.filler_damage)} damaged fillers not placed"
         assert link.fillers_damaged == 12
-        assert link.beats_got == 800 + 12
+        assert link.beats_got == 800 + 6
+        assert link.drop_pulses == 6 and not link.drops_expected, \
+            f"{link.drop_pulses} beats dropped, {len(link.drops_expected)} expected drops missing"
         assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
         assert int(dut.dk_lane_failed.value) == 0 and link.marker_err_pulses == 0
-        dut._log.info("filler errors at %d lanes: %d beats, %d damaged fillers delivered",
-                      8 if width8 else 16, link.beats_got, link.fillers_damaged)
+        dut._log.info("filler errors at %d lanes: %d beats, %d damaged fillers, %d dropped",
+                      8 if width8 else 16, link.beats_got, link.fillers_damaged,
+                      link.drop_pulses)
+
+
+@cocotb.test()
+async def lane_filler_first_beat(dut):
+    """A flit whose first beat arrives as filler: its second beat is dropped and counted."""
+    rng = random.Random(21)
+    start(dut)
+    for width8 in (False, True):
+        cfg = dict(width8=width8, period=64, p_ready=0.95, p_valid=0.9, p_flit=0.7,
+                   skew=[rng.randint(0, 2) for _ in range(LANES)])
+        link = Link(dut, rng, cfg)
+        await link.reset()
+        await link.train()
+        link.add_flits(300)
+        link.blank_first = 8
+        await link.start_data()
+        await link.drain()
+        assert link.blanked == 8, f"{link.blanked} first beats blanked"
+        assert link.beats_got == 600 - 16
+        assert link.drop_pulses == 8 and not link.drops_expected, \
+            f"{link.drop_pulses} beats dropped, {len(link.drops_expected)} expected drops missing"
+        assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
+        assert int(dut.dk_lane_failed.value) == 0 and link.marker_err_pulses == 0
+        dut._log.info("filler first beats at %d lanes: %d beats, %d dropped",
+                      8 if width8 else 16, link.beats_got, link.drop_pulses)
+
+
+
+@cocotb.test()
+async def lane_entry_between_beats(dut):
+    """The receiver enters DATA between the two beats of a flit: the second beat is dropped, and
+    counted only when the first beat was filler. At 8 lanes also between the two words of the
+    first beat, where both words decide whether it was filler."""
+    rng = random.Random(22)
+    start(dut)
+    cases = [(False, False, True), (False, False, False), (True, False, True), (True, False, False),
+             (True, True, True), (True, True, False)]
+    for width8, inside, blank in cases:
+        link = Link(dut, rng, dict(width8=width8, period=64))
+        await link.reset()
+        await link.train()
+        link.add_flits(60)
+        link.entry = dict(blank=blank, inside=inside)
+        link.resync = True
+        link.tx_mode = MODE_DATA
+        link.offer = True
+        await link.until(lambda: link.rx_mode == MODE_DATA, 2000, "DATA at the receiver")
+        await link.drain()
+        assert link.beats_got == len(link.beats_taken) - link.entry["after"], (
+            f"{link.beats_got} beats after the entry flit, "
+            f"{len(link.beats_taken) - link.entry['after']} expected")
+        assert link.drop_pulses == int(blank) and not link.drops_expected, \
+            f"{link.drop_pulses} beats dropped with blank={blank}"
+        assert set(link.latencies) == {3}, f"receive latency {sorted(set(link.latencies))}"
+        dut._log.info("entry %s at %d lanes, first beat %s: %d beats, %d dropped",
+                      "inside the first beat" if inside else "between beats",
+                      8 if width8 else 16, "filler" if blank else "real", link.beats_got,
+                      link.drop_pulses)
 
 
 def test_lane():
