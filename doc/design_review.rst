@@ -405,6 +405,105 @@ cases named are in ``dv/unit/link/test_sideband_window.py::test_sideband_window`
        the session and is never given up.
      - ``unsent_request_waits_for_session``.
 
+Review of the register window sessions and the link refusals
+-------------------------------------------------------------
+
+Three weaknesses of the link unit were fixed at their cause: a register
+resend that could run again on the far die's new session, a training reply
+sent after its store was emptied, and a software retrain request dropped
+without a trace outside ACTIVE. The changed rules (session numbers with a
+refusal, the training reply drop and the refused retrain pulse) were reviewed
+against the link specification alone, before the RTL of the session rule. The
+reviewer worked resends across a far SBINIT, lost SBINIT messages, resets of
+either die, flushes with a stale stamp, tag wrap, late refusals and retrain
+requests in every state. The rows W1 to W3 are the weaknesses and L1 to L3 the
+findings of that review. The cases named are in
+``dv/unit/link/test_sideband_window.py::test_sideband_window_session`` and
+``dv/unit/link/test_link_events.py::test_link_events``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A write runs on the far die and its reply is lost. The resend is on the
+       line when the far die enters SBINIT, and the far session opens again
+       before it arrives. The resend finds the emptied store and runs a
+       second time, although the requester has already ended the write with
+       an error.
+     - serious
+     - Register requests carry a 4-bit stamp of the far die's session number,
+       taken at the first send. The responder runs only its own number and
+       refuses any other with a refusal that carries its number, which ends
+       the request with an error and tells the requester the new number.
+     - ``resend_across_far_sbinit_refused``,
+       ``stale_session_refused_and_learned``, and ``make formal`` (sideband
+       proof, which lets the session open at will and fails on a copy of the
+       RTL without the stamp compare).
+   * - W2
+     - A test, map or aligned reply waits in the training reply slot behind a
+       frame when the die enters SBINIT, and is sent afterwards. It can carry
+       the tag of the far die's first training request after its own restart
+       and answer it.
+     - serious
+     - Emptying the training store also drops a test, map or aligned reply
+       that has not started on the line. An SBINIT reply or an error message
+       is kept.
+     - ``waiting_reply_dropped_with_training_store``, and the checker
+       assertion ``a_stale_rsp_dropped``.
+   * - W3
+     - Software writes CTRL[1] while the link is in RETRAIN or training. The
+       request is ignored and nothing shows it, so STAT_RETRAIN_DROP stays 0.
+     - minor
+     - ``ev_retrain_drop`` pulses once for every cycle of
+       ``cfg_retrain_req`` that does not lead into RETRAIN, and the
+       registers count it.
+     - ``retrain_request_refused_outside_active``, the checker assertion
+       ``a_retrain_refused``, and
+       ``dv/unit/regs/test_regs.py::test_regs``
+       (``drop_counters_and_response_error_irq``).
+   * - L1
+     - The session number restarts at reset. The far die in session 1 runs a
+       write whose reply is lost, is reset, enters SBINIT in session 1 again
+       and opens its session before the resend arrives, which then runs a
+       second time.
+     - serious
+     - A die serves the register window only after it has heard an SBINIT
+       request or reply of the far die since its reset. Every copy that
+       arrives after that message was first sent after it, because the line
+       keeps order and the far die's SBINIT messages end its sent request.
+     - ``resend_across_far_reset_dropped``, and ``make formal`` (sideband
+       proof with resets of our die at any time, which fails on a copy of
+       the RTL without the heard check).
+   * - L2
+     - The rules did not say where an SBINIT reply goes when the reply slot
+       holds a kept SBINIT reply or an error message, for example in FAILED
+       with the error message waiting.
+     - minor
+     - Such an SBINIT reply is dropped, as any reply that finds the slot
+       taken, and the far die resends its SBINIT request one resend period
+       later. Stated in the link specification.
+     - ``sbinit_reply_dropped_behind_error_message`` (the error message
+       case; the case of a kept SBINIT reply needs two SBINIT requests less
+       than a frame apart, which the line cannot carry, and has no test).
+   * - L3
+     - The register page counted a CTRL[1] write "while the link is not in
+       ACTIVE", but the link decides in the cycle of the pulse, one cycle
+       after the access phase. A lane failure in the access cycle takes the
+       link to RETRAIN in the pulse cycle, so the write is refused while the
+       register page says it was made in ACTIVE.
+     - minor
+     - The register page now says that the state in the cycle of the
+       ``cfg_retrain_req`` pulse decides.
+     - ``retrain_request_refused_outside_active`` (request in RETRAIN), and
+       the checker assertion ``a_retrain_refused``, which states the rule
+       cycle by cycle.
+
 Review of the beat labelling at the lane receiver
 -------------------------------------------------
 
@@ -416,7 +515,8 @@ slot data. Two rule changes were reviewed against the requirements and the
 changed rules alone, before their RTL. The first, a complemented CRC on the
 second beat with pairing by CRC class, was dropped after its review (rows C1
 to C3). The second, labelling each beat by its position in its flit slot,
-was adopted (rows C4 to C8).
+was adopted (rows C4 to C8). A lone second beat behind a filler first beat
+(C9) was fixed later, and its rule was reviewed the same way (C10, C11).
 
 .. list-table::
    :header-rows: 1
@@ -465,12 +565,9 @@ was adopted (rows C4 to C8).
        first beat that the receive check still holds from another slot.
      - serious
      - Delivery restarts with a first beat whenever the receiver enters DATA
-       mode, so a beat held across a retrain is replaced. A lone second beat
-       inside a frame is still delivered, and needs a first beat held from an
-       earlier slot whose second beat went out as filler, which the
-       transmitter sends only when its source breaks the rule to offer the
-       second beat. Listed in the README.
-     - Not covered by a directed test.
+       mode, and a second beat is delivered only behind the first beat of its
+       own slot (C9).
+     - As C9.
    * - C6
      - A marker period that is not a whole number of slots leaves a partial
        slot before the marker.
@@ -483,9 +580,9 @@ was adopted (rows C4 to C8).
        follows a first beat whose second went out as filler, the flit is
        accepted with a wrong second half.
      - minor
-     - Not fixed. Needs the case of C5 and four errors in one beat. Listed in
-       the README.
-     - Not covered.
+     - Fixed by C9. The damaged word is dropped at the lane receiver and
+       never reaches the receive check.
+     - As C9.
    * - C8
      - The rules did not say whether a first beat replaced by the next first
        beat starts a nak when its CRC is bad.
@@ -495,6 +592,47 @@ was adopted (rows C4 to C8).
      - No check counts it. In ``test_top_det_filler_error`` three damaged
        filler words started no nak (three naks for the three flits the test
        damages).
+   * - C9
+     - Inside a data frame the lane receiver delivers a second beat whose
+       first beat was filler, and the receive check pairs it with a first
+       beat held from an earlier slot whose own second beat went out as
+       filler. A filler word with four particular bit errors passes the CRC
+       of the second half, so the mixed flit can be accepted.
+     - serious
+     - The lane receiver delivers a second beat only behind the first beat
+       of its own slot. A second beat that is not filler and follows a filler
+       first beat is dropped and gives one ``ev_beat_drop`` pulse, counted in
+       ``STAT_BEAT_DROP`` (lanes specification, Lane receive).
+     - ``dv/unit/lane/test_lane.py::test_lane`` (``lane_filler_first_beat``,
+       forced filler first beat with a valid second beat at 16 and 8 lanes,
+       and ``lane_filler_error``, a damaged second filler word dropped and
+       counted), assertions ``a_second_after_first`` and ``a_drop_exact`` in
+       ``abd_lane_rx_chk``.
+   * - C10
+     - The lanes specification still described a damaged second filler word
+       as a stray second beat delivered to the receive check, and its Signals
+       table had no ``ev_beat_drop``, so a model written from it expects a
+       beat that the receiver no longer gives.
+     - minor
+     - The Lane receive section, the errors table, the Reset section and the
+       Signals table give the new rule, ``ev_beat_drop`` and its timing of 3
+       cycles after the last word of the beat on the latest lane. The receive
+       check keeps dropping a second beat without a first as a defence.
+     - ``lane_filler_error`` and ``lane_filler_first_beat`` check every pulse
+       against the specification's timing.
+   * - C11
+     - At 8 lanes the receiver can enter DATA between the two words of a
+       first beat, and the rule did not say which words decide that the first
+       beat was filler.
+     - minor
+     - Every word of the first beat is tested, in ALIGN mode as in DATA
+       mode, so a slot that starts in ALIGN with filler and ends in DATA with
+       a non-filler second beat gives one pulse.
+     - ``dv/unit/lane/test_lane.py::test_lane``
+       (``lane_entry_between_beats``, entry between the two words of the
+       first beat at 8 lanes and between the beats at 16 and 8 lanes, each
+       with a filler and with a real first beat), and ``a_drop_exact`` in
+       ``abd_lane_rx_chk`` in every lane test.
 
 The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
