@@ -52,6 +52,8 @@ and nothing is sent for it. ``S`` is ``2^AxSIZE`` and the start address
 Condition                                           Example
 ==================================================  ===========================
 ``ls_failed`` high when the request is taken        any request
+response error state when the request is taken     any request (section
+                                                    Malformed R descriptors)
 ``(AxLEN + 1) * S > 256``                           AxLEN 4, AxSIZE 6 (320
                                                     bytes)
 INCR with ``(A - A mod S) + (AxLEN + 1) * S``       address 0xFC0, 2 beats of
@@ -136,27 +138,63 @@ Malformed R descriptors
 -----------------------
 
 An R descriptor is malformed when its follow count differs from the number
-of R data slots that its entries complete. This is a fault of the far side,
-and the bridge contains it to the reads that the descriptor names, so the
-descriptors behind it are read correctly and nothing waits forever. The
-entries are paired in order with the slots that actually follow:
+of R data slots that its entries complete, or when it has no entry and a
+follow count other than 0. This is a fault of the far side, and the bridge
+cannot contain it to the reads that the descriptor names. The receive check
+has already split the response stream by that count (flit format
+specification, Response stream parse), so behind a malformed descriptor R
+data may have been taken for descriptors and descriptors for R data. We
+therefore stop using the response stream at the first malformed descriptor.
+The bridge enters the response error state, pulses ``as_rsp_err`` for one
+cycle and ends every request that depends on the stream as in the table.
 
-* an entry takes the slots its beat completes as long as the follow count
-  has slots left, and an entry that gets fewer than its beat completes
-  marks its read as failed;
-* slots left over after the last entry are dropped, and the read of the
-  last entry is marked as failed (a descriptor with count 0 drops all its
-  slots and marks no read);
-* a failed read is returned like a flushed one, with AxLEN+1 beats of
-  SLVERR, zero data and RLAST on the last, in its turn within its ID;
-* ``as_rsp_err`` is high for one cycle for every malformed descriptor.
+==================================================  ===========================
+Request                                             Outcome
+==================================================  ===========================
+read whose R data all arrived ahead of the          returned normally, with
+malformed descriptor in the response stream         its data and RRESP
+every other read outstanding, including every       AxLEN+1 beats of SLVERR,
+read that the descriptor names                      zero data, RLAST on the
+                                                    last
+write whose B entry arrived ahead of the            its BRESP
+malformed descriptor
+every other write outstanding                       SLVERR, after its last W
+                                                    beat
+read or write accepted in the response error        refused as in the table of
+state                                               section Refused bursts
+==================================================  ===========================
 
-Other reads of a malformed descriptor end normally, with the data of the
-slots paired with their entries. For example, a descriptor with two entries
-of 64-byte beats (four slots each) and a follow count of 6 is followed by 6
-slots. The first read gets its four slots, the second gets two of its four
-and ends with SLVERR, and the next descriptor is taken from the slot after
-those 6.
+"Ahead" means earlier in the response stream, whatever the timing, so the
+outcome of every request follows from the stream alone. B descriptors are
+applied in stream order with R descriptors, which means a B descriptor waits
+until every R descriptor ahead of it has been checked.
+
+In the response error state every response slot that reaches the bridge is
+taken and dropped, and its credit is returned on ``as_rcv_free`` as usual.
+Nothing is parsed, so ``as_rsp_err`` pulses once for each entry into the
+state and not for later malformed descriptors. Responses still leave in
+per-ID order, every outstanding request gets exactly one response, and none
+of them waits for the far side. Requests whose AW, AR or W slots were
+already waiting for the packer are still sent, because the packer must see
+whole bursts. So, as after a flush, SLVERR does not mean that the far memory
+did nothing.
+
+The state ends with ``ls_flush`` or reset. Every link initialisation
+(``ls_link_init``) that follows a lost link comes after a flush, so normal
+service resumes once the link has trained again. A retrain keeps the state.
+
+For example, take an R descriptor with two entries of 64-byte beats (four
+slots each) and a follow count of 6. The receive check passes on 6 slots as
+its R data and takes the two slots after them for descriptors. At the second
+entry the bridge finds that the entries complete 8 slots, so both reads end
+with SLVERR. A read of another ID whose last R data slot came before the
+descriptor is returned normally, and every other read and write outstanding
+ends with SLVERR, even when a well-formed response for it follows later.
+
+Note that the receive check gives a slot in a descriptor position whose
+type is neither 3 nor 4 no response class, so such a slot never reaches the
+bridge and its credit is not returned before the next ``ls_flush``. With a
+well-formed stream this never happens.
 
 Responses to the host
 ---------------------
@@ -217,6 +255,7 @@ Input                                 Behaviour
 ``ls_flush`` (one-cycle pulse)        every outstanding request whose
                                       response was not yet received ends with
                                       SLVERR
+                                      and the response error state ends
 ====================================  ========================================
 
 At a flush the bridge discards the staging buffer, every AW and AR message

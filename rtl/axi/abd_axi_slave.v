@@ -123,11 +123,16 @@ module abd_axi_slave (
   // training has failed.
   wire accept_ok = !ls_flush && (ls_failed || (ls_link_up && !ls_retrain));
 
+  // Response error state, from a malformed R descriptor to the flush
+  wire rsp_fail;
+  wire rsp_drop;
+  wire rsp_enter;
+
   // Read requests
   wire r_free_any;
   wire [TAG_W-1:0] r_tag;
   wire arq_ready;
-  wire ar_err = ls_failed || bad_burst(
+  wire ar_err = ls_failed || rsp_fail || bad_burst(
       s_axi_araddr[11:0], s_axi_arlen, s_axi_arsize, s_axi_arburst
   );
   wire ar_fire = s_axi_arvalid && s_axi_arready;
@@ -202,19 +207,20 @@ module abd_axi_slave (
       .rcv_used     (as_rcv_used)
   );
 
-  // B descriptor entries, one a cycle
+  // B descriptor entries, one a cycle. In the error state whole descriptors
+  // are dropped.
   reg  [                3:0] b_index_reg;
   wire [                3:0] b_count = bdesc_slot[`ABD_DS_COUNT];
   wire [`ABD_BD_ENTRY_W-1:0] b_entry = bdesc_slot[8+`ABD_BD_ENTRY_W*b_index_reg+:`ABD_BD_ENTRY_W];
   wire                       b_final = (b_count == 4'd0) || (b_index_reg == b_count - 4'd1);
-  wire                       b_entry_valid = bdesc_valid && (b_count != 4'd0);
+  wire                       b_entry_valid = bdesc_valid && (b_count != 4'd0) && !rsp_drop;
   wire [          TAG_W-1:0] b_entry_tag = b_entry[5:0];
   wire [                1:0] b_entry_resp = b_entry[7:6];
 
-  assign bdesc_ready = bdesc_valid && b_final;
+  assign bdesc_ready = bdesc_valid && (b_final || rsp_drop);
 
   always @(posedge clk) begin
-    if (!rst_n || ls_flush) begin
+    if (!rst_n || ls_flush || rsp_drop) begin
       b_index_reg <= 4'd0;
     end else if (bdesc_valid) begin
       b_index_reg <= b_final ? 4'd0 : b_index_reg + 4'd1;
@@ -252,6 +258,10 @@ module abd_axi_slave (
       .desc_slot   (rdesc_slot),
       .desc_ready  (rdesc_ready),
       .desc_err    (rsp_err),
+      .b_pending   (bdesc_valid),
+      .rsp_fail    (rsp_fail),
+      .rsp_drop    (rsp_drop),
+      .rsp_enter   (rsp_enter),
       .data_count  (data_count),
       .data_slots  (data_slots),
       .data_take   (data_take),
@@ -267,7 +277,7 @@ module abd_axi_slave (
   wire w_free_any;
   wire [TAG_W-1:0] w_tag;
   wire job_ready;
-  wire aw_err = ls_failed || bad_burst(
+  wire aw_err = ls_failed || rsp_fail || bad_burst(
       s_axi_awaddr[11:0], s_axi_awlen, s_axi_awsize, s_axi_awburst
   );
   wire aw_fire = s_axi_awvalid && s_axi_awready;
@@ -374,7 +384,7 @@ module abd_axi_slave (
         bdone_reg[w_tag] <= aw_err;
         wdone_reg[w_tag] <= 1'b0;
       end
-      if (ls_flush) begin
+      if (ls_flush || rsp_enter) begin
         for (t = 0; t < TAGS; t = t + 1) begin
           if (w_busy[t] && !bdone_reg[t]) begin
             w_err_reg[t] <= 1'b1;
@@ -392,7 +402,7 @@ module abd_axi_slave (
     if (aw_fire) begin
       bresp_reg[w_tag] <= `ABD_RESP_SLVERR;
     end
-    if (ls_flush) begin
+    if (ls_flush || rsp_enter) begin
       for (t = 0; t < TAGS; t = t + 1) begin
         if (w_busy[t] && !bdone_reg[t]) begin
           bresp_reg[t] <= `ABD_RESP_SLVERR;

@@ -1,12 +1,13 @@
 // Read reorder engine of the slave-side bridge.
 // Read tags are allocated here and kept in per-ID issue order. R descriptor
 // slots are unpacked one entry a cycle, and each entry advances the tag's
-// packed byte count and queues the R data slots it announces, never more than
-// the descriptor's follow count still owes. R data slots are then written at
-// their tag and packed slot index into an 8-bank reorder RAM with a read and a
-// write port per bank. When a tag has all its data and is the oldest of its
-// ID, its beats are read back one a cycle, byte lanes are rebuilt and sent on
-// AXI R.
+// packed byte count and queues the R data slots it announces. R data slots are
+// then written at their tag and packed slot index into an 8-bank reorder RAM
+// with a read and a write port per bank. When a tag has all its data and is
+// the oldest of its ID, its beats are read back one a cycle, byte lanes are
+// rebuilt and sent on AXI R. A descriptor whose follow count does not match
+// its entries stops the response stream: the reads behind it end with SLVERR
+// and every later response slot is dropped until the flush.
 `include "abd_defines.vh"
 module abd_axi_slave_reorder (
     input  wire                       clk,
@@ -27,6 +28,11 @@ module abd_axi_slave_reorder (
     input  wire [    `ABD_SLOT_W-1:0] desc_slot,
     output wire                       desc_ready,
     output wire                       desc_err,
+    // response error state
+    input  wire                       b_pending,
+    output wire                       rsp_fail,
+    output wire                       rsp_drop,
+    output wire                       rsp_enter,
     // R data slots
     input  wire [                3:0] data_count,
     input  wire [   `ABD_WORD8_W-1:0] data_slots,
@@ -45,7 +51,7 @@ module abd_axi_slave_reorder (
   localparam integer BANKS = 8;
   localparam integer BANK_AW = TAG_W + 1;
   localparam integer FOLLOW_W = `ABD_RD_FOLLOW_W;
-  localparam integer EXP_W = TAG_W + 4 + 3 + 1 + FOLLOW_W;
+  localparam integer EXP_W = TAG_W + 4 + 3 + 1;
   localparam integer EXP_DEPTH = 16;
   localparam integer RESP_BEATS = 32;
   localparam integer RESP_W = 2 * RESP_BEATS;
@@ -100,6 +106,16 @@ module abd_axi_slave_reorder (
   reg [8:0] pbytes_reg[0:TAGS-1];
   reg [RESP_W-1:0] racc_reg[0:TAGS-1];
 
+  // Response error state. A malformed descriptor arms it and holds the
+  // descriptor at the head of its queue, so that B descriptors behind it stay
+  // blocked. It is entered once everything ahead of the descriptor has been
+  // applied, and from then on every response slot is dropped.
+  reg armed_reg;
+  reg drop_reg;
+
+  assign rsp_fail = armed_reg || drop_reg;
+  assign rsp_drop = drop_reg;
+
   // Descriptor entries
   reg [3:0] entry_reg;
   reg [FOLLOW_W-1:0] owed_reg;
@@ -112,11 +128,10 @@ module abd_axi_slave_reorder (
   wire r_last = r_entry[8];
   wire no_entry = (entry_count == 4'd0);
   wire exp_ready;
-  wire entry_step = desc_valid && (exp_ready || (no_entry && (follow == {FOLLOW_W{1'b0}})));
+  wire entry_step = desc_valid && !rsp_fail && (exp_ready || no_entry);
   wire entry_final = no_entry || (entry_reg == entry_count - 4'd1);
   wire r_step = entry_step && !no_entry;
-
-  assign desc_ready = entry_step && entry_final;
+  wire desc_done = entry_step && entry_final;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -138,20 +153,24 @@ module abd_axi_slave_reorder (
                        {4'd0, r_last && (r_pbytes_next[3:0] != 4'd0)};
 
   // Follow count check. An entry is given at most the slots that its
-  // descriptor still owes, and slots left over after the last entry are
-  // dropped, so a far side that miscounts cannot shift the data of the
-  // descriptors behind it. A read that lost slots ends with SLVERR.
+  // descriptor still owes, so the records of a malformed descriptor never
+  // reach past its own R data.
   wire [FOLLOW_W-1:0] r_owed = (entry_reg == 4'd0) ? follow : owed_reg;
   wire r_short = !no_entry && ({1'b0, r_slots} > r_owed);
   wire [2:0] r_grant = no_entry ? 3'd0 : (r_short ? r_owed[2:0] : r_slots[2:0]);
   wire [FOLLOW_W-1:0] r_left = r_owed - {3'd0, r_grant};
-  wire [FOLLOW_W-1:0] r_drop = no_entry ? follow : (entry_final ? r_left : {FOLLOW_W{1'b0}});
-  wire r_surplus = entry_final && (r_drop != {FOLLOW_W{1'b0}});
+  wire r_surplus = entry_final && (r_left != {FOLLOW_W{1'b0}});
   wire r_bad = r_short || r_surplus;
-  wire exp_push = entry_step && ((r_step && ((r_grant != 3'd0) || r_last)) || (r_drop != {FOLLOW_W{1'b0}}));
-  wire [EXP_W-1:0] exp_word = {r_tag, r_pbytes[7:4], r_grant, r_last && !no_entry, r_drop};
+  wire desc_bad = bad_reg || r_bad;
+  wire exp_push = r_step && ((r_grant != 3'd0) || r_last);
+  wire [EXP_W-1:0] exp_word = {r_tag, r_pbytes[7:4], r_grant, r_last};
 
-  assign desc_err = entry_step && entry_final && (bad_reg || r_bad);
+  // The verdict on a descriptor comes with its last entry. A malformed one
+  // stays in its queue until the error state is entered.
+  wire verdict_good = desc_done && !desc_bad;
+
+  assign desc_err   = desc_done && desc_bad && !flush;
+  assign desc_ready = drop_reg ? desc_valid : verdict_good;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -159,7 +178,7 @@ module abd_axi_slave_reorder (
       bad_reg  <= 1'b0;
     end else if (entry_step) begin
       owed_reg <= r_left;
-      bad_reg  <= !entry_final && (bad_reg || r_bad);
+      bad_reg  <= !entry_final && desc_bad;
     end
   end
 
@@ -209,7 +228,7 @@ module abd_axi_slave_reorder (
   ) u_expect (
       .clk    (clk),
       .rst_n  (rst_n),
-      .flush  (flush),
+      .flush  (flush || rsp_enter),
       .s_valid(exp_push),
       .s_ready(exp_ready),
       .s_data (exp_word),
@@ -222,7 +241,7 @@ module abd_axi_slave_reorder (
   assign exp_fifo_pop = exp_fifo_valid && (!exp_valid_reg || exp_pop);
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || rsp_enter) begin
       exp_valid_reg <= 1'b0;
     end else if (exp_fifo_pop) begin
       exp_valid_reg <= 1'b1;
@@ -237,20 +256,14 @@ module abd_axi_slave_reorder (
     end
   end
 
-  // Data writes into the reorder RAM, then the slots to drop
+  // Data writes into the reorder RAM
   wire [TAG_W-1:0] w_tag = exp_head_reg[EXP_W-1-:TAG_W];
-  wire [3:0] w_start = exp_head_reg[FOLLOW_W+7:FOLLOW_W+4];
-  wire [2:0] w_slots = exp_head_reg[FOLLOW_W+3:FOLLOW_W+1];
-  wire w_last = exp_head_reg[FOLLOW_W];
-  wire [FOLLOW_W-1:0] w_drop = exp_head_reg[FOLLOW_W-1:0];
+  wire [3:0] w_start = exp_head_reg[7:4];
+  wire [2:0] w_slots = exp_head_reg[3:1];
+  wire w_last = exp_head_reg[0];
   reg [2:0] w_done_reg;
-  reg [FOLLOW_W-1:0] dropped_reg;
   wire [2:0] w_left = w_slots - w_done_reg;
-  wire [FOLLOW_W-1:0] drop_left = w_drop - dropped_reg;
-  wire writing = (w_left != 3'd0);
-  wire [3:0] w_try = !writing ? 4'd0 : ({1'b0, w_left} < data_count) ? {1'b0, w_left} : data_count;
-  wire [3:0] d_try = writing ? 4'd0 :
-      (drop_left < {2'b00, data_count}) ? drop_left[3:0] : data_count;
+  wire [3:0] w_try = ({1'b0, w_left} < data_count) ? {1'b0, w_left} : data_count;
   wire [3:0] w_first = w_start + {1'b0, w_done_reg};
   reg [BANKS-1:0] w_mask;
   reg [BANKS-1:0] rd_need;
@@ -264,27 +277,63 @@ module abd_axi_slave_reorder (
     end
   end
   wire w_fire = exp_valid_reg && (w_try != 4'd0) && !flush;
-  wire d_fire = exp_valid_reg && (d_try != 4'd0) && !flush;
-  wire w_end = exp_valid_reg && !flush && (writing ?
-      ((w_try == {1'b0, w_left}) && (w_drop == {FOLLOW_W{1'b0}})) :
-      ({2'b00, d_try} == drop_left));
+  wire w_end = exp_valid_reg && !flush && (w_try == {1'b0, w_left});
+  wire w_complete = w_end && w_last;
 
-  assign data_take = w_fire ? w_try : (d_fire ? d_try : 4'd0);
+  // In the error state every offered slot is taken and dropped
+  assign data_take = drop_reg ? data_count : (w_fire ? w_try : 4'd0);
   assign exp_pop   = w_end;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      w_done_reg  <= 3'd0;
-      dropped_reg <= {FOLLOW_W{1'b0}};
-    end else if (w_end) begin
-      w_done_reg  <= 3'd0;
-      dropped_reg <= {FOLLOW_W{1'b0}};
+    if (!rst_n || flush || rsp_enter || w_end) begin
+      w_done_reg <= 3'd0;
+    end else if (w_fire) begin
+      w_done_reg <= w_done_reg + w_try[2:0];
+    end
+  end
+
+  // Records of the descriptor still being checked are the youngest in the
+  // expect queue and its head, so the head is one of them exactly when all
+  // records in flight are. A read completed by such a record is held until
+  // the verdict, because a read must not leave before its descriptor is
+  // known to be well formed.
+  reg [4:0] unchecked_reg;
+  reg [TAGS-1:0] held_reg;
+  wire [4:0] in_flight = exp_count + {4'd0, exp_valid_reg};
+  wire head_unchecked = (unchecked_reg == in_flight);
+  wire hold = w_complete && head_unchecked && !verdict_good;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || rsp_enter || verdict_good) begin
+      unchecked_reg <= 5'd0;
     end else begin
-      if (w_fire) begin
-        w_done_reg <= w_done_reg + w_try[2:0];
+      unchecked_reg <= unchecked_reg + {4'd0, exp_push} - {4'd0, w_end && head_unchecked};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || rsp_enter || verdict_good) begin
+      held_reg <= {TAGS{1'b0}};
+    end else if (hold) begin
+      held_reg[w_tag] <= 1'b1;
+    end
+  end
+
+  // Error state entry: the last record and B descriptor ahead of the
+  // malformed descriptor have been applied
+  assign rsp_enter = armed_reg && !flush && (unchecked_reg == in_flight) && !b_pending;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      armed_reg <= 1'b0;
+      drop_reg  <= 1'b0;
+    end else begin
+      if (desc_err) begin
+        armed_reg <= 1'b1;
       end
-      if (d_fire) begin
-        dropped_reg <= dropped_reg + {2'b00, d_try};
+      if (rsp_enter) begin
+        armed_reg <= 1'b0;
+        drop_reg  <= 1'b1;
       end
     end
   end
@@ -374,11 +423,11 @@ module abd_axi_slave_reorder (
       complete_reg <= {TAGS{1'b0}};
       err_reg      <= {TAGS{1'b0}};
     end else begin
-      if (w_end && w_last) begin
-        complete_reg[w_tag] <= 1'b1;
+      if (verdict_good) begin
+        complete_reg <= complete_reg | held_reg;
       end
-      if (r_step && r_bad) begin
-        err_reg[r_tag] <= 1'b1;
+      if (w_complete && !hold) begin
+        complete_reg[w_tag] <= 1'b1;
       end
       if (release_valid) begin
         complete_reg[release_tag] <= 1'b0;
@@ -387,7 +436,7 @@ module abd_axi_slave_reorder (
         complete_reg[alloc_tag] <= alloc_err;
         err_reg[alloc_tag]      <= alloc_err;
       end
-      if (flush) begin
+      if (flush || rsp_enter) begin
         for (t = 0; t < TAGS; t = t + 1) begin
           if (busy[t] && !complete_reg[t]) begin
             complete_reg[t] <= 1'b1;

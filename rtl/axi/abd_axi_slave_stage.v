@@ -383,7 +383,25 @@ module abd_axi_slave_stage (
   wire bq_pop = bdesc_valid && bdesc_ready;
   wire rq_pop = rdesc_valid && rdesc_ready;
 
-  assign bdesc_valid = rst_n && (bq_count_reg != 2'd0);
+  // R descriptors ahead of each queued B descriptor. A B descriptor is only
+  // offered once those have left, because a malformed R descriptor makes
+  // everything behind it in the stream worthless.
+  reg  [1:0] bq_ahead_reg[0:DESC_DEPTH-1];
+  wire [1:0] rq_left = rq_count_reg - {1'b0, rq_pop};
+
+  always @(posedge clk) begin
+    for (j = 0; j < DESC_DEPTH; j = j + 1) begin
+      if (!rst_n) begin
+        bq_ahead_reg[j] <= 2'd0;
+      end else if (fly_b_reg && (bq_wr_reg == j[0])) begin
+        bq_ahead_reg[j] <= rq_left;
+      end else if (rq_pop && (bq_ahead_reg[j] != 2'd0)) begin
+        bq_ahead_reg[j] <= bq_ahead_reg[j] - 2'd1;
+      end
+    end
+  end
+
+  assign bdesc_valid = rst_n && (bq_count_reg != 2'd0) && (bq_ahead_reg[bq_rd_reg] == 2'd0);
   assign bdesc_slot  = bq_mem_reg[bq_rd_reg];
   assign rdesc_valid = rst_n && (rq_count_reg != 2'd0);
   assign rdesc_slot  = rq_mem_reg[rq_rd_reg];

@@ -12,9 +12,14 @@ module abd_axi_slave_reorder_chk (
     input logic                       exp_push,
     input logic                       exp_ready,
     input logic                       w_fire,
-    input logic                       d_fire,
+    input logic                       desc_valid,
     input logic                       desc_err,
     input logic                       desc_ready,
+    input logic                       rsp_fail,
+    input logic                       rsp_drop,
+    input logic                       rsp_enter,
+    input logic [      `ABD_TAGS-1:0] held,
+    input logic [      `ABD_TAGS-1:0] complete,
     input logic [                7:0] w_mask,
     input logic [                7:0] rd_mask,
     input logic                       w_complete,
@@ -76,17 +81,33 @@ module abd_axi_slave_reorder_chk (
   assert property (@(posedge clk) disable iff (!rst_n || flush) w_complete |-> busy[w_tag])
   else $error("R data completed a free read tag");
 
-  // Slots are either written or dropped in a cycle, and a malformed
-  // descriptor is flagged in the cycle it leaves
-  assert property (@(posedge clk) disable iff (!rst_n) !(w_fire && d_fire))
-  else $error("R data slots written and dropped in one cycle");
+  // Response error state. A malformed descriptor is flagged once, stays at
+  // the head of its queue until the state is entered, and after that nothing
+  // is unpacked or written.
+  assert property (@(posedge clk) disable iff (!rst_n) desc_err |-> desc_valid && !desc_ready)
+  else $error("malformed descriptor left its queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n) desc_err |-> desc_ready)
-  else $error("malformed descriptor flagged before its last entry");
+  assert property (@(posedge clk) disable iff (!rst_n) desc_err |-> !rsp_fail)
+  else $error("malformed descriptor flagged twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   rsp_fail && !rsp_drop |-> desc_valid)
+  else $error("malformed descriptor gone before the error state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_drop |-> !exp_push && !w_fire)
+  else $error("R data used in the error state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_enter |-> rsp_fail && !rsp_drop)
+  else $error("error state entered without a malformed descriptor");
+
+  // A read held for its descriptor's verdict is not complete
+  assert property (@(posedge clk) disable iff (!rst_n) (held & complete) == '0)
+  else $error("held read released before its descriptor was checked");
 
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && (rd_mask != 8'd0));
-  cover property (@(posedge clk) disable iff (!rst_n) d_fire);
   cover property (@(posedge clk) disable iff (!rst_n) desc_err);
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_enter);
+  cover property (@(posedge clk) disable iff (!rst_n) held != '0);
   cover property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && !s_axi_rready);
 
 endmodule
@@ -103,9 +124,14 @@ bind abd_axi_slave_reorder abd_axi_slave_reorder_chk u_chk (
     .exp_push     (exp_push),
     .exp_ready    (exp_ready),
     .w_fire       (w_fire),
-    .d_fire       (d_fire),
+    .desc_valid   (desc_valid),
     .desc_err     (desc_err),
     .desc_ready   (desc_ready),
+    .rsp_fail     (rsp_fail),
+    .rsp_drop     (rsp_drop),
+    .rsp_enter    (rsp_enter),
+    .held         (held_reg),
+    .complete     (complete_reg),
     .w_mask       (w_mask),
     .rd_mask      (rd_mask),
     .w_complete   (w_end && w_last),

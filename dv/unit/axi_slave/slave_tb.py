@@ -46,6 +46,7 @@ class Op:
         self.done = False
         self.killed = False
         self.accepted = False
+        self.rsp_queued = False
 
 
 def pause_gen(rng, busy, hold=None):
@@ -99,9 +100,17 @@ class SlaveTb:
         self.w_slots_max = 0
         self.one_flit = None
         self.forced_kinds = []
-        # Malformed R descriptors: chance per descriptor of a wrong follow
-        # count, and the count the bridge must flag
-        self.miscount = 0.0
+        # Malformed R descriptors. With parse set the slot classes come from
+        # the response stream parse of the receive check, as on the link.
+        # corrupt asks for the follow count of R descriptor number "at" to be
+        # made wrong ("short", "long" or "empty"), and cut_extra ends the flit
+        # that carries it that many slots after it.
+        self.parse = False
+        self.corrupt = None
+        self.cut_extra = None
+        self.cut_item = None
+        self.broken = False
+        self.r_descs = 0
         self.malformed = 0
         self.flagged = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
@@ -132,6 +141,8 @@ class SlaveTb:
         self.b_pending = []
         self.stream = deque()
         self.outstanding = 0
+        self.owed = 0
+        self.leaked = 0
 
     def link(self, up, failed, retrain):
         self.dut.ls_link_up.value = up
@@ -183,6 +194,8 @@ class SlaveTb:
     async def issue(self, op):
         if self.failed_mode:
             op.local_err = True
+        if self.broken:
+            op.killed = True
         queue = self.host_w if op.kind == "w" else self.host_r
         queue.setdefault(op.id, deque()).append(op)
         if not op.local_err:
@@ -329,6 +342,10 @@ class SlaveTb:
 
     def match(self, table, fields, kind):
         queue = table.get(fields["id"])
+        # A request ended by a response error may have been refused and never sent
+        while queue and queue[0].killed and len(queue) > 1 and any(
+                fields[key] != getattr(queue[0], key) for key in ("addr", "len", "size", "burst")):
+            queue.popleft()
         if not queue:
             self.fail(f"{kind} for id {fields['id']} that the host did not send")
             return None
@@ -451,14 +468,27 @@ class SlaveTb:
         if self.group and (beat is None or len(self.group) == sm.R_MAX):
             entries = [e for e, _ in self.group]
             data = [d for _, ds in self.group for d in ds]
-            self.stream.append((sm.SC_RDESC, sm.r_desc(entries, len(data)), []))
-            self.stream.extend(data)
+            self.push(sm.SC_RDESC, sm.r_desc(entries, len(data)), [])
+            for item in data:
+                self.push(*item)
             self.group = []
         if self.b_pending and rng.random() < 0.5:
-            count = min(sm.B_MAX, len(self.b_pending))
-            ops = self.b_pending[:count]
-            del self.b_pending[:count]
-            self.stream.append((sm.SC_BDESC, sm.b_desc([(op.tag, op.resp) for op in ops]), ops))
+            self.push_b(min(sm.B_MAX, len(self.b_pending)))
+
+    def push(self, kind, value, ops):
+        """Append a slot to the response stream, the requests it completes with it."""
+        for op in ops:
+            op.rsp_queued = True
+            if self.broken:
+                op.killed = True
+        item = (kind, value, ops)
+        self.stream.append(item)
+        return item
+
+    def push_b(self, count):
+        ops = self.b_pending[:count]
+        del self.b_pending[:count]
+        self.push(sm.SC_BDESC, sm.b_desc([(op.tag, op.resp) for op in ops]), ops)
 
     def far_respond(self):
         rng = self.rng
@@ -468,10 +498,7 @@ class SlaveTb:
         if len(self.stream) > 48:
             return
         if self.b_pending and rng.random() < 0.5:
-            count = rng.randint(1, min(sm.B_MAX, len(self.b_pending)))
-            ops = self.b_pending[:count]
-            del self.b_pending[:count]
-            self.stream.append((sm.SC_BDESC, sm.b_desc([(op.tag, op.resp) for op in ops]), ops))
+            self.push_b(rng.randint(1, min(sm.B_MAX, len(self.b_pending))))
         if self.active_reads and rng.random() < 0.7:
             entries, data, entry_ops, entry_slots = [], [], [], []
             want = rng.randint(1, sm.R_MAX)
@@ -488,55 +515,69 @@ class SlaveTb:
                 if last:
                     self.active_reads.remove(state)
                     data[-1][2].append(op)
-            if rng.random() < self.miscount:
-                self.send_miscounted(entries, data, entry_ops, entry_slots)
+            if self.corrupt is not None and self.r_descs == self.corrupt["at"]:
+                self.send_corrupted(entries, data, entry_ops)
                 return
+            self.r_descs += 1
             # The R data of a descriptor follows it at once in the stream
-            self.stream.append((sm.SC_RDESC, sm.r_desc(entries, len(data)), []))
-            self.stream.extend(data)
+            self.push(sm.SC_RDESC, sm.r_desc(entries, len(data)), [])
+            for item in data:
+                self.push(*item)
 
-    def send_miscounted(self, entries, data, entry_ops, entry_slots):
-        """R descriptor whose follow count is wrong, with as many R data slots as it says.
+    def send_corrupted(self, entries, data, entry_ops):
+        """R descriptor with a wrong follow count, followed by its true R data.
 
-        The bridge pairs the entries in order with the slots that follow. A read
-        whose entry gets fewer slots than its beat completes, and the read of the
-        final entry when slots are left over, end with SLVERR.
+        Every request whose response is not already in the stream ends with
+        SLVERR, and so does every request issued from now until the flush.
+        Behind the descriptor a B descriptor follows at once when one is
+        waiting, to catch a B descriptor applied before the check.
         """
         rng = self.rng
-        mode = rng.choice(["short", "long", "empty"])
+        mode = self.corrupt["mode"]
+        true = len(data)
+        if mode == "short" and true == 0:
+            mode = "long"
+        if mode == "long" and true >= 60:
+            mode = "short"
+        self.broken = True
+        for op in entry_ops:
+            op.killed = True
+        for queue in list(self.host_w.values()) + list(self.host_r.values()):
+            for op in queue:
+                if not op.rsp_queued:
+                    op.killed = True
         if mode == "empty":
-            self.stream.append((sm.SC_RDESC, sm.r_desc(entries, len(data)), []))
-            self.stream.extend(data)
-            junk = rng.randint(1, 8)
-            self.stream.append((sm.SC_RDESC, sm.r_desc([], junk), []))
-            self.stream.extend((sm.SC_RDATA, rng.getrandbits(128), []) for _ in range(junk))
-            self.malformed += 1
-            return
-        follow = len(data)
-        if mode == "short" and follow:
-            follow -= rng.randint(1, min(4, follow))
+            desc = self.push(sm.SC_RDESC, sm.r_desc([], rng.randint(1, 8)), [])
+            self.push(sm.SC_RDESC, sm.r_desc(entries, true), [])
         else:
-            follow = min(60, follow + rng.randint(1, 6))
-        sent = list(data[:follow])
-        carried = [op for _, _, ops in data[follow:] for op in ops]
-        sent += [(sm.SC_RDATA, rng.getrandbits(128), []) for _ in range(follow - len(sent))]
-        desc_ops = []
-        if sent:
-            sent[-1] = (sent[-1][0], sent[-1][1], sent[-1][2] + carried)
-        else:
-            desc_ops = carried
-        # Reference pairing of entries and slots
-        owed = follow
-        for op, need in zip(entry_ops, entry_slots):
-            if need > owed:
-                op.killed = True
-            owed -= min(need, owed)
-        if owed:
-            entry_ops[-1].killed = True
-        if follow != len(data):
-            self.malformed += 1
-        self.stream.append((sm.SC_RDESC, sm.r_desc(entries, follow), desc_ops))
-        self.stream.extend(sent)
+            if mode == "short":
+                follow = true - rng.randint(1, min(4, true))
+            else:
+                follow = min(60, true + rng.randint(1, 6))
+            desc = self.push(sm.SC_RDESC, sm.r_desc(entries, follow), [])
+        for item in data:
+            self.push(*item)
+        if self.b_pending:
+            self.push_b(min(sm.B_MAX, len(self.b_pending)))
+        if self.cut_extra is not None:
+            self.cut_item = desc
+        self.corrupt = None
+        self.malformed += 1
+        self.dut._log.info("cycle %d: R descriptor %d sent with a %s follow count", self.cycle,
+                           self.r_descs, mode)
+
+    def parse_kind(self, value):
+        """Slot class of the next response slot as the receive check parses the stream."""
+        if self.owed:
+            self.owed -= 1
+            return sm.SC_RDATA
+        control = value & 0xF
+        self.owed = sm.field(value, 116, 6) if control == sm.CT_RDESC else 0
+        if control == sm.CT_BDESC:
+            return sm.SC_BDESC
+        if control == sm.CT_RDESC:
+            return sm.SC_RDESC
+        return sm.SC_IDLE
 
     def far_flit(self):
         dut, rng = self.dut, self.rng
@@ -557,8 +598,13 @@ class SlaveTb:
         if not send:
             return
         self.last_flit = self.cycle
-        room = sm.RSP_SLOTS - self.outstanding
+        room = sm.RSP_SLOTS - self.outstanding - self.leaked
         count = min(len(self.stream), room, SLOTS if self.full_flits else rng.randint(0, SLOTS))
+        if self.cut_item is not None:
+            where = next((k for k, item in enumerate(self.stream) if item is self.cut_item), None)
+            if where is not None and where < count:
+                count = min(count, where + 1 + self.cut_extra)
+                self.cut_item = None
         if self.one_flit is not None:
             count = min(len(self.stream), room, self.one_flit)
             self.one_flit = None
@@ -569,6 +615,14 @@ class SlaveTb:
             if places and p == places[0]:
                 places.pop(0)
                 kind, value, ops = self.stream.popleft()
+                if self.parse:
+                    kind = self.parse_kind(value)
+                # A slot the parse leaves without a class never reaches the
+                # bridge, and its credit is lost until the flush
+                if kind == sm.SC_IDLE:
+                    self.leaked += 1
+                else:
+                    self.outstanding += 1
                 for op in ops:
                     op.sent = True
                     op.sent_cycle = self.cycle
@@ -577,7 +631,6 @@ class SlaveTb:
                 value = rng.getrandbits(128)
             slots |= value << (128 * p)
             types |= kind << (4 * p)
-        self.outstanding += count
         dut.rx_flit_slots.value = slots
         dut.rx_flit_types.value = types
 
@@ -610,6 +663,7 @@ class SlaveTb:
         await FallingEdge(self.dut.clk)
         self.dut.ls_flush.value = 0
         self.far_reset()
+        self.broken = False
         for table in (self.to_far_w, self.to_far_r):
             for ident in table:
                 table[ident] = deque(op for op in table[ident] if not op.killed)

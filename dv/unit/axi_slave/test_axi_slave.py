@@ -80,38 +80,119 @@ async def random_traffic(dut):
     tb.report()
 
 
-@cocotb.test()
-async def malformed_follow(dut):
-    """R descriptors with a follow count too small, too large or on no entry."""
-    tb = SlaveTb(dut, seed=31, flit_rate=0.6, take_rate=0.7, bp=0.3)
-    tb.miscount = 0.25
-    await tb.reset()
-    tb.start()
+def mixed_ops(rng, count, ids, base, reads_only=False):
+    ops = []
+    for k in range(count):
+        kind = "r" if reads_only else rng.choice("wr")
+        op = random_op(rng, kind, rng.choice(ids), 0x1000 * (base + k))
+        if kind == "w":
+            op.beats = random_beats(rng, op, "full")
+        ops.append(op)
+    return ops
+
+
+async def corrupted_round(tb, mode, at, base, reads_only=False):
+    """Traffic in which R descriptor number at gets a wrong follow count.
+
+    The far side goes on answering in a well-formed stream. Requests whose
+    response came ahead of the bad descriptor must complete normally, and all
+    others, also those issued after it, with SLVERR. Then the link is lost.
+    """
     rng = tb.rng
     ids = list(range(6))
-    count = 96
-    writes = []
-    for k in range(count):
-        op = random_op(rng, "w", rng.choice(ids), 0x1000 * k)
-        op.beats = random_beats(rng, op, "full")
-        writes.append(op)
-    await run_ops(tb, writes, 40000)
-    reads = [random_op(rng, "r", rng.choice(ids), 0x1000 * k) for k in range(count)]
-    reads += [random_op(rng, "r", rng.choice(ids), 0x1000 * k) for k in range(count)]
-    await run_ops(tb, reads, 60000)
-    killed = sum(op.killed for op in reads)
-    dut._log.info("%d malformed descriptors sent, %d flagged, %d reads ended with SLVERR",
-                  tb.malformed, tb.flagged, killed)
-    if tb.malformed < 20 or killed == 0:
-        tb.fail(f"too few malformed descriptors ({tb.malformed}) or killed reads ({killed})")
-    if tb.flagged != tb.malformed:
-        tb.fail(f"as_rsp_err pulsed {tb.flagged} times for {tb.malformed} malformed descriptors")
-    # The stream is aligned again: every read of a well-formed far side returns its data
-    tb.miscount = 0.0
-    after = [random_op(rng, "r", rng.choice(ids), 0x1000 * k) for k in range(count)]
-    await run_ops(tb, after, 40000)
-    if any(op.killed for op in after):
-        tb.fail("a read after the malformed descriptors ended with SLVERR")
+    tb.corrupt = {"mode": mode, "at": tb.r_descs + at}
+    flagged = tb.flagged
+    ops = mixed_ops(rng, 64, ids, base, reads_only)
+    for op in ops:
+        await tb.issue(op)
+    for _ in range(20000):
+        if tb.broken:
+            break
+        await RisingEdge(tb.dut.clk)
+    if not tb.broken:
+        tb.fail(f"{mode}: R descriptor {tb.corrupt['at']} never sent")
+        return ops
+    later = mixed_ops(rng, 24, ids, base + 64)
+    await run_ops(tb, later, 40000, gap=0.9)
+    for _ in range(50):
+        await RisingEdge(tb.dut.clk)
+    ops += later
+    normal = sum(not op.killed and not op.local_err for op in ops)
+    killed = sum(op.killed for op in ops)
+    tb.dut._log.info("%s: %d requests completed normally, %d ended by the response error",
+                     mode, normal, killed)
+    if not all(op.killed for op in later):
+        tb.fail(f"{mode}: a request issued after the malformed descriptor was not ended")
+    if tb.flagged - flagged != 1:
+        tb.fail(f"{mode}: as_rsp_err pulsed {tb.flagged - flagged} times, want once")
+    await tb.flush()
+    await tb.wait_idle(5000)
+    return ops
+
+
+async def after_error(tb, base):
+    """Normal service after the flush that ends the response error state."""
+    rng = tb.rng
+    tb.ref = {}
+    ops = mixed_ops(rng, 48, list(range(6)), base)
+    await run_ops(tb, ops, 40000)
+    if any(op.killed for op in ops):
+        tb.fail("a request after the flush ended with SLVERR")
+    tb.check_memory()
+
+
+@cocotb.test()
+async def malformed_follow(dut):
+    """Follow counts too small, too large and on an R descriptor with no entry."""
+    tb = SlaveTb(dut, seed=31, flit_rate=0.6, take_rate=0.7, bp=0.3)
+    tb.parse = True
+    await tb.reset()
+    tb.start()
+    for round_, mode in enumerate(("short", "long", "empty")):
+        await corrupted_round(tb, mode, 6, 200 * round_)
+    await after_error(tb, 800)
+    tb.report()
+
+
+@cocotb.test()
+async def malformed_first(dut):
+    """The first slot of the response stream is an R descriptor with a wrong count."""
+    tb = SlaveTb(dut, seed=33, flit_rate=0.6, take_rate=0.7, bp=0.3)
+    tb.parse = True
+    await tb.reset()
+    tb.start()
+    await corrupted_round(tb, "short", 0, 0, reads_only=True)
+    await corrupted_round(tb, "long", 0, 200, reads_only=True)
+    await after_error(tb, 400)
+    tb.report()
+
+
+@cocotb.test()
+async def malformed_mid_stream(dut):
+    """A wrong follow count deep in mixed traffic, with B descriptors right behind it."""
+    tb = SlaveTb(dut, seed=35, flit_rate=0.7, take_rate=0.8, bp=0.2, exec_rate=0.8)
+    tb.parse = True
+    await tb.reset()
+    tb.start()
+    await corrupted_round(tb, "short", 25, 0)
+    await corrupted_round(tb, "long", 25, 200)
+    await after_error(tb, 400)
+    tb.report()
+
+
+@cocotb.test()
+async def malformed_flit_boundary(dut):
+    """The bad descriptor ends its flit, or its R data runs into the next flit."""
+    tb = SlaveTb(dut, seed=37, flit_rate=0.6, take_rate=0.7, bp=0.3)
+    tb.parse = True
+    await tb.reset()
+    tb.start()
+    for round_, (mode, extra) in enumerate((("short", 0), ("long", 0), ("short", 2),
+                                            ("long", 3))):
+        tb.cut_extra = extra
+        await corrupted_round(tb, mode, 10, 200 * round_)
+    tb.cut_extra = None
+    await after_error(tb, 1000)
     tb.report()
 
 
