@@ -67,21 +67,25 @@ once its last row has been read.
 Response path
 -------------
 
-The staging buffer is a ring of 320 slots in 16 register-file banks of 20
+The staging buffer is a ring of 320 slots in 8 register-file banks of 40
 rows. An incoming flit is registered, and in the next cycle its response
-slots are compressed to the bottom and rotated to the write bank. Slot ``i``
-moves down by the number of other slots below it, which four shift stages do
-one bit at a time without two slots ever meeting, and the rotation by the
-write bank then puts compressed slot ``k`` into bank ``wbank + k``. So a whole
-flit lands in one cycle whatever its layout, through about a third of the
-logic of a 15-to-16 crossbar. The response slots of the registered flit
-already count in ``as_rcv_used``. The class of every stored slot is also kept
-in flops, and the classes at the head are read per bank and rotated to the
-head bank. The dispatcher looks at the next eight classes and reads the
+slots are compressed to the bottom. Slot ``i`` moves down by the number of
+other slots below it, which four shift stages do one bit at a time without
+two slots ever meeting, through about a third of the logic of a 15-to-16
+crossbar. The first eight compressed slots are then rotated to the write
+bank, so that slot ``k`` lands in bank ``wbank + k``, and written. The other
+seven at most are held in flops and written the same way in the next cycle.
+The receive check completes a flit every other cycle at most, because a flit
+is two beats, so that second cycle never brings a new flit (the bound checker
+holds this). Eight banks are enough for one slot a bank in each cycle, and 40
+rows fill 40 of the 64 rows of a ``fakeregfile_64x64``. The response slots of
+the registered flit, and the ones held for the second cycle, already count in
+``as_rcv_used``. The class of every stored slot is also kept in flops, and
+the classes at the head are read per bank and rotated to the head bank. The dispatcher looks at the next eight classes and reads the
 longest run of them that fits the queues, with at most one descriptor in it,
 into a B descriptor queue and an R descriptor queue of two slots each and an
-R data queue of 16. The head slots are read from the banks and rotated down
-by the head bank, and the data slots behind the descriptor move down one
+R data queue of 16. The eight head slots sit in the eight banks, one in
+each, and are read and rotated down by the head bank, and the data slots behind the descriptor move down one
 place to close its hole, so the data queue is written, like the W queue,
 through a rotation by its write pointer. A slot's credit is returned on
 ``as_rcv_free`` in the cycle it is read.
@@ -89,7 +93,13 @@ through a rotation by its write pointer. A slot's credit is returned on
 One descriptor a cycle is enough, because each descriptor slot takes at
 least one cycle of unpacking. B entries are unpacked one a cycle by the top
 level, straight into the write tags, and R entries one a cycle by the
-descriptor engine of the reorder block, so writes never slow reads down.
+descriptor engine of the reorder block, so writes never slow reads down. A B
+descriptor does wait for the R descriptors ahead of it in the stream. Each B
+queue entry keeps the number of R descriptors that were queued when it was
+written, which drops by one whenever an R descriptor leaves, and the B queue
+offers its head only when that number is zero. An R descriptor leaves once
+its last entry has been checked, so no B descriptor behind a malformed one is
+ever applied.
 
 The descriptor engine reads the R entry's tag burst state (first lane, size,
 burst type, beats so far and packed bytes so far), computes the beat's byte
@@ -100,26 +110,11 @@ cover one descriptor and holds 16 records. RRESP is gathered 32 beats to a
 row per tag and written to a response RAM when the row is full or the beat
 is the last.
 
-The engine also keeps the follow count that the descriptor still owes. An
-entry's slot count is cut to what is owed, and the last entry's record
-carries whatever is still owed as its drop count. So the records of a
-descriptor always add up to its follow count, which is exactly the number of
-R data slots that the parse in rxcheck puts behind it, and a far side that
-miscounts cannot shift the data of later descriptors or leave a record
-waiting for slots that never come. A record is pushed when it has slots, a
-drop count or the last flag. The read of a cut entry, and of the last entry
-of a descriptor with a drop count, gets its error flag, and ``as_rsp_err``
-pulses once, from a flop, in the cycle after the descriptor leaves. For example, two entries of four slots each
-under a follow count of 6 push records of 4 and 2 slots and flag the second
-read, and a follow count of 10 pushes 4 and 4 slots, a drop count of 2 on the
-second record, and flags the second read.
-
 The data engine takes the head record and writes its slots, at most five, in
 one cycle into the reorder RAM at the tag and packed slot index, once the
 data queue offers them. So it moves one beat a cycle, which matches the
-descriptor engine and the R port. A drop count is taken from the data queue
-after the writes, up to eight slots a cycle, and the slots are discarded.
-When a record with the last flag is done, the tag is complete.
+descriptor engine and the R port. When a record with the last flag is done,
+the tag is complete.
 
 The reorder RAM is eight 1R1W register-file banks, bank ``k`` holding the
 packed slots ``k`` and ``k + 8`` of every tag. A record never touches more
@@ -142,6 +137,44 @@ only when the previous tag is released, so the tag table also offers the
 successor of the tag being served, and a run of reads on one ID leaves
 without a gap.
 
+Malformed descriptors
+---------------------
+
+The engine also keeps the follow count that the descriptor still owes, and
+an entry's slot count is cut to what is owed, so the records of a bad
+descriptor never reach past its own R data. The descriptor is malformed when
+an entry is cut or something is still owed after the last entry, and we only
+know that at the last entry. So the data engine may already have completed a
+read of an earlier entry. We hold such completions back. The records of the
+descriptor being unpacked are the youngest ones in the expect queue and its
+head register, and a counter keeps how many there are. When it equals the
+number of records in flight, the head record belongs to the unchecked
+descriptor, and a read that it completes goes into a 64-bit held mask
+instead of the complete flags. A good verdict moves the mask into the
+complete flags. For 256-byte reads the data ends long after the descriptor,
+so nothing is held, but a descriptor of twelve single-slot reads can hold
+its first reads for up to eleven cycles.
+
+A bad verdict pulses ``as_rsp_err`` (from a flop, a cycle later) and arms the
+error state. The descriptor stays at the head of the R descriptor queue,
+which keeps every B descriptor behind it blocked, and the engine unpacks
+nothing more. The records and B descriptors ahead of it still drain
+normally. When no older record is in flight and no B descriptor is offered,
+the error state is entered. In that cycle the expect queue is emptied, every
+busy read tag that is not complete, held ones included, is marked complete
+with an error, and the top level does the same for every write tag without a
+B entry. A write whose W burst is still arriving then drops it, through the
+same kill mask as after a flush. From then on the R descriptor queue, the B
+descriptor queue and the data queue are emptied as fast as the staging
+buffer offers them, and new requests are refused as with ``ls_failed``.
+``ls_flush`` clears both states and wins over a verdict in its own cycle.
+
+For example, two entries of four slots each under a follow count of 6 push
+records of 4 and 2 slots. The second entry finds the count short, the first
+read is held if its data was already written, and both reads end with
+SLVERR when the state is entered, together with every other read and write
+that had no response ahead of the descriptor.
+
 Latency
 -------
 
@@ -151,7 +184,9 @@ Step                                                        Cycles
 AR accepted to ``as_ar_valid``                              1
 last W beat accepted to ``as_aw_valid``                     1
 AW taken to the first W slot offered                        3
-flit on the bus to its slots leaving the staging buffer     2 when empty
+flit on the bus to its slots leaving the staging buffer     2 when empty (3
+                                                            for slots 8 to 14
+                                                            of a flit)
 tag complete to ``s_axi_rvalid`` of its first beat          5
 B entry unpacked to ``s_axi_bvalid``                        2
 ==========================================================  ================
@@ -164,7 +199,7 @@ Port or stage                  Peak rate
 =============================  ============================================
 W beats from the host          one beat a cycle
 W slots to the packer          8 a cycle
-Staging buffer in              15 slots a cycle
+Staging buffer in              8 slots a cycle, 15 a flit
 Staging buffer out             8 slots a cycle, one descriptor
 B entries                      1 a cycle
 R entries                      1 a cycle
@@ -194,27 +229,44 @@ Memories
 Memory                 Shape                      Bits            Wrapper
 =====================  =========================  ==============  =================
 W burst buffers        8 x 1024                   8,192           ``abd_ram_1r1w``
-staging buffer         16 banks of 20 x 128       40,960          ``abd_ram_1r1w``
+staging buffer         8 banks of 40 x 128        40,960          ``abd_ram_1r1w``
 reorder RAM            8 banks of 128 x 128       131,072         ``abd_ram_1r1w``
 response RAM           512 x 64                   32,768          ``abd_ram_1r1w``
-expect queue           16 x 20                    320             flops
+expect queue           16 x 14                    224             flops
 W output queue         16 x 129                   2,064           flops
 R data queue           16 x 128                   2,048           flops
 RRESP gathering        64 x 64                    4,096           flops
-other per-tag state    64 tags                    about 4,000     flops
+other per-tag state    64 tags                    about 4,100     flops
 =====================  =========================  ==============  =================
 
 On ASAP7 the wrappers tile the reorder banks onto two ``fakeregfile_128x64``
-each and the response RAM onto four, all at their full size. The W buffer
-takes sixteen ``fakeregfile_64x64`` with 8 of 64 rows used, and the staging
-banks two ``fakeregfile_64x64`` each, 32 in all, with 20 of 64 rows used.
-That is 20 ``fakeregfile_128x64`` and 48 ``fakeregfile_64x64``.
+each and the response RAM onto four, all at their full size. The staging
+banks take two ``fakeregfile_64x64`` each, 16 in all, with 40 of 64 rows
+used, and the W buffer takes sixteen ``fakeregfile_64x64`` with 8 of 64 rows
+used. That is 20 ``fakeregfile_128x64`` and 32 ``fakeregfile_64x64``.
 
-The W buffer used to be two single-port banks of ``fakeram7_64x256`` (eight
-macros of about 1,560 um2 each at 4 of 64 rows). The register file tiling is
-about a third of that area and removes the bank conflict. The staging banks
-stay at 20 rows because every bank needs its own write port to take a whole
-flit in one cycle, so their depth cannot be traded for width.
+The staging buffer used to be 16 banks of 20 rows (32 macros at 20 of 64
+rows), so that a whole flit landed in one cycle. Writing a flit over two
+cycles halves the banks, because the receive check delivers a flit at most
+every other cycle, and the eight slots a cycle that dispatch reads still
+come from eight banks.
+
+The W buffer is sized by its ports, not its contents. It writes a 128-byte
+row every other cycle and the W sender reads a whole row in one cycle, so
+that the packer can be offered eight slots. Both ports are 1,024 bits wide,
+and with 64-bit register files that takes sixteen macros whatever the depth.
+Rows of 64 bytes on eight macros would fill 16 rows, but the W sender could
+then add only four slots a cycle to its queue, which keeps the offer at four
+when the packer takes everything, and the tail of one burst and the first
+beat of the next would need two row writes in one cycle. More burst buffers
+would fill the rows but buy nothing, because four already keep W at one beat
+a cycle. The ``fakeregfile_32x46`` shape would take 23 macros at 8 of 32
+rows, smaller in footprint (about 2,350 against 3,750 um2) but seven macros
+more, which the wrapper's per-macro charge rules out. As 8,192 flops with
+their read multiplexers the buffer would be about as large as the macros, so
+it stays as it is. It used to be two single-port banks of ``fakeram7_64x256``
+(eight macros of about 1,560 um2 each at 4 of 64 rows), and the register
+files are about a third of that area and remove the bank conflict.
 
 Synthesis and timing
 --------------------

@@ -271,8 +271,9 @@ normally, also when it is being returned in the flush cycle.
 
 A response counts as received once its slots have left the staging buffer
 and been unpacked. Descriptor entries are unpacked at one a cycle behind at
-most two queued descriptor slots of each kind, and R data is written ahead of
-any read of the reorder RAM, so a response whose last slot left the staging
+most two queued descriptor slots of each kind, a B descriptor also waits for
+the R descriptors ahead of it, and R data is written ahead of any read of the
+reorder RAM, so a response whose last slot left the staging
 buffer at least 128 cycles before the flush is always received, and its
 request completes normally. One whose last slot arrived later may end either
 way. After the flush the packer sees new AW, AR and W traffic only,
@@ -311,11 +312,11 @@ R beats from stored reads, idle cycles     0            ``read_port_rate``
 (one ID, eight IDs, narrow, single-beat,
 WRAP and FIXED)
 widest W offer to the packer               8 slots      ``write_bandwidth``
-Staging buffer peak occupancy              320 slots    ``read_port_rate``
+Staging buffer peak occupancy              320 slots    ``random_traffic``
 =========================================  ===========  =========================
 
 For the read figure the far side starts a read 156 cycles after its AR, then
 returns one beat a cycle in descriptors of up to 12 entries with their data,
 in a full flit every two cycles, so the unloaded round trip from AR to the
-last R beat is 180 cycles. The host takes R and B at once. For the write
+last R beat is 182 cycles. The host takes R and B at once. For the write
 figure the packer takes every offered W slot.

@@ -1,10 +1,11 @@
 // Response staging buffer of the slave-side bridge.
 // Response slots (B descriptors, R descriptors and R data) of every accepted
-// flit are compacted and written in arrival order into a 320-slot ring of 16
-// register-file banks, so a whole flit lands in one cycle. Up to eight slots a
-// cycle leave the head of the ring, with at most one descriptor among them,
-// into a B descriptor queue, an R descriptor queue and an R data queue. A
-// slot's credit is returned when it leaves the ring.
+// flit are compacted and written in arrival order into a 320-slot ring of 8
+// register-file banks, the first eight in one cycle and the rest in the next,
+// which is never taken by another flit. Up to eight slots a cycle leave the
+// head of the ring, with at most one descriptor among them, into a B
+// descriptor queue, an R descriptor queue and an R data queue. A slot's
+// credit is returned when it leaves the ring.
 `include "abd_defines.vh"
 module abd_axi_slave_stage (
     input  wire                      clk,
@@ -31,9 +32,11 @@ module abd_axi_slave_stage (
     output wire [     `ABD_CR_W-1:0] rcv_used
 );
 
-  localparam integer BANKS = 16;
-  localparam integer ROWS = 20;
-  localparam integer ROW_AW = 5;
+  localparam integer BANKS = 8;
+  localparam integer ROWS = 40;
+  localparam integer ROW_AW = 6;
+  localparam integer LANES = 16;
+  localparam integer REST = `ABD_SLOTS - BANKS;
   localparam integer DISPATCH = 8;
   localparam integer DESC_DEPTH = 2;
   localparam integer DATA_DEPTH = 16;
@@ -48,17 +51,19 @@ module abd_axi_slave_stage (
 
   // Ring pointers
   reg [ROW_AW-1:0] wrow_reg;
-  reg [3:0] wbank_reg;
+  reg [2:0] wbank_reg;
   reg [ROW_AW-1:0] hrow_reg;
-  reg [3:0] hbank_reg;
+  reg [2:0] hbank_reg;
   reg [8:0] used_reg;
   wire [ROW_AW-1:0] wrow_inc = (wrow_reg == LAST_ROW) ? {ROW_AW{1'b0}} : wrow_reg + 1'b1;
   wire [ROW_AW-1:0] hrow_inc = (hrow_reg == LAST_ROW) ? {ROW_AW{1'b0}} : hrow_reg + 1'b1;
 
   // Arrival. The flit is registered, and in the next cycle its response
   // slots are compressed to the bottom (each moves down by the number of
-  // other slots below it, one bit of that distance per stage) and rotated to
-  // the write bank, so the whole flit lands in one cycle.
+  // other slots below it, one bit of that distance per stage). The first
+  // eight are rotated to the write bank and written, and the rest are held
+  // and written in the cycle after. Accepted flits are at least two cycles
+  // apart, so that cycle never brings a new flit.
   localparam integer EW = `ABD_SLOT_W + 2;
 
   reg                    flit_valid_reg;
@@ -97,13 +102,13 @@ module abd_axi_slave_stage (
 
   reg [`ABD_SLOTS-1:0] is_resp;
   reg [4*`ABD_SLOTS-1:0] in_gap;
-  reg [EW*BANKS-1:0] in_elem;
+  reg [EW*LANES-1:0] in_elem;
   reg [3:0] in_count;
   reg [3:0] in_others;
   always @(*) begin
     in_count  = 4'd0;
     in_others = 4'd0;
-    in_elem   = {(EW * BANKS) {1'b0}};
+    in_elem   = {(EW * LANES) {1'b0}};
     for (i = 0; i < `ABD_SLOTS; i = i + 1) begin
       in_gap[4*i+:4] = in_others;
       is_resp[i] = 1'b0;
@@ -129,7 +134,7 @@ module abd_axi_slave_stage (
     end
   end
 
-  reg [EW*BANKS-1:0] squeezed;
+  reg [EW*LANES-1:0] squeezed;
   reg [4*`ABD_SLOTS-1:0] squeezed_gap;
   reg [`ABD_SLOTS-1:0] squeezed_mask;
   integer k;
@@ -151,24 +156,44 @@ module abd_axi_slave_stage (
     end
   end
 
+  // Second half of the flit, written in the next cycle
+  reg [EW*REST-1:0] rest_reg;
+  reg [3:0] rest_count_reg;
+  wire [3:0] first_count = (in_count > BANKS[3:0]) ? BANKS[3:0] : in_count;
+  wire [3:0] write_count = flush ? 4'd0 : (flit_valid_reg ? first_count : rest_count_reg);
+  wire [EW*BANKS-1:0] write_elem = flit_valid_reg ? squeezed[EW*BANKS-1:0] : {{EW{1'b0}}, rest_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || !flit_valid_reg) begin
+      rest_count_reg <= 4'd0;
+    end else begin
+      rest_count_reg <= in_count - first_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flit_valid_reg) begin
+      rest_reg <= squeezed[EW*BANKS+:EW*REST];
+    end
+  end
+
   // Compressed slot k goes to bank wbank + k
   reg [EW*BANKS-1:0] in_rot;
   always @(*) begin
-    in_rot = squeezed;
+    in_rot = write_elem;
     if (wbank_reg[0]) in_rot = {in_rot[EW*(BANKS-1)-1:0], in_rot[EW*BANKS-1-:EW]};
     if (wbank_reg[1]) in_rot = {in_rot[EW*(BANKS-2)-1:0], in_rot[EW*BANKS-1-:2*EW]};
     if (wbank_reg[2]) in_rot = {in_rot[EW*(BANKS-4)-1:0], in_rot[EW*BANKS-1-:4*EW]};
-    if (wbank_reg[3]) in_rot = {in_rot[EW*(BANKS-8)-1:0], in_rot[EW*BANKS-1-:8*EW]};
   end
 
   reg [BANKS-1:0] bank_we;
   reg [`ABD_SLOT_W-1:0] bank_wdata[0:BANKS-1];
   reg [1:0] bank_wkind[0:BANKS-1];
-  reg [3:0] bank_lane;
+  reg [2:0] bank_lane;
   always @(*) begin
     for (j = 0; j < BANKS; j = j + 1) begin
-      bank_lane     = j[3:0] - wbank_reg;
-      bank_we[j]    = bank_lane < in_count;
+      bank_lane     = j[2:0] - wbank_reg;
+      bank_we[j]    = {1'b0, bank_lane} < write_count;
       bank_wdata[j] = in_rot[EW*j+:`ABD_SLOT_W];
       bank_wkind[j] = in_rot[EW*j+`ABD_SLOT_W+:2];
     end
@@ -187,13 +212,11 @@ module abd_axi_slave_stage (
   reg [3:0] fly_d_n_reg;
   reg fly_desc_reg;
   reg [2:0] fly_desc_at_reg;
-  reg [3:0] fly_bank_reg;
+  reg [2:0] fly_bank_reg;
   wire bq_space = ({1'b0, bq_count_reg} + {1'b0, fly_b_reg}) < DESC_DEPTH[2:0];
   wire rq_space = ({1'b0, rq_count_reg} + {1'b0, fly_r_reg}) < DESC_DEPTH[2:0];
   wire [4:0] dq_space = DATA_DEPTH[4:0] - dq_count_reg - {1'b0, fly_d_n_reg};
 
-  reg [3:0] head_bank[0:DISPATCH-1];
-  reg [ROW_AW-1:0] head_row[0:DISPATCH-1];
   reg [1:0] head_kind[0:DISPATCH-1];
 
   // Kinds at the head, each bank read at its own head row and rotated down
@@ -205,10 +228,9 @@ module abd_axi_slave_stage (
       bank_kind[2*j+:2] = (j < hbank_reg) ? kind_reg[j][hrow_inc] : kind_reg[j][hrow_reg];
     end
     kind_rot = bank_kind;
-    if (hbank_reg[3]) kind_rot = {kind_rot[15:0], kind_rot[31:16]};
-    if (hbank_reg[2]) kind_rot = {kind_rot[7:0], kind_rot[31:8]};
-    if (hbank_reg[1]) kind_rot = {kind_rot[3:0], kind_rot[31:4]};
-    if (hbank_reg[0]) kind_rot = {kind_rot[1:0], kind_rot[31:2]};
+    if (hbank_reg[2]) kind_rot = {kind_rot[7:0], kind_rot[15:8]};
+    if (hbank_reg[1]) kind_rot = {kind_rot[3:0], kind_rot[15:4]};
+    if (hbank_reg[0]) kind_rot = {kind_rot[1:0], kind_rot[15:2]};
   end
   reg [3:0] rd_n;
   reg [3:0] rd_d_n;
@@ -223,8 +245,6 @@ module abd_axi_slave_stage (
     descs_upto = 4'd0;
     data_upto  = 4'd0;
     for (j = 0; j < DISPATCH; j = j + 1) begin
-      head_bank[j] = hbank_reg + j[3:0];
-      head_row[j]  = (head_bank[j] < hbank_reg) ? hrow_inc : hrow_reg;
       head_kind[j] = kind_rot[2*j+:2];
       if (head_kind[j] == KIND_D) begin
         data_upto = data_upto + 4'd1;
@@ -265,18 +285,15 @@ module abd_axi_slave_stage (
     end
   end
 
+  // Every bank holds exactly one of the eight head slots
   reg [ BANKS-1:0] bank_re;
   reg [ROW_AW-1:0] bank_raddr[0:BANKS-1];
+  reg [       2:0] head_lane;
   always @(*) begin
     for (j = 0; j < BANKS; j = j + 1) begin
-      bank_re[j]    = 1'b0;
-      bank_raddr[j] = hrow_reg;
-      for (i = 0; i < DISPATCH; i = i + 1) begin
-        if ((i < rd_n) && (head_bank[i] == j[3:0])) begin
-          bank_re[j]    = 1'b1;
-          bank_raddr[j] = head_row[i];
-        end
-      end
+      head_lane     = j[2:0] - hbank_reg;
+      bank_re[j]    = {1'b0, head_lane} < rd_n;
+      bank_raddr[j] = (j < hbank_reg) ? hrow_inc : hrow_reg;
     end
   end
 
@@ -309,29 +326,29 @@ module abd_axi_slave_stage (
   end
 
   // Ring and in-flight state
-  wire [4:0] wbank_sum = {1'b0, wbank_reg} + {1'b0, in_count};
-  wire [4:0] hbank_sum = {1'b0, hbank_reg} + {1'b0, rd_n};
+  wire [3:0] wbank_sum = {1'b0, wbank_reg} + write_count;
+  wire [3:0] hbank_sum = {1'b0, hbank_reg} + rd_n;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       wrow_reg     <= {ROW_AW{1'b0}};
-      wbank_reg    <= 4'd0;
+      wbank_reg    <= 3'd0;
       hrow_reg     <= {ROW_AW{1'b0}};
-      hbank_reg    <= 4'd0;
+      hbank_reg    <= 3'd0;
       used_reg     <= 9'd0;
       fly_d_n_reg  <= 4'd0;
       fly_desc_reg <= 1'b0;
       fly_b_reg    <= 1'b0;
       fly_r_reg    <= 1'b0;
     end else begin
-      wbank_reg <= wbank_sum[3:0];
-      if (wbank_sum[4]) begin
+      wbank_reg <= wbank_sum[2:0];
+      if (wbank_sum[3]) begin
         wrow_reg <= wrow_inc;
       end
-      hbank_reg <= hbank_sum[3:0];
-      if (hbank_sum[4]) begin
+      hbank_reg <= hbank_sum[2:0];
+      if (hbank_sum[3]) begin
         hrow_reg <= hrow_inc;
       end
-      used_reg     <= used_reg + {5'd0, in_count} - {5'd0, rd_n};
+      used_reg     <= used_reg + {5'd0, write_count} - {5'd0, rd_n};
       fly_d_n_reg  <= rd_d_n;
       fly_desc_reg <= rd_desc;
       fly_b_reg    <= rd_b;
@@ -345,7 +362,7 @@ module abd_axi_slave_stage (
   end
 
   assign rcv_free = rst_n ? rd_n : {`ABD_CR_FREE_W{1'b0}};
-  assign rcv_used = {1'b0, used_reg} + {6'd0, pend_count_reg};
+  assign rcv_used = {1'b0, used_reg} + {6'd0, pend_count_reg} + {6'd0, rest_count_reg};
 
   // Slots read last cycle, rotated down to the first bank read
   reg [BANKS*`ABD_SLOT_W-1:0] fly_rot;
@@ -353,12 +370,11 @@ module abd_axi_slave_stage (
     for (j = 0; j < BANKS; j = j + 1) begin
       fly_rot[128*j+:128] = bank_rdata[j];
     end
-    if (fly_bank_reg[3]) fly_rot = {fly_rot[1023:0], fly_rot[2047:1024]};
-    if (fly_bank_reg[2]) fly_rot = {fly_rot[511:0], fly_rot[2047:512]};
-    if (fly_bank_reg[1]) fly_rot = {fly_rot[255:0], fly_rot[2047:256]};
-    if (fly_bank_reg[0]) fly_rot = {fly_rot[127:0], fly_rot[2047:128]};
+    if (fly_bank_reg[2]) fly_rot = {fly_rot[511:0], fly_rot[1023:512]};
+    if (fly_bank_reg[1]) fly_rot = {fly_rot[255:0], fly_rot[1023:256]};
+    if (fly_bank_reg[0]) fly_rot = {fly_rot[127:0], fly_rot[1023:128]};
   end
-  wire [`ABD_WORD8_W-1:0] fly_slots = fly_rot[`ABD_WORD8_W-1:0];
+  wire [`ABD_WORD8_W-1:0] fly_slots = fly_rot;
 
   // The descriptor leaves a hole that the data slots behind it close
   wire [ `ABD_SLOT_W-1:0] fly_desc_slot = fly_slots[128*fly_desc_at_reg+:128];
@@ -386,7 +402,7 @@ module abd_axi_slave_stage (
   // R descriptors ahead of each queued B descriptor. A B descriptor is only
   // offered once those have left, because a malformed R descriptor makes
   // everything behind it in the stream worthless.
-  reg  [1:0] bq_ahead_reg[0:DESC_DEPTH-1];
+  reg [1:0] bq_ahead_reg[0:DESC_DEPTH-1];
   wire [1:0] rq_left = rq_count_reg - {1'b0, rq_pop};
 
   always @(posedge clk) begin

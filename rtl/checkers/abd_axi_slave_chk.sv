@@ -39,6 +39,7 @@ module abd_axi_slave_chk (
     input logic [                1:0] bdesc_count,
     input logic [                1:0] rdesc_count,
     input logic [                4:0] data_count,
+    input logic                       flit_valid,
     input logic [                3:0] flit_slots,
     input logic                       rq_push,
     input logic                       rq_ready,
@@ -110,6 +111,11 @@ module abd_axi_slave_chk (
       as_w_count
   )}))
   else $error("W offer shrank without a take");
+
+  // Accepted flits are at least two cycles apart, which lets the staging
+  // buffer write a flit over two cycles
+  assert property (@(posedge clk) disable iff (!rst_n) flit_valid |=> !flit_valid)
+  else $error("accepted flits in consecutive cycles");
 
   // Credits and queues
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,6 +193,7 @@ bind abd_axi_slave abd_axi_slave_chk u_chk (
     .bdesc_count   (u_stage.bq_count_reg),
     .rdesc_count   (u_stage.rq_count_reg),
     .data_count    (u_stage.dq_count_reg),
+    .flit_valid    (rx_flit_valid),
     .flit_slots    (rx_flit_valid ? u_stage.arrive_count : 4'd0),
     .rq_push       (u_reorder.s2_valid_reg),
     .rq_ready      (u_reorder.rq_ready),

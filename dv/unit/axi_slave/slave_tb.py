@@ -86,9 +86,10 @@ class SlaveTb:
         self.sent_ar = deque()
         # Rate knobs: full W take, one flit every flit_gap cycles with every
         # slot used, far reads that start latency cycles after the AR and
-        # return beat_rate beats a cycle in descriptors of up to 12 entries
+        # return beat_rate beats a cycle in descriptors of up to 12 entries.
+        # The receive check accepts a flit every other cycle at most.
         self.full_take = False
-        self.flit_gap = 1
+        self.flit_gap = 2
         self.full_flits = False
         self.last_flit = -100
         self.latency = 0
@@ -111,6 +112,7 @@ class SlaveTb:
         self.cut_item = None
         self.broken = False
         self.r_descs = 0
+        self.desc_entries = None
         self.malformed = 0
         self.flagged = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
@@ -499,9 +501,10 @@ class SlaveTb:
             return
         if self.b_pending and rng.random() < 0.5:
             self.push_b(rng.randint(1, min(sm.B_MAX, len(self.b_pending))))
-        if self.active_reads and rng.random() < 0.7:
+        batch = self.desc_entries
+        if self.active_reads and rng.random() < 0.7 and len(self.active_reads) >= (batch or 1):
             entries, data, entry_ops, entry_slots = [], [], [], []
-            want = rng.randint(1, sm.R_MAX)
+            want = batch or rng.randint(1, sm.R_MAX)
             while self.active_reads and len(entries) < want:
                 state = rng.choice(self.active_reads)
                 op, n = state["op"], state["n"]

@@ -197,6 +197,30 @@ async def malformed_flit_boundary(dut):
 
 
 @cocotb.test()
+async def malformed_held(dut):
+    """Reads named early in a bad descriptor have all their data before it is checked."""
+    tb = SlaveTb(dut, seed=39, flit_rate=1.0, take_rate=1.0, bp=0.0, exec_rate=1.0)
+    tb.parse = True
+    tb.full_flits = True
+    await tb.reset()
+    tb.start()
+    for round_, mode in enumerate(("short", "long", "short")):
+        tb.desc_entries = sm.R_MAX
+        tb.corrupt = {"mode": mode, "at": tb.r_descs}
+        ops = [Op("r", k, 0x1000 * (16 * round_ + k) + 0x10, 0, 4, sm.INCR)
+               for k in range(sm.R_MAX)]
+        await run_ops(tb, ops, 5000)
+        if not all(op.killed for op in ops):
+            tb.fail(f"{mode}: a read of the malformed descriptor was not ended")
+        if tb.flagged != round_ + 1:
+            tb.fail(f"{mode}: as_rsp_err pulsed {tb.flagged} times in {round_ + 1} rounds")
+        tb.desc_entries = None
+        await tb.flush()
+    await after_error(tb, 1000)
+    tb.report()
+
+
+@cocotb.test()
 async def same_id_same_address(dut):
     """Same-ID writes to one address land in issue order and read back."""
     tb = SlaveTb(dut, seed=31, flit_rate=0.7, exec_rate=0.8)

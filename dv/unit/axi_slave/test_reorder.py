@@ -37,7 +37,7 @@ class ReorderTb:
         cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
         for name in ("alloc_valid", "alloc_id", "alloc_addr", "alloc_len", "alloc_size",
                      "alloc_burst", "alloc_err", "desc_valid", "desc_slot",
-                     "data_count", "data_slots", "s_axi_rready", "flush"):
+                     "data_count", "data_slots", "s_axi_rready", "flush", "b_pending"):
             getattr(dut, name).value = 0
 
     def fail(self, text):
