@@ -331,42 +331,62 @@ hold the handshake, queue and tag invariants and run in every test. The unit
 tests are in ``dv/unit/axi_slave`` and were run with Verilator 5.052 and
 ``--assert``.
 
-========================  ===============================================
-Test                      What it covers
-========================  ===============================================
-``smoke``                 8 writes and 8 reads of 256 bytes
-``random_traffic``        480 requests, every size and burst type,
-                          unaligned starts, random strobes, far side out of
-                          order across IDs, far-side error responses,
-                          random flit timing, random W takes of up to 8
-                          slots, B and R backpressure
-``malformed_follow``      R descriptors whose follow count is too small,
-                          too large, or on a descriptor with no entry; the
-                          reads they name end as the specification says,
-                          ``as_rsp_err`` pulses once for each, and reads
-                          after them return their data
-``same_id_same_address``  same-ID writes to one address, read back
-``narrow_bursts``         256-byte bursts of every size, INCR, WRAP, FIXED
-``local_errors``          every refused burst kind between same-ID traffic
-``link_states``           training, retrain, failed training
-``flush_outstanding``     three flushes with requests outstanding
-``flush_mid_response``    link loss right after a flit that carries an R
-                          descriptor and part of its data, four cuts
-``reset_in_traffic``      reset in mid-traffic, quiet outputs, AW and AR in
-                          the first cycle after reset
-``read_port_rate``        stored reads leave one beat a cycle: one ID,
-                          eight IDs, narrow, single-beat, WRAP and FIXED
-``read_bandwidth``        cycles per 256-byte read, 540 ns round trip, 64
-                          reads outstanding
-``write_bandwidth``       cycles per 256-byte write, eight-slot W takes
-``reorder_random``        reorder engine alone, interleaved tags
-``reorder_one_id``        reorder engine, one ID, no backpressure
-``reorder_expect_full``   reorder engine, R data held back until the
-                          expect queue is full
-``reorder_flush``         reorder engine, flushes in mid-traffic
-========================  ===============================================
+============================  ===============================================
+Test                          What it covers
+============================  ===============================================
+``smoke``                     8 writes and 8 reads of 256 bytes
+``random_traffic``            480 requests, every size and burst type,
+                              unaligned starts, random strobes, far side out of
+                              order across IDs, far-side error responses,
+                              random flit timing, random W takes of up to 8
+                              slots, B and R backpressure
+``malformed_follow``          a follow count too small, too large, and on a
+                              descriptor with no entry, in mixed traffic, each
+                              followed by a flush and normal traffic
+``malformed_first``           the first response slot after reset and after a
+                              flush is an R descriptor with a wrong count
+``malformed_mid_stream``      a wrong count after 25 good descriptors, with a
+                              B descriptor right behind the bad one
+``malformed_flit_boundary``   the bad descriptor ends its flit, or its R data
+                              runs into the next flit
+``malformed_held``            twelve single-slot reads on twelve IDs in one bad
+                              descriptor, whose first reads have all their data
+                              before the last entry is checked
+``same_id_same_address``      same-ID writes to one address, read back
+``narrow_bursts``             256-byte bursts of every size, INCR, WRAP, FIXED
+``local_errors``              every refused burst kind between same-ID traffic
+``link_states``               training, retrain, failed training
+``flush_outstanding``         three flushes with requests outstanding
+``flush_mid_response``        link loss right after a flit that carries an R
+                              descriptor and part of its data, four cuts
+``reset_in_traffic``          reset in mid-traffic, quiet outputs, AW and AR in
+                              the first cycle after reset
+``read_port_rate``            stored reads leave one beat a cycle: one ID,
+                              eight IDs, narrow, single-beat, WRAP and FIXED
+``read_bandwidth``            cycles per 256-byte read, 540 ns round trip, 64
+                              reads outstanding
+``write_bandwidth``           cycles per 256-byte write, eight-slot W takes
+``reorder_random``            reorder engine alone, interleaved tags
+``reorder_one_id``            reorder engine, one ID, no backpressure
+``reorder_expect_full``       reorder engine, R data held back until the
+                              expect queue is full
+``reorder_flush``             reorder engine, flushes in mid-traffic
+============================  ===============================================
 
-Every test passes. Apart from ``malformed_follow``, the far-side model sends
-each R descriptor with its follow count and its data right behind it, as the
-flit format specification requires. The testbench decides which reads end
-with SLVERR from its own pairing of entries and slots, not from the design.
+Every test passes. The far-side model sends each R descriptor with its
+follow count and its data right behind it, as the flit format specification
+requires, except in the ``malformed`` tests. There it gives one descriptor a
+wrong count and still sends the true stream, and the slot classes come from
+the receive check's parse of that stream, as on the link, so the bridge sees
+R data taken for descriptors and the reverse. The testbench ends every
+request whose response is not yet in the stream at that point with SLVERR,
+and every request issued later until the flush, and checks
+``as_rsp_err`` once per bad descriptor. Which requests end normally follows
+from the stream alone, not from the design. The far side sends a flit every
+other cycle at most, as the receive check does.
+
+On the version before the response error state, the four ``malformed``
+tests then written (all but ``malformed_held``) failed with OKAY responses
+where SLVERR was due. With the hold of completed reads removed, only
+``malformed_held`` fails, and with B descriptors no longer waiting for the R
+descriptors ahead of them, ``malformed_follow`` fails.

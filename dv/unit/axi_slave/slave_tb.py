@@ -637,8 +637,11 @@ class SlaveTb:
         dut.rx_flit_slots.value = slots
         dut.rx_flit_types.value = types
 
-    async def flush(self, down_cycles=20, drain=True):
-        """Stop responses, let staging drain unless told not to, then lose the link."""
+    async def flush(self, down_cycles=20, drain=True, at_once=False):
+        """Stop responses, let staging drain unless told not to, then lose the link.
+
+        With at_once the flush is driven in the current cycle.
+        """
         self.hold_flits = True
         if drain:
             for _ in range(20000):
@@ -649,10 +652,14 @@ class SlaveTb:
             # has left the staging buffer.
             for _ in range(130):
                 await RisingEdge(self.dut.clk)
-        await FallingEdge(self.dut.clk)
+        if not at_once:
+            await FallingEdge(self.dut.clk)
         for queue in list(self.host_w.values()) + list(self.host_r.values()):
             for op in queue:
-                if op.accepted and not op.local_err and not op.sent:
+                if not op.accepted:
+                    # Taken on the new link
+                    op.killed = False
+                elif op.accepted and not op.local_err and not op.sent:
                     op.killed = True
                 elif op.sent and self.cycle - op.sent_cycle < RECEIVE_WINDOW:
                     # Received or ended by the flush, the bridge may do either

@@ -221,6 +221,36 @@ async def malformed_held(dut):
 
 
 @cocotb.test()
+async def malformed_at_flush(dut):
+    """A malformed descriptor checked in the cycle of a flush: the flush wins."""
+    tb = SlaveTb(dut, seed=41, flit_rate=0.6, take_rate=0.7, bp=0.3)
+    tb.parse = True
+    await tb.reset()
+    tb.start()
+    reorder = dut.u_reorder
+
+    async def flush_at_verdict():
+        for _ in range(20000):
+            await FallingEdge(dut.clk)
+            if int(reorder.desc_done.value) and int(reorder.desc_bad.value):
+                await tb.flush(drain=False, at_once=True)
+                return
+        tb.fail("malformed descriptor never checked")
+
+    for round_, mode in enumerate(("short", "long", "empty")):
+        tb.corrupt = {"mode": mode, "at": tb.r_descs + 4}
+        watch = cocotb.start_soon(flush_at_verdict())
+        for op in mixed_ops(tb.rng, 48, list(range(6)), 200 * round_):
+            await tb.issue(op)
+        await watch
+        await tb.wait_idle(20000)
+    if tb.flagged:
+        tb.fail(f"as_rsp_err pulsed {tb.flagged} times for descriptors checked in a flush")
+    await after_error(tb, 1000)
+    tb.report()
+
+
+@cocotb.test()
 async def same_id_same_address(dut):
     """Same-ID writes to one address land in issue order and read back."""
     tb = SlaveTb(dut, seed=31, flit_rate=0.7, exec_rate=0.8)
