@@ -352,6 +352,8 @@ Test                          What it covers
 ``malformed_held``            twelve single-slot reads on twelve IDs in one bad
                               descriptor, whose first reads have all their data
                               before the last entry is checked
+``malformed_at_flush``        a flush in the cycle in which a malformed
+                              descriptor is checked, then normal traffic
 ``same_id_same_address``      same-ID writes to one address, read back
 ``narrow_bursts``             256-byte bursts of every size, INCR, WRAP, FIXED
 ``local_errors``              every refused burst kind between same-ID traffic
@@ -385,8 +387,8 @@ and every request issued later until the flush, and checks
 from the stream alone, not from the design. The far side sends a flit every
 other cycle at most, as the receive check does.
 
-On the version before the response error state, the four ``malformed``
-tests then written (all but ``malformed_held``) failed with OKAY responses
-where SLVERR was due. With the hold of completed reads removed, only
+On the version before the response error state, ``malformed_follow``,
+``malformed_first``, ``malformed_mid_stream`` and ``malformed_flit_boundary``
+failed with OKAY responses where SLVERR was due. With the hold of completed reads removed, only
 ``malformed_held`` fails, and with B descriptors no longer waiting for the R
 descriptors ahead of them, ``malformed_follow`` fails.
