@@ -52,7 +52,7 @@ and nothing is sent for it. ``S`` is ``2^AxSIZE`` and the start address
 Condition                                           Example
 ==================================================  ===========================
 ``ls_failed`` high when the request is taken        any request
-response error state when the request is taken     any request (section
+response error state when the request is taken      any request (section
                                                     Malformed R descriptors)
 ``(AxLEN + 1) * S > 256``                           AxLEN 4, AxSIZE 6 (320
                                                     bytes)
@@ -145,8 +145,9 @@ has already split the response stream by that count (flit format
 specification, Response stream parse), so behind a malformed descriptor R
 data may have been taken for descriptors and descriptors for R data. We
 therefore stop using the response stream at the first malformed descriptor.
-The bridge enters the response error state, pulses ``as_rsp_err`` for one
-cycle and ends every request that depends on the stream as in the table.
+The bridge finds it at its last entry, pulses ``as_rsp_err`` for one cycle,
+enters the response error state and ends every request that depends on the
+stream as in the table.
 
 ==================================================  ===========================
 Request                                             Outcome
@@ -167,19 +168,27 @@ state                                               section Refused bursts
 "Ahead" means earlier in the response stream, whatever the timing, so the
 outcome of every request follows from the stream alone. B descriptors are
 applied in stream order with R descriptors, which means a B descriptor waits
-until every R descriptor ahead of it has been checked.
+until every R descriptor ahead of it has been checked. A read is never
+returned before the descriptor that completes it has been checked, so no
+beat of a read that the malformed descriptor names has reached the host.
+
+The outstanding requests are ended a few cycles after the check, once
+everything ahead of the descriptor has been applied. Requests whose AW, AR
+or W slots were waiting for the packer by then are still sent, because the
+packer must see whole bursts, but a write whose W burst is still arriving is
+not sent and its remaining W beats are taken and dropped. So, as after a
+flush, SLVERR does not mean that the far memory did nothing.
 
 In the response error state every response slot that reaches the bridge is
 taken and dropped, and its credit is returned on ``as_rcv_free`` as usual.
 Nothing is parsed, so ``as_rsp_err`` pulses once for each entry into the
 state and not for later malformed descriptors. Responses still leave in
 per-ID order, every outstanding request gets exactly one response, and none
-of them waits for the far side. Requests whose AW, AR or W slots were
-already waiting for the packer are still sent, because the packer must see
-whole bursts. So, as after a flush, SLVERR does not mean that the far memory
-did nothing.
+of them waits for the far side.
 
-The state ends with ``ls_flush`` or reset. Every link initialisation
+The state ends with ``ls_flush`` or reset. A flush in the cycle of the check
+wins, so that descriptor raises no ``as_rsp_err`` and the state is not
+entered. Every link initialisation
 (``ls_link_init``) that follows a lost link comes after a flush, so normal
 service resumes once the link has trained again. A retrain keeps the state.
 
