@@ -273,55 +273,47 @@ Synthesis and timing
 
 The bridge is synthesized with its submodules kept, so that ABC maps each one
 on its own. ``make -C syn synth-unit UNIT=abd_axi_slave CORES=2`` on this
-version finished in about 30 minutes. The table compares it with the same target
-run on the version before the rework, at the slow corner (WC), 3.0 ns, before
-placement. Every path meets 3.0 ns.
+version finished in about 38 minutes on a loaded machine. The table compares
+it with the same target on the previous version, which had 16 staging banks
+of 20 rows and the earlier malformed-descriptor handling, at the slow corner
+(WC), 3.0 ns, before placement. Every path meets 3.0 ns.
 
 ==========================  =================================  =================================
-Figure                      Before                             This version
+Figure                      Previous version                   This version
 ==========================  =================================  =================================
-cells                       241,049                            240,283
-flops                       20,043                             23,230
-macros                      8 ``fakeram7_64x256``,             20 ``fakeregfile_128x64``,
-                            32 ``fakeregfile_128x64``,         48 ``fakeregfile_64x64``
-                            32 ``fakeregfile_64x64``
-area                        55,861 um2                         45,042 um2
-worst setup slack           +190 ps, ``s_axi_awlen`` to        +244 ps, ``s_axi_awlen`` to
-                            ``s_axi_awready``                  ``s_axi_awready`` (depth 20)
-worst flop-to-flop slack    +579 ps, into the W buffer's       +607 ps, into the W buffer's
+cells                       240,283                            225,898
+flops                       23,230                             24,110
+macros                      20 ``fakeregfile_128x64``,         20 ``fakeregfile_128x64``,
+                            48 ``fakeregfile_64x64``           32 ``fakeregfile_64x64``
+area                        45,042 um2                         40,074 um2
+worst setup slack           +244 ps, ``s_axi_awlen`` to        +270 ps, ``s_axi_awlen`` to
+                            ``s_axi_awready`` (depth 20)       ``s_axi_awready`` (depth 18)
+worst flop-to-flop slack    +607 ps, into the W buffer's       +625 ps, into the W buffer's
                             strobe summary                     strobe summary
 ==========================  =================================  =================================
 
-The cells of each block in the two netlists are below, with the word-level
-gate count of a quick Yosys run (``synth -noabc``, no ABC and no buffering)
-that we used while designing.
+The cells of each block in the two netlists are below.
 
-=====================  ==========  ============  =============  ============
-Block                  Before      This version  Yosys before   Yosys after
-=====================  ==========  ============  =============  ============
-``u_stage``            88,630      89,518        42,031         42,031
-``u_wbuf``             63,692      61,094        35,629         34,588
-``u_reorder``          47,243      54,900        23,943         27,253
-``u_reorder.u_rq``     10,872      10,872        3,714          3,714
-``u_reorder.u_tags``   12,178      9,009         24,913         7,273
-``u_wtags``            12,183      8,955         24,913         7,273
-top level and queues   6,251       5,935         6,135          6,175
-total                  241,049     240,283       161,278        128,307
-=====================  ==========  ============  =============  ============
+=====================  ================  ============
+Block                  Previous version  This version
+=====================  ================  ============
+``u_stage``            89,518            76,133
+``u_wbuf``             61,094            61,035
+``u_reorder``          54,900            53,684
+``u_reorder.u_rq``     10,872            10,872
+``u_reorder.u_tags``   9,009             9,046
+``u_wtags``            8,955             9,111
+top level and queues   5,935             6,017
+total                  240,283           225,898
+=====================  ================  ============
 
-The cell count hardly moved, and the gain is in area. The W buffer moved from
-two single-port ``fakeram7_64x256`` banks (12,140 um2) to register files
-(3,670 um2), and the response RAM from sixteen register files to four (4,450
-um2 to 1,150 um2). The tag tables lost about 3,200 cells each. A released tag
-used to make its successor head through a 64-way decode of every tag's next
-pointer, and now one multiplexer reads the released tag's pointer. The
-reorder block grew by 7,700 cells, mostly the 3,072 flops that gather RRESP
-32 beats at a time and the follow count check, while the beat placement
-shrank. The stage block has the same RTL in both, and two runs of this
-version gave it 86,982 and 89,518 cells, so its difference is variation
-between runs. The staging buffer and the W buffer are mostly their
-rotation networks, which the one-flit-a-cycle and one-beat-a-cycle rates
-need.
+The staging buffer lost 16 macros (about 3,670 um2) and 13,400 cells, because
+its write and read rotations now span 8 banks instead of 16, while the seven
+slots held for the second write cycle add 910 flops. The reorder block lost
+the drop counts of the old malformed-descriptor handling and gained the held
+mask and its counters, and came out 1,200 cells smaller. The staging buffer
+and the W buffer are still mostly their rotation networks, which the
+one-flit-in-two-cycles and one-beat-a-cycle rates need.
 
 Verification
 ------------

@@ -111,20 +111,23 @@ Instance                              Count  Shape    Macro               Tiling
 ``u_axi_slave.u_reorder`` banks       8      128x128  fakeregfile_128x64  1x2     none
 ``u_axi_slave.u_reorder.u_resp``      1      512x64   fakeregfile_128x64  4x1     none
 ``u_axi_slave.u_wbuf.u_ram``          1      8x1024   fakeregfile_64x64   1x16    56 of 64 rows
-``u_axi_slave.u_stage`` banks         16     20x128   fakeregfile_64x64   1x2     44 of 64 rows
+``u_axi_slave.u_stage`` banks         8      40x128   fakeregfile_64x64   1x2     24 of 64 rows
 ``u_axi_master.u_r.u_partial``        1      64x128   fakeregfile_64x64   1x2     none
 ``u_axi_master.u_wbuf`` banks         16     20x128   fakeram7_128x64     1x2     108 of 128 rows
 stream receive banks (8 per class)    32     64x128   fakeregfile_64x64   1x2     none
 ``u_det_release.u_ram``               1      32x161   fakeram7_64x256     1x1     32 rows, 95 bits
 ====================================  =====  =======  ==================  ======  ==============
 
-That is 41 fakeram and 134 fakeregfile macros per adapter. Several shapes
+That is 41 fakeram and 118 fakeregfile macros per adapter. Several shapes
 fit badly. The W store-and-forward buffer of the AXI slave uses 8 of the 64
-rows of its sixteen register files. The 32 slot banks of 20 rows in the two
-AXI units use under a third of their macros. The release buffer fills under
-a third of its macro. The slot banks are 2,560 bits each, below the limit,
-and could be flops instead, but as flops they would add about 82,000
-flip-flops and their read multiplexers to the adapter.
+rows of its sixteen register files, because its 1,024-bit ports set the
+macro count (AXI slave design, Memories). The 16 slot banks of 20 rows in
+the AXI master use under a third of their macros. The release buffer fills
+under a third of its macro. The master's slot banks are 2,560 bits each,
+below the limit, and could be flops instead, but as flops they would add
+about 41,000 flip-flops and their read multiplexers to the adapter. The AXI
+slave's staging buffer writes a flit over two cycles in 8 banks of 40 rows,
+which fill 40 of the 64 rows of their register files.
 
 The platform ships a Verilog view of the fakeregfile macros that has a single
 address port, so it cannot stand in for them in a netlist simulation.
@@ -334,6 +337,11 @@ Unit                 Cells    Flops   Macros                               Setup
 ``abd_regs``         6,359    971     none                                 +484.2
 ===================  =======  ======  ===================================  ================
 
+The AXI slave has changed since that run. Its own unit run on the current
+RTL gave 225,898 cells, 24,110 flops, 20 regfile 128x64 and 32 regfile 64x64
+and +270.3 ps, on the same path as below at depth 18 (AXI slave design,
+Synthesis and timing). The whole-adapter figures below were not run again.
+
 Every unit meets the clock. The worst path of each unit is:
 
 ===================  ==========================  =================================  =====
@@ -378,8 +386,10 @@ Unit                    Before        After     Change
                                                 +88.4 ps at 3.0 ns)
 ``abd_axi_master``      335,519       271,916   response queue in rotated lanes, R packing
                                                 by shifters, W compaction
-``abd_axi_slave``       241,049       240,283   area down from 55,861 to 45,042 um2, RRESP
-                                                rows of 32 beats, one W register file
+``abd_axi_slave``       240,283       225,898   8 staging banks of 40 rows instead of 16 of
+                                                20 (48 to 32 ``fakeregfile_64x64``), area
+                                                down from 45,042 to 40,074 um2, unit run
+                                                only
 ======================  ============  ========  ============================================
 
 The AXI master and slave counts are dominated by flops with an enable, each
@@ -461,8 +471,9 @@ Runs not made
 The RAM mapping was checked against the behavioural wrappers once, in Icarus
 with random traffic, on the eight shapes of an earlier memory table plus a
 600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch was
-found. Four shapes of the current table have not been checked that way:
-128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 on
+found. Five shapes of the current table have not been checked that way:
+128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 and 40x128 on
 ``fakeregfile_64x64`` (all in the AXI slave) and 20x128 on
 ``fakeram7_128x64`` (in the AXI master). Their netlists passed the reset
-check only, which exercises the macros lightly.
+check only, which exercises the macros lightly, and the 40x128 staging
+banks have not had a gate-level run at all.
