@@ -216,10 +216,7 @@ module abd_axi_slave_reorder (
   wire [EXP_W-1:0] exp_fifo_head;
   reg exp_valid_reg;
   reg [EXP_W-1:0] exp_head_reg;
-  // The expect queue is paced by its ready alone
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [4:0] exp_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   abd_fifo #(
       .WIDTH(EXP_W),
