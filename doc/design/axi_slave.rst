@@ -77,15 +77,19 @@ bank, so that slot ``k`` lands in bank ``wbank + k``, and written. The other
 seven at most are held in flops and written the same way in the next cycle.
 The receive check completes a flit every other cycle at most, because a flit
 is two beats, so that second cycle never brings a new flit (the bound checker
-holds this). Eight banks are enough for one slot a bank in each cycle, and 40
-rows fill 40 of the 64 rows of a ``fakeregfile_64x64``. The response slots of
-the registered flit, and the ones held for the second cycle, already count in
-``as_rcv_used``. The class of every stored slot is also kept in flops, and
-the classes at the head are read per bank and rotated to the head bank. The dispatcher looks at the next eight classes and reads the
-longest run of them that fits the queues, with at most one descriptor in it,
-into a B descriptor queue and an R descriptor queue of two slots each and an
-R data queue of 16. The eight head slots sit in the eight banks, one in
-each, and are read and rotated down by the head bank, and the data slots behind the descriptor move down one
+holds this). With at most eight slots written and eight read in a cycle,
+every bank sees at most one write and one read, and 40 rows fill 40 of the
+64 rows of a ``fakeregfile_64x64``. The response slots of the registered
+flit, and the ones held for the second cycle, already count in
+``as_rcv_used``.
+
+The class of every stored slot is also kept in flops, and the classes at the
+head are read per bank and rotated to the head bank. The dispatcher looks at
+the next eight classes and reads the longest run of them that fits the
+queues, with at most one descriptor in it, into a B descriptor queue and an
+R descriptor queue of two slots each and an R data queue of 16. The eight
+head slots sit in the eight banks, one in each, and are read and rotated
+down by the head bank. The data slots behind the descriptor move down one
 place to close its hole, so the data queue is written, like the W queue,
 through a rotation by its write pointer. A slot's credit is returned on
 ``as_rcv_free`` in the cycle it is read.
@@ -103,8 +107,8 @@ ever applied.
 
 The descriptor engine reads the R entry's tag burst state (first lane, size,
 burst type, beats so far and packed bytes so far), computes the beat's byte
-count, and pushes an expect record (tag, first slot, slot count, last, drop
-count) for the R data slots that the beat completes. Because the R data of a
+count, and pushes an expect record (tag, first slot, slot count, last) for
+the R data slots that the beat completes. Because the R data of a
 descriptor follows it in the response stream, the expect queue only has to
 cover one descriptor and holds 16 records. RRESP is gathered 32 beats to a
 row per tag and written to a response RAM when the row is full or the beat
