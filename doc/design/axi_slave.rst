@@ -67,21 +67,29 @@ once its last row has been read.
 Response path
 -------------
 
-The staging buffer is a ring of 320 slots in 16 register-file banks of 20
+The staging buffer is a ring of 320 slots in 8 register-file banks of 40
 rows. An incoming flit is registered, and in the next cycle its response
-slots are compressed to the bottom and rotated to the write bank. Slot ``i``
-moves down by the number of other slots below it, which four shift stages do
-one bit at a time without two slots ever meeting, and the rotation by the
-write bank then puts compressed slot ``k`` into bank ``wbank + k``. So a whole
-flit lands in one cycle whatever its layout, through about a third of the
-logic of a 15-to-16 crossbar. The response slots of the registered flit
-already count in ``as_rcv_used``. The class of every stored slot is also kept
-in flops, and the classes at the head are read per bank and rotated to the
-head bank. The dispatcher looks at the next eight classes and reads the
-longest run of them that fits the queues, with at most one descriptor in it,
-into a B descriptor queue and an R descriptor queue of two slots each and an
-R data queue of 16. The head slots are read from the banks and rotated down
-by the head bank, and the data slots behind the descriptor move down one
+slots are compressed to the bottom. Slot ``i`` moves down by the number of
+other slots below it, which four shift stages do one bit at a time without
+two slots ever meeting, through about a third of the logic of a 15-to-16
+crossbar. The first eight compressed slots are then rotated to the write
+bank, so that slot ``k`` lands in bank ``wbank + k``, and written. The other
+seven at most are held in flops and written the same way in the next cycle.
+The receive check completes a flit every other cycle at most, because a flit
+is two beats, so that second cycle never brings a new flit (the bound checker
+holds this). With at most eight slots written and eight read in a cycle,
+every bank sees at most one write and one read, and 40 rows fill 40 of the
+64 rows of a ``fakeregfile_64x64``. The response slots of the registered
+flit, and the ones held for the second cycle, already count in
+``as_rcv_used``.
+
+The class of every stored slot is also kept in flops, and the classes at the
+head are read per bank and rotated to the head bank. The dispatcher looks at
+the next eight classes and reads the longest run of them that fits the
+queues, with at most one descriptor in it, into a B descriptor queue and an
+R descriptor queue of two slots each and an R data queue of 16. The eight
+head slots sit in the eight banks, one in each, and are read and rotated
+down by the head bank. The data slots behind the descriptor move down one
 place to close its hole, so the data queue is written, like the W queue,
 through a rotation by its write pointer. A slot's credit is returned on
 ``as_rcv_free`` in the cycle it is read.
@@ -89,37 +97,28 @@ through a rotation by its write pointer. A slot's credit is returned on
 One descriptor a cycle is enough, because each descriptor slot takes at
 least one cycle of unpacking. B entries are unpacked one a cycle by the top
 level, straight into the write tags, and R entries one a cycle by the
-descriptor engine of the reorder block, so writes never slow reads down.
+descriptor engine of the reorder block, so writes never slow reads down. A B
+descriptor does wait for the R descriptors ahead of it in the stream. Each B
+queue entry keeps the number of R descriptors that were queued when it was
+written, which drops by one whenever an R descriptor leaves, and the B queue
+offers its head only when that number is zero. An R descriptor leaves once
+its last entry has been checked, so no B descriptor behind a malformed one is
+ever applied.
 
 The descriptor engine reads the R entry's tag burst state (first lane, size,
 burst type, beats so far and packed bytes so far), computes the beat's byte
-count, and pushes an expect record (tag, first slot, slot count, last, drop
-count) for the R data slots that the beat completes. Because the R data of a
+count, and pushes an expect record (tag, first slot, slot count, last) for
+the R data slots that the beat completes. Because the R data of a
 descriptor follows it in the response stream, the expect queue only has to
 cover one descriptor and holds 16 records. RRESP is gathered 32 beats to a
 row per tag and written to a response RAM when the row is full or the beat
 is the last.
 
-The engine also keeps the follow count that the descriptor still owes. An
-entry's slot count is cut to what is owed, and the last entry's record
-carries whatever is still owed as its drop count. So the records of a
-descriptor always add up to its follow count, which is exactly the number of
-R data slots that the parse in rxcheck puts behind it, and a far side that
-miscounts cannot shift the data of later descriptors or leave a record
-waiting for slots that never come. A record is pushed when it has slots, a
-drop count or the last flag. The read of a cut entry, and of the last entry
-of a descriptor with a drop count, gets its error flag, and ``as_rsp_err``
-pulses once, from a flop, in the cycle after the descriptor leaves. For example, two entries of four slots each
-under a follow count of 6 push records of 4 and 2 slots and flag the second
-read, and a follow count of 10 pushes 4 and 4 slots, a drop count of 2 on the
-second record, and flags the second read.
-
 The data engine takes the head record and writes its slots, at most five, in
 one cycle into the reorder RAM at the tag and packed slot index, once the
 data queue offers them. So it moves one beat a cycle, which matches the
-descriptor engine and the R port. A drop count is taken from the data queue
-after the writes, up to eight slots a cycle, and the slots are discarded.
-When a record with the last flag is done, the tag is complete.
+descriptor engine and the R port. When a record with the last flag is done,
+the tag is complete.
 
 The reorder RAM is eight 1R1W register-file banks, bank ``k`` holding the
 packed slots ``k`` and ``k + 8`` of every tag. A record never touches more
@@ -142,6 +141,44 @@ only when the previous tag is released, so the tag table also offers the
 successor of the tag being served, and a run of reads on one ID leaves
 without a gap.
 
+Malformed descriptors
+---------------------
+
+The engine also keeps the follow count that the descriptor still owes, and
+an entry's slot count is cut to what is owed, so the records of a bad
+descriptor never reach past its own R data. The descriptor is malformed when
+an entry is cut or something is still owed after the last entry, and we only
+know that at the last entry. So the data engine may already have completed a
+read of an earlier entry. We hold such completions back. The records of the
+descriptor being unpacked are the youngest ones in the expect queue and its
+head register, and a counter keeps how many there are. When it equals the
+number of records in flight, the head record belongs to the unchecked
+descriptor, and a read that it completes goes into a 64-bit held mask
+instead of the complete flags. A good verdict moves the mask into the
+complete flags. For 256-byte reads the data ends long after the descriptor,
+so nothing is held, but a descriptor of twelve single-slot reads can hold
+its first reads for up to eleven cycles.
+
+A bad verdict pulses ``as_rsp_err`` (from a flop, a cycle later) and arms the
+error state. The descriptor stays at the head of the R descriptor queue,
+which keeps every B descriptor behind it blocked, and the engine unpacks
+nothing more. The records and B descriptors ahead of it still drain
+normally. When no older record is in flight and no B descriptor is offered,
+the error state is entered. In that cycle the expect queue is emptied, every
+busy read tag that is not complete, held ones included, is marked complete
+with an error, and the top level does the same for every write tag without a
+B entry. A write whose W burst is still arriving then drops it, through the
+same kill mask as after a flush. From then on the R descriptor queue, the B
+descriptor queue and the data queue are emptied as fast as the staging
+buffer offers them, and new requests are refused as with ``ls_failed``.
+``ls_flush`` clears both states and wins over a verdict in its own cycle.
+
+For example, two entries of four slots each under a follow count of 6 push
+records of 4 and 2 slots. The second entry finds the count short, the first
+read is held if its data was already written, and both reads end with
+SLVERR when the state is entered, together with every other read and write
+that had no response ahead of the descriptor.
+
 Latency
 -------
 
@@ -151,7 +188,9 @@ Step                                                        Cycles
 AR accepted to ``as_ar_valid``                              1
 last W beat accepted to ``as_aw_valid``                     1
 AW taken to the first W slot offered                        3
-flit on the bus to its slots leaving the staging buffer     2 when empty
+flit on the bus to its slots leaving the staging buffer     2 when empty (3
+                                                            for slots 8 to 14
+                                                            of a flit)
 tag complete to ``s_axi_rvalid`` of its first beat          5
 B entry unpacked to ``s_axi_bvalid``                        2
 ==========================================================  ================
@@ -164,7 +203,7 @@ Port or stage                  Peak rate
 =============================  ============================================
 W beats from the host          one beat a cycle
 W slots to the packer          8 a cycle
-Staging buffer in              15 slots a cycle
+Staging buffer in              8 slots a cycle, 15 a flit
 Staging buffer out             8 slots a cycle, one descriptor
 B entries                      1 a cycle
 R entries                      1 a cycle
@@ -194,82 +233,91 @@ Memories
 Memory                 Shape                      Bits            Wrapper
 =====================  =========================  ==============  =================
 W burst buffers        8 x 1024                   8,192           ``abd_ram_1r1w``
-staging buffer         16 banks of 20 x 128       40,960          ``abd_ram_1r1w``
+staging buffer         8 banks of 40 x 128        40,960          ``abd_ram_1r1w``
 reorder RAM            8 banks of 128 x 128       131,072         ``abd_ram_1r1w``
 response RAM           512 x 64                   32,768          ``abd_ram_1r1w``
-expect queue           16 x 20                    320             flops
+expect queue           16 x 14                    224             flops
 W output queue         16 x 129                   2,064           flops
 R data queue           16 x 128                   2,048           flops
 RRESP gathering        64 x 64                    4,096           flops
-other per-tag state    64 tags                    about 4,000     flops
+other per-tag state    64 tags                    about 4,100     flops
 =====================  =========================  ==============  =================
 
 On ASAP7 the wrappers tile the reorder banks onto two ``fakeregfile_128x64``
-each and the response RAM onto four, all at their full size. The W buffer
-takes sixteen ``fakeregfile_64x64`` with 8 of 64 rows used, and the staging
-banks two ``fakeregfile_64x64`` each, 32 in all, with 20 of 64 rows used.
-That is 20 ``fakeregfile_128x64`` and 48 ``fakeregfile_64x64``.
+each and the response RAM onto four, all at their full size. The staging
+banks take two ``fakeregfile_64x64`` each, 16 in all, with 40 of 64 rows
+used, and the W buffer takes sixteen ``fakeregfile_64x64`` with 8 of 64 rows
+used. That is 20 ``fakeregfile_128x64`` and 32 ``fakeregfile_64x64``.
 
-The W buffer used to be two single-port banks of ``fakeram7_64x256`` (eight
-macros of about 1,560 um2 each at 4 of 64 rows). The register file tiling is
-about a third of that area and removes the bank conflict. The staging banks
-stay at 20 rows because every bank needs its own write port to take a whole
-flit in one cycle, so their depth cannot be traded for width.
+The staging buffer used to be 16 banks of 20 rows (32 macros at 20 of 64
+rows), so that a whole flit landed in one cycle. Writing a flit over two
+cycles halves the banks, because the receive check delivers a flit at most
+every other cycle, and the eight slots a cycle that dispatch reads still
+come from eight banks.
+
+The W buffer is sized by its ports, not its contents. It writes a 128-byte
+row every other cycle and the W sender reads a whole row in one cycle, so
+that the packer can be offered eight slots. Both ports are 1,024 bits wide,
+and with 64-bit register files that takes sixteen macros whatever the depth.
+Rows of 64 bytes on eight macros would fill 16 rows, but the W sender could
+then add only four slots a cycle to its queue, which keeps the offer at four
+when the packer takes everything, and the tail of one burst and the first
+beat of the next would need two row writes in one cycle. More burst buffers
+would fill the rows but buy nothing, because four already keep W at one beat
+a cycle. The ``fakeregfile_32x46`` shape would take 23 macros at 8 of 32
+rows, smaller in footprint (about 2,350 against 3,750 um2) but seven macros
+more, which the wrapper's per-macro charge rules out. As 8,192 flops with
+their read multiplexers the buffer would be about as large as the macros, so
+it stays as it is. It used to be two single-port banks of ``fakeram7_64x256``
+(eight macros of about 1,560 um2 each at 4 of 64 rows), and the register
+files are about a third of that area and remove the bank conflict.
 
 Synthesis and timing
 --------------------
 
 The bridge is synthesized with its submodules kept, so that ABC maps each one
 on its own. ``make -C syn synth-unit UNIT=abd_axi_slave CORES=2`` on this
-version finished in about 30 minutes. The table compares it with the same target
-run on the version before the rework, at the slow corner (WC), 3.0 ns, before
-placement. Every path meets 3.0 ns.
+version finished in about 38 minutes on a loaded machine. The table compares
+it with the same target on the previous version, which had 16 staging banks
+of 20 rows and the earlier malformed-descriptor handling, at the slow corner
+(WC), 3.0 ns, before placement. Every path meets 3.0 ns.
 
 ==========================  =================================  =================================
-Figure                      Before                             This version
+Figure                      Previous version                   This version
 ==========================  =================================  =================================
-cells                       241,049                            240,283
-flops                       20,043                             23,230
-macros                      8 ``fakeram7_64x256``,             20 ``fakeregfile_128x64``,
-                            32 ``fakeregfile_128x64``,         48 ``fakeregfile_64x64``
-                            32 ``fakeregfile_64x64``
-area                        55,861 um2                         45,042 um2
-worst setup slack           +190 ps, ``s_axi_awlen`` to        +244 ps, ``s_axi_awlen`` to
-                            ``s_axi_awready``                  ``s_axi_awready`` (depth 20)
-worst flop-to-flop slack    +579 ps, into the W buffer's       +607 ps, into the W buffer's
+cells                       240,283                            225,898
+flops                       23,230                             24,110
+macros                      20 ``fakeregfile_128x64``,         20 ``fakeregfile_128x64``,
+                            48 ``fakeregfile_64x64``           32 ``fakeregfile_64x64``
+area                        45,042 um2                         40,074 um2
+worst setup slack           +244 ps, ``s_axi_awlen`` to        +270 ps, ``s_axi_awlen`` to
+                            ``s_axi_awready`` (depth 20)       ``s_axi_awready`` (depth 18)
+worst flop-to-flop slack    +607 ps, into the W buffer's       +625 ps, into the W buffer's
                             strobe summary                     strobe summary
 ==========================  =================================  =================================
 
-The cells of each block in the two netlists are below, with the word-level
-gate count of a quick Yosys run (``synth -noabc``, no ABC and no buffering)
-that we used while designing.
+The cells of each block in the two netlists are below.
 
-=====================  ==========  ============  =============  ============
-Block                  Before      This version  Yosys before   Yosys after
-=====================  ==========  ============  =============  ============
-``u_stage``            88,630      89,518        42,031         42,031
-``u_wbuf``             63,692      61,094        35,629         34,588
-``u_reorder``          47,243      54,900        23,943         27,253
-``u_reorder.u_rq``     10,872      10,872        3,714          3,714
-``u_reorder.u_tags``   12,178      9,009         24,913         7,273
-``u_wtags``            12,183      8,955         24,913         7,273
-top level and queues   6,251       5,935         6,135          6,175
-total                  241,049     240,283       161,278        128,307
-=====================  ==========  ============  =============  ============
+=====================  ================  ============
+Block                  Previous version  This version
+=====================  ================  ============
+``u_stage``            89,518            76,133
+``u_wbuf``             61,094            61,035
+``u_reorder``          54,900            53,684
+``u_reorder.u_rq``     10,872            10,872
+``u_reorder.u_tags``   9,009             9,046
+``u_wtags``            8,955             9,111
+top level and queues   5,935             6,017
+total                  240,283           225,898
+=====================  ================  ============
 
-The cell count hardly moved, and the gain is in area. The W buffer moved from
-two single-port ``fakeram7_64x256`` banks (12,140 um2) to register files
-(3,670 um2), and the response RAM from sixteen register files to four (4,450
-um2 to 1,150 um2). The tag tables lost about 3,200 cells each. A released tag
-used to make its successor head through a 64-way decode of every tag's next
-pointer, and now one multiplexer reads the released tag's pointer. The
-reorder block grew by 7,700 cells, mostly the 3,072 flops that gather RRESP
-32 beats at a time and the follow count check, while the beat placement
-shrank. The stage block has the same RTL in both, and two runs of this
-version gave it 86,982 and 89,518 cells, so its difference is variation
-between runs. The staging buffer and the W buffer are mostly their
-rotation networks, which the one-flit-a-cycle and one-beat-a-cycle rates
-need.
+The staging buffer lost 16 macros (about 3,670 um2) and 13,400 cells, because
+its write and read rotations now span 8 banks instead of 16, while the seven
+slots held for the second write cycle add 910 flops. The reorder block lost
+the drop counts of the old malformed-descriptor handling and gained the held
+mask and its counters, and came out 1,200 cells smaller. The staging buffer
+and the W buffer are still mostly their rotation networks, which the
+one-flit-in-two-cycles and one-beat-a-cycle rates need.
 
 Verification
 ------------
@@ -279,42 +327,64 @@ hold the handshake, queue and tag invariants and run in every test. The unit
 tests are in ``dv/unit/axi_slave`` and were run with Verilator 5.052 and
 ``--assert``.
 
-========================  ===============================================
-Test                      What it covers
-========================  ===============================================
-``smoke``                 8 writes and 8 reads of 256 bytes
-``random_traffic``        480 requests, every size and burst type,
-                          unaligned starts, random strobes, far side out of
-                          order across IDs, far-side error responses,
-                          random flit timing, random W takes of up to 8
-                          slots, B and R backpressure
-``malformed_follow``      R descriptors whose follow count is too small,
-                          too large, or on a descriptor with no entry; the
-                          reads they name end as the specification says,
-                          ``as_rsp_err`` pulses once for each, and reads
-                          after them return their data
-``same_id_same_address``  same-ID writes to one address, read back
-``narrow_bursts``         256-byte bursts of every size, INCR, WRAP, FIXED
-``local_errors``          every refused burst kind between same-ID traffic
-``link_states``           training, retrain, failed training
-``flush_outstanding``     three flushes with requests outstanding
-``flush_mid_response``    link loss right after a flit that carries an R
-                          descriptor and part of its data, four cuts
-``reset_in_traffic``      reset in mid-traffic, quiet outputs, AW and AR in
-                          the first cycle after reset
-``read_port_rate``        stored reads leave one beat a cycle: one ID,
-                          eight IDs, narrow, single-beat, WRAP and FIXED
-``read_bandwidth``        cycles per 256-byte read, 540 ns round trip, 64
-                          reads outstanding
-``write_bandwidth``       cycles per 256-byte write, eight-slot W takes
-``reorder_random``        reorder engine alone, interleaved tags
-``reorder_one_id``        reorder engine, one ID, no backpressure
-``reorder_expect_full``   reorder engine, R data held back until the
-                          expect queue is full
-``reorder_flush``         reorder engine, flushes in mid-traffic
-========================  ===============================================
+============================  ===============================================
+Test                          What it covers
+============================  ===============================================
+``smoke``                     8 writes and 8 reads of 256 bytes
+``random_traffic``            480 requests, every size and burst type,
+                              unaligned starts, random strobes, far side out of
+                              order across IDs, far-side error responses,
+                              random flit timing, random W takes of up to 8
+                              slots, B and R backpressure
+``malformed_follow``          a follow count too small, too large, and on a
+                              descriptor with no entry, in mixed traffic, each
+                              followed by a flush and normal traffic
+``malformed_first``           the first response slot after reset and after a
+                              flush is an R descriptor with a wrong count
+``malformed_mid_stream``      a wrong count after 25 good descriptors, with a
+                              B descriptor right behind the bad one
+``malformed_flit_boundary``   the bad descriptor ends its flit, or its R data
+                              runs into the next flit
+``malformed_held``            twelve single-slot reads on twelve IDs in one bad
+                              descriptor, whose first reads have all their data
+                              before the last entry is checked
+``malformed_at_flush``        a flush in the cycle in which a malformed
+                              descriptor is checked, then normal traffic
+``same_id_same_address``      same-ID writes to one address, read back
+``narrow_bursts``             256-byte bursts of every size, INCR, WRAP, FIXED
+``local_errors``              every refused burst kind between same-ID traffic
+``link_states``               training, retrain, failed training
+``flush_outstanding``         three flushes with requests outstanding
+``flush_mid_response``        link loss right after a flit that carries an R
+                              descriptor and part of its data, four cuts
+``reset_in_traffic``          reset in mid-traffic, quiet outputs, AW and AR in
+                              the first cycle after reset
+``read_port_rate``            stored reads leave one beat a cycle: one ID,
+                              eight IDs, narrow, single-beat, WRAP and FIXED
+``read_bandwidth``            cycles per 256-byte read, 540 ns round trip, 64
+                              reads outstanding
+``write_bandwidth``           cycles per 256-byte write, eight-slot W takes
+``reorder_random``            reorder engine alone, interleaved tags
+``reorder_one_id``            reorder engine, one ID, no backpressure
+``reorder_expect_full``       reorder engine, R data held back until the
+                              expect queue is full
+``reorder_flush``             reorder engine, flushes in mid-traffic
+============================  ===============================================
 
-Every test passes. Apart from ``malformed_follow``, the far-side model sends
-each R descriptor with its follow count and its data right behind it, as the
-flit format specification requires. The testbench decides which reads end
-with SLVERR from its own pairing of entries and slots, not from the design.
+Every test passes. The far-side model sends each R descriptor with its
+follow count and its data right behind it, as the flit format specification
+requires, except in the ``malformed`` tests. There it gives one descriptor a
+wrong count and still sends the true stream, and the slot classes come from
+the receive check's parse of that stream, as on the link, so the bridge sees
+R data taken for descriptors and the reverse. The testbench ends every
+request whose response is not yet in the stream at that point with SLVERR,
+and every request issued later until the flush, and checks
+``as_rsp_err`` once per bad descriptor. Which requests end normally follows
+from the stream alone, not from the design. The far side sends a flit every
+other cycle at most, as the receive check does.
+
+On the version before the response error state, ``malformed_follow``,
+``malformed_first``, ``malformed_mid_stream`` and ``malformed_flit_boundary``
+failed with OKAY responses where SLVERR was due. With the hold of completed reads removed, only
+``malformed_held`` fails, and with B descriptors no longer waiting for the R
+descriptors ahead of them, ``malformed_follow`` fails.
