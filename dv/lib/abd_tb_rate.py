@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 
 from abd_tb_axi import INCR, Burst, Sig, fill_write, random_legal_burst
 from abd_tb_cover import cover
-from abd_tb_flit import FlitMonitor
+from abd_tb_link_use import FlitTimeMonitor
 from abd_tb_model import SIDES, other
 from abd_tb_slots import SLOT_BYTES, SlotDecoder
 
@@ -32,12 +32,17 @@ def write_result(name, text):
     (RESULTS / f"{name}.txt").write_text(text + "\n")
 
 
+def die_clock(env, side):
+    return lambda: env.cycles[side]
+
+
 def payload_monitors(env):
     """A flit monitor with slot decode on each transmitter, stamped with the sender's cycles."""
     monitors = {}
     for side in SIDES:
-        monitor = FlitMonitor(env.channel[side].name)
-        monitor.slots = SlotDecoder(clock=lambda side=side: env.cycles[side])
+        clock = die_clock(env, side)
+        monitor = FlitTimeMonitor(env.channel[side].name, clock)
+        monitor.slots = SlotDecoder(clock=clock)
         env.channel[side].monitor = monitor
         monitors[side] = monitor
     return monitors

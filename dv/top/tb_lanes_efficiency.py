@@ -1,8 +1,11 @@
 """Payload efficiency of a saturated link, from the flit monitors and the statistics registers."""
+from statistics import median
+
 import cocotb
 
 import tb_classes
 from abd_tb_env import SIDES, watchdog
+from abd_tb_link_use import BUFFER_UNITS, CLASS_DATA, CLASS_RESPONSE, SOURCES, SourceProbe, empty_causes
 from abd_tb_rate import (AxiLoad, DetLoad, StreamLoad, efficiency_report, lock_time, pair,
                          payload_monitors, read_payload_stats, step_loads, write_result)
 from tb_lanes_common import LinkEnv
@@ -14,8 +17,57 @@ WINDOW = 20000
 # The monitor counts at the PHY and the registers at the packer, a few flits apart at the edges
 STAT_TOLERANCE = 0.005
 
+SHARE_ORDER = ("seq", "replay", "time", "marker", "null", "filler", "undecoded", "stall")
 
-async def efficiency(dut, name, seed, axi_kind, classes):
+
+def other_side(side):
+    return "b" if side == "a" else "a"
+
+
+def direction(side):
+    return f"{side} to {other_side(side)}"
+
+
+def percent(part, whole):
+    return f"{100.0 * part / max(1, whole):.1f}%"
+
+
+def flit_time_lines(side, monitor, probe, first, last):
+    """Shares of the cycles by use, and why the empty flit times were empty."""
+    words, cycles = monitor.shares(first, last)
+    shares = ", ".join(f"{kind} {percent(words[kind], cycles)}" for kind in SHARE_ORDER if words[kind])
+    lines = [f"{direction(side)} cycles: {shares} of {cycles}"]
+    causes, sources, cases = empty_causes(monitor, probe, first, last)
+    empty = sum(causes.values())
+    lines.append(f"{direction(side)} empty flit times: {empty}"
+                 + "".join(f", {cause} {count}" for cause, count in causes.most_common())
+                 + (f" (waiting: {', '.join(f'{n} {c}' for n, c in sources.most_common())})" if sources else ""))
+    offers = probe.source_shares(first, last)
+    lines.append(f"{direction(side)} sources offering with credit, without: "
+                 + ", ".join(f"{name} {offers[name][0]:.0%} {offers[name][1]:.0%}" for name in SOURCES
+                             if offers[name][0] or offers[name][1]))
+    return lines, causes, cases
+
+
+def credit_lines(side, probes, first, last):
+    """Credit loop of the data and response classes that this direction uses."""
+    lines = []
+    far = probes[other_side(side)]
+    for credit_class, label in ((CLASS_DATA, "data"), (CLASS_RESPONSE, "response")):
+        trips = probes[side].credit_round_trip(credit_class, first, last)
+        if not trips:
+            continue
+        held = [units for cycle, units in far.held[credit_class] if first <= cycle <= last]
+        full = sum(1 for units in held if units >= BUFFER_UNITS[credit_class] - 8)
+        lines.append(f"{direction(side)} {label} credit loop: {min(trips)} to {max(trips)} cycles, median "
+                     f"{median(trips):.0f}, far buffer holds {sum(held) / max(1, len(held)):.0f} of "
+                     f"{BUFFER_UNITS[credit_class]} on average, {max(held)} at most, within 8 of full in "
+                     f"{percent(full, len(held))} of cycles")
+    return lines
+
+
+async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES):
+    """Saturate the link from ``hosts`` (side to AXI kind and read share) and measure each direction."""
     if classes:
         tb_classes.quiet_except("m_stream_valid", "m_det_valid")
     env = LinkEnv(dut, seed=seed, max_latency=30000)
@@ -24,6 +76,9 @@ async def efficiency(dut, name, seed, axi_kind, classes):
     monitors = payload_monitors(env)
     cocotb.start_soon(watchdog(env, 200000))
     await env.start()
+    probes = {side: SourceProbe(env, side) for side in SIDES}
+    for probe in probes.values():
+        cocotb.start_soon(probe.run())
     for side in SIDES:
         far = env.far[side]
         far.ready_chance = 1.0
@@ -34,8 +89,9 @@ async def efficiency(dut, name, seed, axi_kind, classes):
     if classes:
         await lock_time(env)
 
-    # Saturating load on every source
-    axi = {side: AxiLoad(env, side, seed + i, kind=axi_kind) for i, side in enumerate(SIDES)}
+    # Saturating load on every chosen source
+    axi = {side: AxiLoad(env, side, seed + i, kind=kind, reads=reads)
+           for i, (side, (kind, reads)) in enumerate(hosts.items())}
     tasks = [cocotb.start_soon(load.run()) for load in axi.values()]
     streams = dets = None
     if classes:
@@ -66,23 +122,30 @@ async def efficiency(dut, name, seed, axi_kind, classes):
                 env._fail(f"stream or deterministic messages not delivered: "
                           f"{[(streams[s].outstanding(), dets[s].outstanding()) for s in SIDES]}")
             await env.wait_cycles(32)
+    for probe in probes.values():
+        probe.running = False
     env.log.info(env.summary())
 
     lines = []
     short = []
     problems = []
+    packer_cases = []
     for side in SIDES:
         decoder = monitors[side].slots
         first = start[side]["after"]
         last = end[side]["before"]
         report = efficiency_report(decoder, (start[side], end[side]), first, last)
         busy = 2 * report["flits"] / report["cycles"]
-        lines.append(f"{side} to {'b' if side == 'a' else 'a'}: payload {report['share']:.1%} of raw over "
+        lines.append(f"{direction(side)}: payload {report['share']:.1%} of raw over "
                      f"{report['cycles']} cycles ({report['payload']} slots in {report['flits']} flits, "
                      f"{report['payload'] / max(1, report['flits']):.2f} a flit, flits in {busy:.1%} of "
                      f"cycles), registers {report['reg_share']:.1%} ({report['reg_payload']} slots, "
                      f"STAT_FLITS {report['reg_flits']})")
         lines.append(f"{side} slots: {decoder.summary()}")
+        use, causes, cases = flit_time_lines(side, monitors[side], probes[side], first, last)
+        lines += use
+        lines += credit_lines(side, probes, first, last)
+        packer_cases += [(side, case) for case in cases]
         if classes:
             stream = streams[side]
             lines.append(f"{side} sent {stream.sent} stream messages, {dets[side].sent} deterministic, "
@@ -95,8 +158,11 @@ async def efficiency(dut, name, seed, axi_kind, classes):
         if abs(report["flits"] - report["reg_flits"]) > STAT_TOLERANCE * report["flits"] + 4:
             problems.append(f"{side}: monitor counts {report['flits']} sequenced flits, STAT_FLITS "
                             f"{report['reg_flits']}")
-        if report["share"] < TARGET:
-            short.append(f"{side} {report['share']:.1%}")
+        if side in checked and report["share"] < TARGET:
+            short.append(f"{direction(side)} {report['share']:.1%}")
+    for side, (cycle, decided, delay, names) in packer_cases:
+        lines.append(f"{direction(side)} empty flit time at cycle {cycle}, hand-over due near {decided} "
+                     f"({delay} cycles earlier), waiting with credit: {', '.join(names)}")
     result = "\n".join(lines)
     env.log.info("%s\n%s", name, result)
     write_result(f"efficiency_{name}", result)
@@ -106,17 +172,25 @@ async def efficiency(dut, name, seed, axi_kind, classes):
         env._fail(f"payload below {TARGET:.0%} of raw: {', '.join(short)}")
 
 
-def other_side(side):
-    return "b" if side == "a" else "a"
-
-
 @cocotb.test()
 async def mixed(dut):
     """AXI of random sizes both ways, all four stream classes and deterministic messages."""
-    await efficiency(dut, "mixed", 361, "random", classes=True)
+    await efficiency(dut, "mixed", 361, {"a": ("random", 0.5), "b": ("random", 0.5)}, classes=True)
 
 
 @cocotb.test()
 async def axi_256(dut):
     """AXI reads and writes of 256 bytes at random alignment both ways, nothing else."""
-    await efficiency(dut, "axi_256", 363, "unaligned", classes=False)
+    await efficiency(dut, "axi_256", 363, {"a": ("unaligned", 0.5), "b": ("unaligned", 0.5)})
+
+
+@cocotb.test()
+async def writes_one_way(dut):
+    """Aligned 256-byte writes from host a alone, measured a to b."""
+    await efficiency(dut, "writes_one_way", 365, {"a": ("aligned", 0.0)}, checked=("a",))
+
+
+@cocotb.test()
+async def reads_one_way(dut):
+    """Aligned 256-byte reads from host a alone, measured b to a where the data goes."""
+    await efficiency(dut, "reads_one_way", 367, {"a": ("aligned", 1.0)}, checked=("b",))

@@ -81,10 +81,18 @@ def test_lanes_retrain():
     run_lanes("tb_lanes_retrain")
 
 
-@pytest.mark.xfail(reason="payload below the 88% target, measured 83.8% and 83.7% of raw for the mixed "
-                          "traffic and 77.5% and 80.4% for 256-byte AXI bursts alone: the packer sends "
-                          "sequenced flits in only about 92.5% of flit times under saturated traffic and "
-                          "leaves about 6,000 slots a direction idle in 20,000 cycles", strict=False)
-@pytest.mark.parametrize("case", ["mixed", "axi_256"])
+EFFICIENCY_SHORT = pytest.mark.xfail(
+    reason="payload below the 88% target, measured 83.8% and 83.7% of raw for the mixed traffic and "
+           "77.5% and 80.4% for 256-byte AXI bursts alone", strict=False)
+# One host port moves 64 bytes a cycle, half of the 128 raw bytes of a direction
+ONE_PORT = pytest.mark.xfail(
+    reason="one host port carries at most 64 of the 128 raw bytes a cycle, so one way alone stays near "
+           "53% (writes) and 50% (reads) of raw", strict=False)
+
+
+@pytest.mark.parametrize("case", [pytest.param("mixed", marks=EFFICIENCY_SHORT),
+                                  pytest.param("axi_256", marks=EFFICIENCY_SHORT),
+                                  pytest.param("writes_one_way", marks=ONE_PORT),
+                                  pytest.param("reads_one_way", marks=ONE_PORT)])
 def test_lanes_efficiency(case):
     run_lanes("tb_lanes_efficiency", testcase=case)
