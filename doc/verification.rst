@@ -408,6 +408,16 @@ failure. ``ABD_TB_SEED=n`` moves every seed of a test away from its fixed
 default. Each test module leaves its results in
 ``build/top_tb/results_<module>.xml``.
 
+Under pytest-xdist the tests are handed out longest first, so that the run
+ends near the time of its longest test. ``dv/conftest.py`` sorts them by a
+small table of expected wall times (a test not listed counts as one minute)
+and sets ``--maxschedchunk 1``, which makes the load scheduler give every
+worker two tests at the start and one more whenever a test ends. The first
+two tests of each worker are one of the ``n`` longest and one of the next
+``n`` in reverse order, ``n`` being the number of workers, so that no worker
+starts with two long ones. A test whose run time moves by more than a minute
+should have its row in the table changed.
+
 Coverage
 --------
 
