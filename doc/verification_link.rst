@@ -39,11 +39,37 @@ only. The die that lost the lane stops at once, and the far die only when the
 map request reaches it, which is why the pause and not the first flit is
 used.
 
-Payload efficiency is taken from the statistics registers of the sending die
-over a window of 20,000 cycles after 4,000 cycles of warm-up, as
-``16 * STAT_PAYLOAD / (128 * cycles)``. We also report the share of cycles
-that carry sequenced flits (``2 * STAT_FLITS / cycles``) and the payload slots
-per flit, which tell a half-empty link from one filled with overhead.
+Payload efficiency is counted by the flit monitor on each transmitter over
+20,000 cycles after 4,000 cycles of warm-up, as payload slots times 16 bytes
+over 128 raw bytes a cycle, and STAT_PAYLOAD and STAT_FLITS must agree with it
+as the document Top-level verification (section Rate tests) requires. The
+monitor also files every cycle of the window by what the lanes carried: a new
+sequenced flit, a replayed one, a time flit, a marker word, a null flit or
+filler, or nothing because the PHY was not ready. A flit time is two cycles
+and a marker word one.
+
+For every empty flit time (null flit or filler) we look inside ``abd_top`` at
+the packer's source ports and the credit unit in the two cycles in which its
+flit would have been handed over. That is the PHY cycle less the hand-over
+delay of the last new sequenced flit before it, which the testbench matches by
+sequence number with ``pk_flit_valid`` and ``rp_flit_ready`` (3 cycles in
+every run so far). A source waits with credit when it offers a slot
+(``as_aw_valid``, ``as_ar_valid``, ``as_w_count``, ``am_rsp_count``,
+``st_tx_count`` or ``dt_valid``) and its class has at least one unit in
+``cr_avail``. Each empty flit time is then put down to the first of these
+that holds in both cycles:
+
+#. ``rp_full`` was high, so the replay buffer held the flit back.
+#. A source waited with credit. This is a case for the packer.
+#. A source offered slots but its class had no credit.
+#. No source offered a slot at its port. Slots may still have sat in the
+   packer's input buffers, which the ports do not show.
+
+The credit loop of the data and response classes is the time from the use of
+a unit to the return that gives the same buffer space back, that is the
+return that brings the count of returned units to the count of used units
+plus the 320 units of the far buffer. The far die's ``rcv_used`` shows how
+full that buffer was.
 
 Marker errors are made by a hook on the transmit side of the channel. It flips
 one random bit of one mapped lane in every fourth marker, so no lane ever sees
@@ -54,6 +80,55 @@ is cut from the cycle after its start bit appears to past its stop bit, and a co
 its data bits forced high. A corrupted frame only counts as damaged when the
 line was low at least once under the cut, and the receiving die must then
 count it in STAT_SB_ERR.
+
+Payload ceiling
+---------------
+
+Even with every source saturated, not every cycle of the lanes can carry
+payload. At 16 lanes with the reset value of MARKER_PERIOD (256 words), a
+frame is one marker word and 256 data words, that is 128 flit times in 257
+cycles. Each die sends a time flit every SYNC_INTERVAL cycles (256 at reset),
+which takes 1.004 flit times a frame and leaves 126.996 for sequenced flits. A
+sequenced flit has 15 slots, less slot 14 in every fourth flit unless a
+deterministic message takes it. Raw is 8 slot widths (128 bytes) a cycle, or
+2,056 a frame. The pages Lanes and deskew (section Frames), Time unit and
+Flit format (section Header) give these rules.
+
+=======================================  ==============================  ============
+Traffic                                  Slots a frame                   Raw share
+=======================================  ==============================  ============
+deterministic message in every flit      126.996 x 15 = 1,904.9          92.65%
+no deterministic traffic                 126.996 x 14.75 = 1,873.2       91.11%
+=======================================  ==============================  ============
+
+Descriptor and strobe slots take room without being payload. In the
+``axi_256`` case each direction carries, for each write and each read of the
+near host and each read and write of the far host, one AW, ``n`` W data
+slots, one AR, ``n`` R data slots, a share of an R descriptor and a share of a
+B descriptor. A burst of four 64-byte beats from byte address ``A`` has
+``T = 256 - (A mod 64)`` packed bytes and ``n = ceil(T/16)`` data slots, which
+is 16, 15, 14 or 13 and 14.5 on average at random alignment. So 31 payload
+slots go with the descriptors of one read and one write. The flit format
+allows 12 entries in an R descriptor (three bursts of four beats) and 15 in a
+B descriptor, so at best the descriptors cost 1/3 + 1/15 = 0.4 slots, and the
+ceiling is 91.11% x 31 / 31.4 = 89.95%. That is above 88%, so ``axi_256``
+keeps the 88% target of the requirements.
+
+The margin is small in practice. The AXI master side seals an R descriptor
+once 16 data slots follow it (AXI master side, section Responses), which is
+about 14.5/16 = 0.91 descriptors a read. Even with 15 entries in every B
+descriptor that gives 91.11% x 31 / 31.97 = 88.3%, so the case passes only
+when nearly every flit time carries a nearly full flit.
+
+One host port moves one 64-byte beat a cycle, half of the 128 raw bytes of a
+direction. Writes of 256 bytes from one host alone are 4 W data slots and a
+quarter of an AW slot a cycle, at most 4.25 / 8 = 53.1% of raw, and reads from
+one host alone come back as 4 R data slots a cycle from the far master port,
+at most 4 / 8 = 50.0% (an R descriptor is not payload). The one-way cases
+therefore cannot reach 88%. We keep them, with that threshold, because they
+show whether one credit class alone keeps its port rate over the credit loop.
+A class needs 4.25 units a cycle, so the 320 units of the data or the response
+buffer cover a loop of up to 75 cycles.
 
 Tests
 -----
@@ -102,12 +177,17 @@ to two words on every lane of both directions, except where noted.
 |                             | rises by five on both dies, no repair, maps unchanged,      |
 |                             | nothing is lost.                                            |
 +-----------------------------+-------------------------------------------------------------+
-| test_lanes_efficiency       | Reads and writes of four 64-byte beats from a random byte   |
-|                             | address (193 to 256 bytes each), half and half on 16 IDs,   |
-|                             | from both hosts with no gaps and a far memory answering in  |
-|                             | 2 to 10 cycles. Payload must be at least 88% of raw each    |
-|                             | way. The mix is AXI only because the stream and             |
-|                             | deterministic classes are not built yet.                    |
+| test_lanes_efficiency       | Four cases, each with a far memory answering in 2 to 10     |
+|                             | cycles and no errors. ``mixed``: AXI reads and writes of    |
+|                             | random legal sizes and burst types from both hosts, all     |
+|                             | four stream classes and deterministic messages at full rate |
+|                             | both ways, die a the time master. ``axi_256``: reads and    |
+|                             | writes of four 64-byte beats from a random byte address     |
+|                             | (193 to 256 bytes each), half and half on 16 IDs, from both |
+|                             | hosts. ``writes_one_way`` and ``reads_one_way``: aligned    |
+|                             | 256-byte writes or reads from host a alone. Payload at      |
+|                             | least 88% of raw each way, or in the loaded direction for   |
+|                             | the one-way cases (b to a for the reads).                   |
 +-----------------------------+-------------------------------------------------------------+
 
 Results
@@ -140,26 +220,65 @@ listed below failed.
 | Bad markers counted, retrains,        | 64 of 64 each way, none, none    | test_lanes_marker_errors |
 | replays                               |                                  |                          |
 +---------------------------------------+----------------------------------+--------------------------+
-| Payload efficiency, AXI only          | 44.1% a to b, 46.9% b to a       | test_lanes_efficiency    |
-|                                       | (target 88%)                     |                          |
-+---------------------------------------+----------------------------------+--------------------------+
 
 Every sideband fault only delayed training, and no run counted a training
 failure. A lost SBINIT request cost 819 cycles, and a lost test request 1,533.
 Losing an SBINIT reply that echoes ``heard`` = 0 cost nothing, as expected,
 because such a reply answers no request.
 
+Payload efficiency
+~~~~~~~~~~~~~~~~~~
+
+These figures come from ``python3 -m pytest -n 2 top/test_top_lanes.py -k
+efficiency`` in ``dv``. Every case missed its threshold and is kept as an
+expected failure. The shares are of the sending die's cycles in the window,
+and no cycle of any case was lost to a PHY stall or a replay.
+
+==================  =========  =======  =========  =====  ======  =====  ============
+Case                Direction  Payload  Sequenced  Time   Marker  Empty  Slots a flit
+==================  =========  =======  =========  =====  ======  =====  ============
+``mixed``           a to b     83.8%    92.6%      0.8%   0.4%    6.2%   14.48
+``mixed``           b to a     84.1%    92.9%      0.8%   0.4%    5.9%   14.48
+``axi_256``         a to b     77.6%    91.3%      0.8%   0.4%    7.5%   13.61
+``axi_256``         b to a     80.4%    92.8%      0.8%   0.4%    6.0%   13.87
+``writes_one_way``  a to b     53.1%    98.8%      0.8%   0.4%    0.0%   8.60
+``reads_one_way``   b to a     50.0%    98.8%      0.8%   0.4%    0.0%   8.10
+==================  =========  =======  =========  =====  ======  =====  ============
+
+STAT_PAYLOAD and STAT_FLITS agreed with the monitor in every case, within 35
+slots and 2 flits. In ``mixed`` all 618 empty flit times a to b and all 592 b
+to a went out while all four stream classes waited with credit. In
+``axi_256``, 669 of the 755 empty flit times a to b and 530 of 604 b to a went
+out while the response source (and in a quarter to a third of them the W
+source) waited with credit, and in the rest no source offered a slot at its
+port. No empty flit time had ``rp_full`` high or a source held back by credit
+alone. Sequenced flits also leave slots idle, 0.73 a flit in ``mixed`` and
+0.79 in ``axi_256`` (a to b), on top of the reserved slot 14. The empty flit
+times with sources waiting are cases for the packer, and credit caused none of
+the loss.
+
+The one-way cases sit on the port ceiling of the section Payload ceiling, with
+a flit in every flit time and about 8.1 to 8.6 slots in each. The credit loops
+below show that the buffers were never the limit.
+
+=====================  =========  ==============================  ==================
+Case                   Class      Credit loop                     Far buffer at most
+=====================  =========  ==============================  ==================
+``writes_one_way``     data       64 to 75 cycles, median 69      96 of 320
+``reads_one_way``      response   47 to 55 cycles, median 52      36 of 320
+``axi_256``, a to b    data       50 to 75 cycles, median 57      53 of 320
+``axi_256``, a to b    response   44 to 76 cycles, median 53      104 of 320
+``mixed``, a to b      data       241 to 457 cycles, median 297   241 of 320
+``mixed``, a to b      response   44 to 172 cycles, median 58     33 of 320
+=====================  =========  ==============================  ==================
+
+In ``mixed`` the data loop is long, because a W data unit stays in the far W
+buffer until its whole burst has arrived and its beats have gone out on the
+far AXI port (AXI master side, section Write beats). We have not traced why
+that takes about 300 cycles. The buffer never came within 8 units of full.
+
 Known failures
 --------------
-
-``test_lanes_efficiency`` fails and is marked as an expected failure. The link
-carries sequenced flits in about 98% of its cycles, but each carries only
-about 7.4 of its 15 slots, so the loss is not overhead in the flit or lane
-format. Each host holds its reads at the limit of 64 tags (63.9 outstanding on
-average) but only 13 to 16 writes, and the read round trip grows to about 335
-cycles under this load against about 77 unloaded. That limits each direction
-to about 45 bytes a cycle of payload. The measurement will mean more once the
-stream and deterministic classes of the target mix exist.
 
 ``test_lanes_retrain`` fails on the tree that carries the time unit and is
 marked as an expected failure. The packer checker's time-flit acknowledge
