@@ -10,7 +10,12 @@ from abd_tb_rate import (PORT_BYTES_PER_CYCLE, AxiLoad, StreamLoad, gigabytes, p
 
 ROUND_TRIP_CYCLES = 180
 TARGET_GBPS = 21.3
-BURSTS = 1600
+READ_BURSTS = 1600
+# The far side holds B responses for up to 16 cycles to share a descriptor, which
+# moves each edge of the write window. Over 50,000 cycles that is well inside the
+# 0.16% between the port rate and the target.
+WRITE_BURSTS = 13000
+WRITE_WINDOW = 50000
 STREAM_TARGET = 1.0
 STREAM_WARM_UP = 1000
 STREAM_WINDOW = 3000
@@ -52,7 +57,8 @@ async def bandwidth(dut, write):
 
     load = AxiLoad(env, "a", 2130 + write, kind="aligned", reads=0.0 if write else 1.0, depth=128)
     task = cocotb.start_soon(load.run())
-    while len(load.items) < BURSTS:
+    bursts = WRITE_BURSTS if write else READ_BURSTS
+    while len(load.items) < bursts:
         await env.wait_cycles(64)
     load.running = False
     await task
@@ -62,11 +68,13 @@ async def bandwidth(dut, write):
     rate, window = steady_rate(load.items, 64, 128)
     peak = env.model.peak[("a", kind)]
     result = (f"{kind}s of 256 bytes, unloaded round trip {unloaded} cycles ({3.0 * unloaded:.0f} ns) with a "
-              f"far memory latency of {latency} cycles, {rate:.1f} bytes a cycle ({gigabytes(rate):.2f} GB/s) "
+              f"far memory latency of {latency} cycles, {rate:.2f} bytes a cycle ({gigabytes(rate):.3f} GB/s) "
               f"over {window} cycles, up to {peak} {kind}s outstanding, target {TARGET_GBPS} GB/s "
               f"({PORT_BYTES_PER_CYCLE} bytes a cycle)")
     env.log.info(result)
     write_result(f"{kind}_bandwidth", result)
+    if write and window < WRITE_WINDOW:
+        env._fail(f"steady state of {window} cycles, shorter than {WRITE_WINDOW}")
     if unloaded != ROUND_TRIP_CYCLES:
         env._fail(f"unloaded round trip {unloaded} cycles, not {ROUND_TRIP_CYCLES}")
     if gigabytes(rate) < TARGET_GBPS:

@@ -8,8 +8,6 @@ def test_top_read_bandwidth():
     run_lanes("tb_rate", testcase="read_bandwidth")
 
 
-@pytest.mark.xfail(reason="measured 21.30 GB/s (63.9 bytes a cycle), just under the 21.3 GB/s "
-                          "target; the lost cycles have not been traced", strict=False)
 def test_top_write_bandwidth():
     run_lanes("tb_rate", testcase="write_bandwidth")
 
