@@ -6,6 +6,7 @@ from cocotb.triggers import RisingEdge
 
 from abd_tb_axi import Sig
 from abd_tb_flit import KIND_NULL, KIND_SEQ, KIND_TIME, LANE_MASK, FlitMonitor, header_fields
+from abd_tb_slots import RUN_IDLE, SLOTS, run_map
 
 CREDIT_BITS = 10
 CREDIT_MASK = (1 << CREDIT_BITS) - 1
@@ -38,6 +39,7 @@ class FlitTimeMonitor(FlitMonitor):
         self.clock = clock
         self.marks = []
         self.fresh_cycles = {}
+        self.idle_slots = {}
         self.next_index = None
 
     def observe(self, word, cycle):
@@ -59,7 +61,7 @@ class FlitTimeMonitor(FlitMonitor):
         fields = header_fields(self.pending[0] & LANE_MASK)
         kind = fields["kind"]
         if kind == KIND_SEQ:
-            self.marks.append((now, self._number(fields["seq"], now)))
+            self.marks.append((now, self._number(self.pending[0] & LANE_MASK, now)))
         elif kind == KIND_TIME:
             self.marks.append((now, "time"))
         elif kind == KIND_NULL:
@@ -68,7 +70,8 @@ class FlitTimeMonitor(FlitMonitor):
             self.marks.append((now, "undecoded"))
         return word
 
-    def _number(self, seq, now):
+    def _number(self, header, now):
+        seq = header_fields(header)["seq"]
         if self.next_index is None:
             self.next_index = seq
         ahead = (seq - self.next_index) & 0xFF
@@ -76,6 +79,7 @@ class FlitTimeMonitor(FlitMonitor):
             return "replay"
         index = self.next_index + ahead
         self.fresh_cycles[index] = now
+        self.idle_slots[index] = idle_run_slots(header)
         self.next_index = index + 1
         return "seq"
 
@@ -91,6 +95,15 @@ class FlitTimeMonitor(FlitMonitor):
 
     def empty_cycles(self, first, last):
         return [cycle for cycle, kind in self.marks if first <= cycle <= last and kind in EMPTY]
+
+
+def idle_run_slots(header):
+    """Slots of a sequenced flit that its run map leaves idle, slot 14 not counted when reserved."""
+    fields = run_map(header)
+    last = SLOTS - 1 if fields["det"] or fields["seq"] % 4 == 0 else SLOTS
+    ends = (fields["b0"], fields["b1"], last)
+    starts = (0, fields["b0"], fields["b1"])
+    return sum(end - start for start, end, kind in zip(starts, ends, fields["types"]) if kind == RUN_IDLE)
 
 
 def field(value, index, bits):
@@ -248,3 +261,28 @@ def empty_causes(monitor, probe, first, last):
         else:
             causes["no source offered"] += 1
     return causes, waiting_sources, cases
+
+
+def part_filled(monitor, probe, first, last, cycles=3):
+    """Sequenced flits of the window with idle run slots, and those handed over while a source waited.
+
+    A source counts when it waited with credit in each of the ``cycles`` cycles up
+    to the hand-over. The flit was planned before that, so this only points at
+    flits the packer might have filled.
+    """
+    flits = slots = waited = 0
+    sources = Counter()
+    for index, cycle in monitor.fresh_cycles.items():
+        idle = monitor.idle_slots.get(index, 0)
+        if not idle or not first <= cycle <= last or index >= len(probe.handovers):
+            continue
+        flits += 1
+        slots += idle
+        handover = probe.handovers[index]
+        waiting = ~0
+        for c in range(handover - cycles + 1, handover + 1):
+            waiting &= probe.waiting.get(c, 0)
+        if waiting:
+            waited += 1
+            sources.update(name for bit, name in enumerate(SOURCES) if waiting >> bit & 1)
+    return flits, slots, waited, sources

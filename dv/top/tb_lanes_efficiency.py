@@ -5,7 +5,8 @@ import cocotb
 
 import tb_classes
 from abd_tb_env import SIDES, watchdog
-from abd_tb_link_use import BUFFER_UNITS, CLASS_DATA, CLASS_RESPONSE, SOURCES, SourceProbe, empty_causes
+from abd_tb_link_use import (BUFFER_UNITS, CLASS_DATA, CLASS_RESPONSE, SOURCES, SourceProbe, empty_causes,
+                             part_filled)
 from abd_tb_rate import (AxiLoad, DetLoad, StreamLoad, efficiency_report, lock_time, pair,
                          payload_monitors, read_payload_stats, step_loads, write_result)
 from tb_lanes_common import LinkEnv
@@ -42,6 +43,10 @@ def flit_time_lines(side, monitor, probe, first, last):
     lines.append(f"{direction(side)} empty flit times: {empty}"
                  + "".join(f", {cause} {count}" for cause, count in causes.most_common())
                  + (f" (waiting: {', '.join(f'{n} {c}' for n, c in sources.most_common())})" if sources else ""))
+    flits, slots, waited, waiting = part_filled(monitor, probe, first, last)
+    lines.append(f"{direction(side)} flits with idle run slots: {flits} ({slots} slots), {waited} of them handed "
+                 f"over while a source waited with credit"
+                 + (f" ({', '.join(f'{n} {c}' for n, c in waiting.most_common())})" if waiting else ""))
     offers = probe.source_shares(first, last)
     lines.append(f"{direction(side)} sources offering with credit, without: "
                  + ", ".join(f"{name} {offers[name][0]:.0%} {offers[name][1]:.0%}" for name in SOURCES
