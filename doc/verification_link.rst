@@ -39,6 +39,16 @@ only. The die that lost the lane stops at once, and the far die only when the
 map request reaches it, which is why the pause and not the first flit is
 used.
 
+Marker errors are made by a hook on the transmit side of the channel. It flips
+one random bit of one mapped lane in every fourth marker, so no lane ever sees
+two bad markers in a row, and records each hit.
+
+Sideband faults hold one sideband direction at its idle level. A lost message
+is cut from the cycle after its start bit appears to past its stop bit, and a corrupted one has 24 of
+its data bits forced high. A corrupted frame only counts as damaged when the
+line was low at least once under the cut, and the receiving die must then
+count it in STAT_SB_ERR.
+
 Payload efficiency is counted by the flit monitor on each transmitter over
 20,000 cycles after 4,000 cycles of warm-up, as payload slots times 16 bytes
 over 128 raw bytes a cycle, and STAT_PAYLOAD and STAT_FLITS must agree with it
@@ -52,8 +62,8 @@ For every empty flit time (null flit or filler) we look inside ``abd_top`` at
 the packer's source ports and the credit unit in the two cycles in which its
 flit would have been handed over. That is the PHY cycle less the hand-over
 delay of the last new sequenced flit before it, which the testbench matches by
-sequence number with ``pk_flit_valid`` and ``rp_flit_ready`` (3 cycles in
-every run so far). A source waits with credit when it offers a slot
+sequence number with ``pk_flit_valid`` and ``rp_flit_ready`` (3 or 4 cycles
+in the runs below). A source waits with credit when it offers a slot
 (``as_aw_valid``, ``as_ar_valid``, ``as_w_count``, ``am_rsp_count``,
 ``st_tx_count`` or ``dt_valid``) and its class has at least one unit in
 ``cr_avail``. Each empty flit time is then put down to the first of these
@@ -65,21 +75,16 @@ that holds in both cycles:
 #. No source offered a slot at its port. Slots may still have sat in the
    packer's input buffers, which the ports do not show.
 
+For each new sequenced flit whose run map leaves slots idle we also check
+whether a source waited with credit in the three cycles up to its hand-over.
+The flit was planned before that, so such a flit only points at a possible
+case for the packer.
+
 The credit loop of the data and response classes is the time from the use of
 a unit to the return that gives the same buffer space back, that is the
 return that brings the count of returned units to the count of used units
 plus the 320 units of the far buffer. The far die's ``rcv_used`` shows how
 full that buffer was.
-
-Marker errors are made by a hook on the transmit side of the channel. It flips
-one random bit of one mapped lane in every fourth marker, so no lane ever sees
-two bad markers in a row, and records each hit.
-
-Sideband faults hold one sideband direction at its idle level. A lost message
-is cut from the cycle after its start bit appears to past its stop bit, and a corrupted one has 24 of
-its data bits forced high. A corrupted frame only counts as damaged when the
-line was low at least once under the cut, and the receiving die must then
-count it in STAT_SB_ERR.
 
 Payload ceiling
 ---------------
@@ -91,8 +96,8 @@ cycles. Each die sends a time flit every SYNC_INTERVAL cycles (256 at reset),
 which takes 1.004 flit times a frame and leaves 126.996 for sequenced flits. A
 sequenced flit has 15 slots, less slot 14 in every fourth flit unless a
 deterministic message takes it. Raw is 8 slot widths (128 bytes) a cycle, or
-2,056 a frame. The pages Lanes and deskew (section Frames), Time unit and
-Flit format (section Header) give these rules.
+2,056 a frame. The pages Lanes and deskew (section Frames), Time unit,
+Registers and Flit format (section Header) give these rules.
 
 =======================================  ==============================  ============
 Traffic                                  Slots a frame                   Raw share
@@ -107,7 +112,7 @@ near host and each read and write of the far host, one AW, ``n`` W data
 slots, one AR, ``n`` R data slots, a share of an R descriptor and a share of a
 B descriptor. A burst of four 64-byte beats from byte address ``A`` has
 ``T = 256 - (A mod 64)`` packed bytes and ``n = ceil(T/16)`` data slots, which
-is 16, 15, 14 or 13 and 14.5 on average at random alignment. So 31 payload
+is 13 to 16, or 14.5 on average at random alignment. So 31 payload
 slots go with the descriptors of one read and one write. The flit format
 allows 12 entries in an R descriptor (three bursts of four beats) and 15 in a
 B descriptor, so at best the descriptors cost 1/3 + 1/15 = 0.4 slots, and the
@@ -127,8 +132,9 @@ one host alone come back as 4 R data slots a cycle from the far master port,
 at most 4 / 8 = 50.0% (an R descriptor is not payload). The one-way cases
 therefore cannot reach 88%. We keep them, with that threshold, because they
 show whether one credit class alone keeps its port rate over the credit loop.
-A class needs 4.25 units a cycle, so the 320 units of the data or the response
-buffer cover a loop of up to 75 cycles.
+The data class needs 4 units a cycle and the response class 4.25 (16 R data
+slots and a descriptor a read), so their 320 units cover a credit loop of 80
+and 75 cycles.
 
 Tests
 -----
