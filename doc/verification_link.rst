@@ -199,9 +199,9 @@ to two words on every lane of both directions, except where noted.
 Results
 -------
 
-The figures come from runs of ``python -m pytest -n 2 top/test_top_lanes.py``
-in ``dv`` on the working tree of the day, where 17 tests passed and the two
-listed below failed.
+The figures in the first table come from one run of ``python3 -m pytest -n 2
+top/test_top_lanes.py -k "not efficiency"`` in ``dv``, in which all 18 tests
+passed. The efficiency figures come from the runs named with them.
 
 +---------------------------------------+----------------------------------+--------------------------+
 | Quantity                              | Result                           | Measured by              |
@@ -217,7 +217,7 @@ listed below failed.
 | Detection to both dies ACTIVE         | 1,221 to 1,234 cycles            | test_lanes_repair,       |
 |                                       |                                  | test_lanes_degrade       |
 +---------------------------------------+----------------------------------+--------------------------+
-| Detection to traffic resumed          | 1,232 to 1,496 cycles (limit     | test_lanes_repair        |
+| Detection to traffic resumed          | 1,232 to 1,519 cycles (limit     | test_lanes_repair        |
 |                                       | 2,000)                           |                          |
 +---------------------------------------+----------------------------------+--------------------------+
 | Software retrain, CTRL write to both  | 1,231 to 1,258 cycles            | test_lanes_retrain       |
@@ -286,12 +286,10 @@ that takes about 300 cycles. The buffer never came within 8 units of full.
 Known failures
 --------------
 
-``test_lanes_retrain`` fails on the tree that carries the time unit and is
-marked as an expected failure. The packer checker's time-flit acknowledge
-assertion (``a_tm_ack``) fires on die a about 120 cycles after the second
-retrain, started from b, has returned to ACTIVE. The same test passed before
-the time unit was wired in, and with the CTRL writes left out it runs to its
-end without the assertion.
+The four cases of ``test_lanes_efficiency`` miss their threshold and are kept
+as expected failures. ``mixed`` and ``axi_256`` lose 6 to 7.5% of the flit
+times to null flits while sources wait with credit, and the one-way cases are
+held at the host port rate (sections Payload ceiling and Payload efficiency).
 
 Not covered
 -----------
