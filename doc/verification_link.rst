@@ -258,10 +258,14 @@ to a went out while all four stream classes waited with credit. In
 out while the response source (and in a quarter to a third of them the W
 source) waited with credit, and in the rest no source offered a slot at its
 port. No empty flit time had ``rp_full`` high or a source held back by credit
-alone. Sequenced flits also leave slots idle, 0.73 a flit in ``mixed`` and
-0.79 in ``axi_256`` (a to b), on top of the reserved slot 14. The empty flit
-times with sources waiting are cases for the packer, and credit caused none of
-the loss.
+alone. Sequenced flits of the window also left slots in idle runs, on top of
+the reserved slot 14. In ``mixed`` these were 820 slots in 140 flits a to b
+and 764 in 121 flits b to a, every one of those flits handed over while all
+four stream classes waited with credit. In ``axi_256`` they were 5,096 slots
+in 809 flits a to b and 2,893 in 493 flits b to a, and 369 and 221 of those
+flits were handed over while the response source waited with credit. The
+empty flit times with sources waiting are cases for the packer, and credit
+caused none of the loss.
 
 The one-way cases sit on the port ceiling of the section Payload ceiling, with
 a flit in every flit time and about 8.1 to 8.6 slots in each. The credit loops
