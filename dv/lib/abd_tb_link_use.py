@@ -9,7 +9,6 @@ from abd_tb_flit import KIND_NULL, KIND_SEQ, KIND_TIME, LANE_MASK, FlitMonitor, 
 from abd_tb_slots import RUN_IDLE, SLOTS, run_map
 
 CREDIT_BITS = 10
-CREDIT_MASK = (1 << CREDIT_BITS) - 1
 USE_BITS = 5
 STREAMS = 4
 CLASSES = 8
@@ -22,7 +21,6 @@ SOURCES = ("aw", "ar", "w", "rsp", "stream0", "stream1", "stream2", "stream3", "
 SOURCE_CLASS = {"aw": 0, "ar": 1, "w": CLASS_DATA, "rsp": CLASS_RESPONSE,
                 "stream0": 4, "stream1": 5, "stream2": 6, "stream3": 7, "det": None}
 
-FLIT_TIMES = ("seq", "replay", "time", "null", "filler", "undecoded")
 EMPTY = ("null", "filler")
 
 
@@ -30,8 +28,9 @@ class FlitTimeMonitor(FlitMonitor):
     """Flit monitor that also files every marker word and flit slot by what it carried.
 
     A flit slot is two words at 16 lanes, so each entry stands for two cycles of
-    the lanes and a marker for one. Fresh sequenced flits are numbered from the
-    first one seen, which lets them be matched with the packer's hand-overs.
+    the lanes and a marker for one. New sequenced flits are numbered from link
+    start by their sequence number, which matches them with the packer's
+    hand-overs.
     """
 
     def __init__(self, name, clock):
