@@ -82,8 +82,9 @@ def test_lanes_retrain():
 
 
 EFFICIENCY_SHORT = pytest.mark.xfail(
-    reason="payload below the 88% target, measured 83.8% and 83.7% of raw for the mixed traffic and "
-           "77.5% and 80.4% for 256-byte AXI bursts alone", strict=False)
+    reason="payload below the 88% target, measured 83.8% and 84.1% of raw for the mixed traffic and "
+           "77.6% and 80.4% for 256-byte AXI bursts alone, with 6 to 7.5% of the flit times empty while "
+           "sources waited with credit", strict=False)
 # One host port moves 64 bytes a cycle, half of the 128 raw bytes of a direction
 ONE_PORT = pytest.mark.xfail(
     reason="one host port carries at most 64 of the 128 raw bytes a cycle, so one way alone stays near "
