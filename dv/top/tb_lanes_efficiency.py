@@ -163,6 +163,8 @@ async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES):
         if abs(report["flits"] - report["reg_flits"]) > STAT_TOLERANCE * report["flits"] + 4:
             problems.append(f"{side}: monitor counts {report['flits']} sequenced flits, STAT_FLITS "
                             f"{report['reg_flits']}")
+        if report["cycles"] < WINDOW:
+            problems.append(f"{side}: window of {report['cycles']} cycles, shorter than {WINDOW}")
         if side in checked and report["share"] < TARGET:
             short.append(f"{direction(side)} {report['share']:.1%}")
     for side, (cycle, decided, delay, names) in packer_cases:
