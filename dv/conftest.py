@@ -3,29 +3,32 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "lib"))
 
-# Expected wall time in minutes on a shared 8-core machine, by test function or by
-# test id where the cases differ. Tests not listed count as one minute.
+# Wall time in minutes on a loaded 8-core machine, by test id where
+# the cases differ and otherwise by test function. Tests not listed count as one minute.
 EXPECTED_MINUTES = {
     "test_top_time_load": 11.0,
     "test_top_det_load_ppm": 10.0,
+    "test_top_time_hold": 9.5,
     "test_top_det_load_8": 8.0,
-    "test_top_time_hold": 6.0,
     "test_lanes_marker_errors": 5.0,
     "test_top_det_load_16": 4.5,
     "test_top_det_load_clustered": 3.5,
     "test_top_det_load_clustered_l128": 3.5,
     "test_top_det_double_error": 2.5,
     "test_top_det_commit": 2.5,
-    "test_top_time_step_events": 2.5,
-    "test_top_reset_classes": 2.5,
     "test_lanes_efficiency": 2.5,
     "test_lanes_retrain": 2.5,
-    "test_top_window_link_kept": 2.0,
-    "test_top_window_link_lost": 2.0,
+    "test_top_window_link_lost[retrain_timeout_host_a]": 2.0,
+    "test_top_window_link_lost[retrain_timeout_host_b]": 2.0,
     "test_top_write_bandwidth": 2.0,
     "test_lanes_degrade": 2.0,
     "test_lanes_repair": 1.5,
+    "test_top_window_link_kept": 1.3,
+    "test_top_window_link_lost": 1.0,
+    "test_top_reset_classes": 1.3,
     "test_lanes_train[train_ppm]": 1.2,
+    "test_top_time_step_events": 0.6,
+    "test_top_cover_states": 0.5,
 }
 DEFAULT_MINUTES = 1.0
 
