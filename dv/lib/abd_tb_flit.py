@@ -78,7 +78,8 @@ class FlitMonitor:
     It sits on the transmitter's own lane numbering, before the channel. The lane
     map is the first choice of 16 lanes, in ascending or descending order, under
     which the beat passes its CRC. An idle flit passes under several maps, so the
-    map is searched again whenever a beat fails.
+    map is searched again whenever a beat fails, and a second beat that fails
+    under the first beat's map starts a search for a map that suits both.
     """
 
     def __init__(self, name, frame_words=256):
@@ -102,10 +103,12 @@ class FlitMonitor:
         self.slots = None
 
         # A sparse first beat can pass its CRC under a wrong order when the
-        # lanes it confuses hold the same words. With pair_search set, a second
-        # beat that fails makes us look for an order that suits both beats.
-        self.pair_search = False
+        # lanes it confuses hold the same words, which happens after a lane map
+        # change. So a second beat that fails makes us look for an order that
+        # suits both beats, and a flit that no order fits is kept in dropped.
+        self.pair_search = True
         self.reordered = []
+        self.dropped = []
         self.plain0 = None
 
     def _logical(self, plain, order):
@@ -185,6 +188,8 @@ class FlitMonitor:
                     self.reordered.append((cycle, self.order, found[0]))
                     self.order, beat0, beat1 = found
                     second_ok = True
+            if not second_ok:
+                self.dropped.append((cycle, header_fields(beat0 & LANE_MASK)))
             self._record(header_fields(beat0 & LANE_MASK), second_ok)
             if self.slots is not None and second_ok:
                 self.slots.flit(beat0, beat1, self.cycle)
@@ -213,4 +218,5 @@ class FlitMonitor:
     def summary(self):
         return (f"{self.name}: {self.seq_sent} sequenced, {self.null_sent} null, {self.time_sent} time "
                 f"flits, {self.rewinds} rewinds, {len(self.damaged)} damaged on purpose, "
-                f"{self.bad_crc} beats not decoded")
+                f"{self.bad_crc} beats not decoded, {len(self.reordered)} lane orders found by pair "
+                f"search, {len(self.dropped)} flits dropped")

@@ -153,7 +153,6 @@ class Window:
         self.monitor = {}
         for side in SIDES:
             monitor = EagerMonitor(env.channel[side].name)
-            monitor.pair_search = True
             monitor.slots = self.watch[side] = WindowWatch()
             self.watch[side].monitor = monitor
             env.channel[side].monitor = self.monitor[side] = monitor

@@ -374,3 +374,48 @@ def test_selfcheck_flit_monitor():
     for n, word in enumerate(out):
         replay.observe(word, n)
     assert replay.seq_sent == len(sequence) - 1 and replay.bad_crc == 1
+
+
+def sparse_flit(seq, ack):
+    """A flit whose first beat holds only its header, so it passes its CRC under many lane maps."""
+    content = bytearray(248)
+    content[0:8] = (KIND_SEQ | seq << 2 | ack << 10).to_bytes(8, "little")
+    content[124:] = random.Random(seq).randbytes(124)
+    beats = []
+    for half in range(2):
+        data = bytes(content[124 * half:124 * half + 124])
+        beats.append(int.from_bytes(data + zlib.crc32(data).to_bytes(4, "little"), "little"))
+    return beats
+
+
+def test_selfcheck_flit_monitor_pair_search():
+    rng = random.Random(7)
+    old_lanes = [l for l in range(18) if l not in (3, 11)]
+    new_lanes = [l for l in range(18) if l not in (5, 11)]
+    before = [make_flit(rng, KIND_SEQ, seq, seq) for seq in range(8)]
+    after = [sparse_flit(8, 8)] + [make_flit(rng, KIND_SEQ, seq, seq) for seq in range(9, 16)]
+    words = encode_frames(before, 16, old_lanes) + encode_frames(after, 16, new_lanes)
+
+    # Pair search is on by default and finds the new map on the sparse flit
+    monitor = FlitMonitor("pair search")
+    for n, word in enumerate(words):
+        monitor.observe(word, n)
+    assert monitor.order == new_lanes
+    assert monitor.seq_sent == 16 and not monitor.dropped
+    assert [f["seq"] for f in monitor.flits] == list(range(16))
+    assert len(monitor.reordered) == 1 and monitor.reordered[0][2] == new_lanes
+
+    # Without it the sparse flit is lost under the old map
+    plain = FlitMonitor("no pair search")
+    plain.pair_search = False
+    for n, word in enumerate(words):
+        plain.observe(word, n)
+    assert [f["seq"] for f in plain.flits if not f["second_ok"]] == [8]
+
+    # A second beat that no map fits is a dropped flit
+    broken = list(words)
+    broken[17 + 1 + 2 * 3 + 1] ^= 1 << 200
+    monitor = FlitMonitor("broken second beat")
+    for n, word in enumerate(broken):
+        monitor.observe(word, n)
+    assert [fields["seq"] for _, fields in monitor.dropped] == [11]
