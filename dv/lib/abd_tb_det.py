@@ -615,6 +615,7 @@ def run_case(test_module, testcase, seed=1):
         build_dir=build_dir,
         seed=seed,
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                  *abd_runner.coverage_plusargs(build_name, test_module, testcase)],
         results_xml=str(build_dir / f"results_{test_module}_{testcase}.xml"),
     )
