@@ -594,7 +594,7 @@ def run_case(test_module, testcase, seed=1):
     from cocotb_tools.runner import get_runner
 
     import abd_runner
-    from abd_tb_run import BUILD_NAME, TIMESCALE, TOP_DIR, checker_sources
+    from abd_tb_run import BUILD_NAME, TIMESCALE, TOP_DIR, testbench_sources
 
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
     build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
@@ -604,7 +604,7 @@ def run_case(test_module, testcase, seed=1):
         fcntl.flock(handle, fcntl.LOCK_EX)
         abd_runner.run(test_module="tb_build", toplevel="abd_tb_top", filelists=["abd.f"],
                        test_dir=str(TOP_DIR), build_name=build_name,
-                       extra_sources=[TOP_DIR / "abd_tb_top.sv", *checker_sources()],
+                       extra_sources=testbench_sources(),
                        timescale=TIMESCALE, seed=seed)
     build_dir = abd_runner.ROOT / "build" / build_name
     get_runner("verilator").test(

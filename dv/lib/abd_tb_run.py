@@ -17,16 +17,20 @@ def checker_sources():
     return sorted((abd_runner.RTL / "checkers").glob("*.sv"))
 
 
+def testbench_sources():
+    """The testbench top, its Verilator control file and the bound checkers."""
+    return [TOP_DIR / "abd_tb_top.sv", TOP_DIR / "abd_tb_top.vlt", *checker_sources()]
+
+
 def run_top(test_module, testcase=None, seed=1):
     """Build under a lock so parallel pytest workers share one model, then run."""
-    checkers = checker_sources()
     build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
     common = dict(
         toplevel="abd_tb_top",
         filelists=["abd.f"],
         test_dir=str(TOP_DIR),
         build_name=build_name,
-        extra_sources=[TOP_DIR / "abd_tb_top.sv", *checkers],
+        extra_sources=testbench_sources(),
         timescale=TIMESCALE,
         seed=seed,
     )
@@ -46,7 +50,6 @@ def run_top_case(test_module, testcase, seed=1):
     """
     from cocotb_tools.runner import get_runner
 
-    checkers = checker_sources()
     build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
     lock = abd_runner.ROOT / "build" / f"{build_name}.lock"
     lock.parent.mkdir(exist_ok=True)
@@ -54,7 +57,7 @@ def run_top_case(test_module, testcase, seed=1):
         fcntl.flock(handle, fcntl.LOCK_EX)
         abd_runner.run(test_module="tb_build", toplevel="abd_tb_top", filelists=["abd.f"],
                        test_dir=str(TOP_DIR), build_name=build_name,
-                       extra_sources=[TOP_DIR / "abd_tb_top.sv", *checkers],
+                       extra_sources=testbench_sources(),
                        timescale=TIMESCALE, seed=seed)
     build_dir = abd_runner.ROOT / "build" / build_name
     get_runner("verilator").test(
