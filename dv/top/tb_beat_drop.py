@@ -49,12 +49,27 @@ class LoneBeats(FlitMonitor):
                 self.stage = 3
             else:
                 self.partial += 1
+                self.armed = False
                 self.stage = 0
         else:
             self.events.append(self.start)
             self.armed = False
             self.stage = 0
         return out
+
+    def replay_start(self, after, first_seq):
+        """Sequence number at the first rewind after word ``after``, following ``first_seq``."""
+        previous = None
+        for fields in self.flits:
+            if fields["kind"] != KIND_SEQ or fields["cycle"] <= after:
+                continue
+            if previous is None:
+                if fields["seq"] != first_seq:
+                    return None
+            elif fields["seq"] != (previous + 1) & 0xFF:
+                return fields["seq"]
+            previous = fields["seq"]
+        return None
 
 
 @cocotb.test()
@@ -73,17 +88,19 @@ async def lone_second_beat(dut):
     backpressure(env)
     generators = [RandomTraffic(env, side, 100000, 5610 + i, ids=range(8)) for i, side in enumerate(SIDES)]
     tasks = [cocotb.start_soon(g.run()) for g in generators]
-    for _ in range(EVENTS):
+    start = env.cycles["a"]
+    while len(monitor.events) < EVENTS:
+        if env.cycles["a"] - start > 100000:
+            env._fail(f"a: only {len(monitor.events)} pairs of sequenced flits back to back within a frame")
         await env.wait_cycles(2500)
+        events = len(monitor.events)
         monitor.armed = True
-        start = env.cycles["a"]
         while monitor.armed:
-            if env.cycles["a"] - start > 20000:
-                env._fail("a: no two sequenced flits back to back within a frame")
             await env.wait_cycles(16)
-        position, cycle, seq = monitor.events[-1]
-        env.log.info("a: flit %d at frame word %d lost its second beat, the next slot its first beat", seq,
-                     position)
+        if len(monitor.events) > events:
+            position, cycle, seq = monitor.events[-1]
+            env.log.info("a: flit %d at frame word %d lost its second beat, the next slot its first beat",
+                         seq, position)
     await env.wait_cycles(2500)
     for generator in generators:
         generator.count = generator.queued
@@ -104,5 +121,13 @@ async def lone_second_beat(dut):
                         f"second beats, and by {delta['a']['beat_drop']} on a")
     if delta["b"]["crc_err"]:
         problems.append(f"b counted {delta['b']['crc_err']} CRC errors, but no flit half was damaged")
+
+    # b never had the first flit whole, so a's replay must start with it
+    for position, cycle, seq in monitor.events:
+        replay = monitor.replay_start(cycle, seq)
+        env.log.info("a: replay after flit %d starts with flit %s", seq, replay)
+        if replay != seq:
+            problems.append(f"a: replay after the lost flit {seq} starts with flit {replay}, so b took a flit "
+                            f"{seq} made of two flits' beats")
     if problems:
         env._fail("; ".join(problems))

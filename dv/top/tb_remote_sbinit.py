@@ -4,7 +4,7 @@ import cocotb
 from abd_tb_det import (R_REMOTE_ADDR, R_REMOTE_CTRL, R_REMOTE_RDATA, R_STAT_CLEAR, REMOTE_BUSY,
                         REMOTE_DONE, REMOTE_ERR, REMOTE_GO, REMOTE_WRITE, STATS, quiet_none, write_reg)
 from abd_tb_env import SIDES, RandomTraffic, TbEnv, backpressure, watchdog
-from tb_lanes_common import SidebandLog
+from tb_lanes_common import SidebandFault, SidebandLog
 from tb_remote_regs import expect_ok
 
 R_IRQ_STATUS = 0x040
@@ -13,7 +13,8 @@ LS_RESET = 0
 LS_SBINIT = 1
 LS_FAILED = 7
 FRAME_CYCLES = 74 * 4
-WATCHED = ("flits", "marker_err", "retrain", "train_fail")
+WATCHED = ("flits", "marker_err", "retrain", "train_fail", "sb_err")
+START_AFTER_FAILED = 40
 
 # Eleven dead lanes leave b seven, so its retrain fails training at once
 DEAD_LANES = range(11)
@@ -98,20 +99,29 @@ async def remote_clear_across_sbinit(dut):
     watcher = cocotb.start_soon(watch.run())
     await env.wait_cycles(100)
 
-    # Every reply from b is lost, and the lanes to b die as the access starts
+    # Nothing from b reaches a, and the lanes to b die, so b fails training
     dut.sb_cut_ba.value = 1
-    sent = await start_access(env)
     for lane in DEAD_LANES:
         env.channel["a"].fail_lane(lane, "stuck0")
-    env.log.info("a: remote STAT_CLEAR to b started at cycle %d, lanes %s from a stuck", sent, list(DEAD_LANES))
-    await watch.wait_state((LS_FAILED,), 6000, "FAILED")
+    failed = await watch.wait_state((LS_FAILED,), 6000, "FAILED")
+
+    # b still serves the window in FAILED. Starting the access here puts its fourth send about
+    # 100 cycles before b leaves FAILED for SBINIT, 1,024 bit times after it entered.
+    await env.wait_cycles(START_AFTER_FAILED, "b")
+    sent = await start_access(env)
+    env.log.info("a: lanes %s stuck, b FAILED at cycle %d, remote STAT_CLEAR started at cycle %d",
+                 list(DEAD_LANES), failed, sent)
+
+    # One damaged frame to b after the clear, which b counts in STAT_SB_ERR
+    fault = SidebandFault(env, "a")
+    cocotb.start_soon(fault.run(1, "corrupt"))
     sbinit = await watch.wait_state((LS_RESET, LS_SBINIT), 8000, "SBINIT after the back-off")
 
     # Let b's SBINIT request through, and give the link back its lanes for the new training
     env.channel["a"].heal_lanes()
     dut.sb_cut_ba.value = 0
     ctrl, ended = await wait_access(env, 12000)
-    env.log.info("a: access ended at cycle %d with REMOTE_CTRL %#x, b left ACTIVE for SBINIT at cycle %d",
+    env.log.info("a: access ended at cycle %d with REMOTE_CTRL %#x, b entered SBINIT at cycle %d",
                  ended, ctrl, sbinit)
     await env.wait_link_up(limit=80000)
     await env.wait_cycles(2000)
@@ -122,6 +132,8 @@ async def remote_clear_across_sbinit(dut):
     env.log.info("b counter falls: %s", watch.falls)
 
     problems = []
+    if ended < sbinit:
+        problems.append(f"a: access ended at cycle {ended}, before b entered SBINIT at cycle {sbinit}")
     if ctrl & (REMOTE_DONE | REMOTE_ERR) != REMOTE_DONE | REMOTE_ERR:
         problems.append(f"a: REMOTE_CTRL {ctrl:#x} after the access, expected done and err")
     if await env.read_reg("a", R_REMOTE_RDATA) != rdata:
@@ -151,7 +163,7 @@ async def remote_clear_across_sbinit(dut):
     # Exactly one clear on b, and the events after it survive the new training
     if len(watch.falls) != 1:
         problems.append(f"b's counters fell {len(watch.falls)} times, expected one clear: {watch.falls}")
-    for name in ("retrain", "train_fail"):
+    for name in ("sb_err",):
         value, _ = await expect_ok(env, "a", STATS[name])
         local = await env.read_reg("b", STATS[name])
         env.log.info("b %s: %d remotely, %d locally", name, value, local)

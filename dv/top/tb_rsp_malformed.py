@@ -225,6 +225,8 @@ async def rsp_error_state(dut, seed, change):
     await write_reg(env, host, R_IRQ_STATUS, IRQ_RSP_ERR)
     if await env.read_reg(host, R_IRQ_STATUS) & IRQ_RSP_ERR:
         problems.append(f"{host}: IRQ_STATUS response error bit not cleared by a write of 1")
+    for problem in problems:
+        env.log.error(problem)
     cover("rsp_error_state")
 
     # New requests are refused at the port, also after a retrain
