@@ -84,7 +84,20 @@ alignment markers, descrambles each data word with the PRBS31 keystream of its
 frame position (checked against the table in the lane specification), takes
 as the lane map the first choice of 16 lanes and order under which the beat
 passes its CRC, and decodes the header of every flit at 16 lanes. An idle flit
-passes under several maps, so the map is searched again whenever a beat fails. It counts sequenced, null and
+passes under several maps, so the map is searched again whenever a beat fails.
+
+After a lane map change a sparse first beat (a header and zero slots, for
+example) can pass its CRC under the old map, because the lanes that the two
+maps disagree on hold the same words. Its second beat then fails. So when a
+second beat fails, the monitor searches for a map under which both beats pass
+and takes the flit under that map. This pair search is on in every monitor.
+A flit whose second beat fails under every map is kept in the monitor's
+``dropped`` list and counted in its summary, so a lost flit is never silent.
+``test_selfcheck_flit_monitor_pair_search`` builds such a flit after a map
+change and checks that the flit is found, that it is lost with the search
+turned off, and that a damaged second beat lands in ``dropped``.
+
+The monitor counts sequenced, null and
 time flits, naks (changes of nak id) and rewinds (a sequenced flit whose number
 does not follow the previous one). It can also damage a chosen flit, for
 example the first copy of a sequenced flit, or its replay, by flipping one bit
@@ -392,10 +405,83 @@ test_top_cover_states                Response staging above 200 slots at the sla
 ===================================  ============================================================
 
 The case ``read_reset_requester`` covers the review row F2 at the top level,
-and the link-kept cases cover row F5. These tests turn on the flit monitor's
-``pair_search`` option: after a lane map change a sparse first beat can pass
-its CRC under a wrong lane order, so when a second beat fails, the monitor
-looks for an order under which both beats pass before it drops the flit.
+and the link-kept cases cover row F5.
+
+Far-side faults and refused requests
+------------------------------------
+
+These tests check what the adapter does when the far die breaks a rule or
+software asks for something the link refuses. They use the ports and
+registers only, with one exception. A far die built to the specification
+never sends an R descriptor with a wrong follow count, so the
+malformed-descriptor tests force the response offer at the input port of the
+far die's packer (``am_rsp_slots`` of ``abd_packer``). ``dv/top/abd_tb_top.vlt``
+makes that port forceable in the two-adapter build. The test reads the offer,
+the count, the R data flags and ``pk_rsp_take`` at the falling edge of the far
+clock and changes the follow count of one R descriptor (bits 121:116) until
+the packer has taken it. Its entries and its data slots are left alone. Note
+that forcing the ``abd_top`` net between the AXI master side and the packer
+does not work: the forced value is seen on the net, but the descriptor goes
+out unchanged, so Verilator must feed the packer from the driver directly.
+
+=====================================  ===============================================================
+Test                                   Stimulus and checks
+=====================================  ===============================================================
+test_top_rsp_malformed                 Reads (70%) and writes from a to b, random traffic from b to a.
+                                       The follow count of one R descriptor taken by b's packer is
+                                       lowered by 1 (``rsp_follow_short``) or raised by 2
+                                       (``rsp_follow_long``), and a stops issuing. Every request of a
+                                       outstanding then, or taken before the error state, may end
+                                       SLVERR. A read is all OKAY with the data b's memory held or
+                                       all SLVERR with zero data, and every request is answered once
+                                       within 30,000 cycles. STAT_RSP_ERR rises by one on a and not on
+                                       b, and IRQ_STATUS bit 8 is set on a and clears on a write of 1.
+                                       Then 30 requests of a, and 30 more after a CTRL retrain, must
+                                       be refused at the port (SLVERR, zero data, nothing at b's
+                                       memory). After a reset of b the new link carries 150 requests
+                                       each way normally, and STAT_RSP_ERR of a has risen by one in
+                                       all.
+test_top_remote_clear_across_sbinit    The sideband from b to a is cut and eleven lanes from a fail,
+                                       so b's retrain finds 7 good lanes and fails training. b still
+                                       serves the register window in FAILED, and right after it
+                                       enters FAILED a writes STAT_CLEAR on b through the window. b
+                                       runs it and every reply is lost. One later frame to b is
+                                       damaged, which b counts in STAT_SB_ERR. The fourth send of the
+                                       request is on the line when b leaves FAILED for SBINIT, 1,024
+                                       bit times later. Then the lanes heal and the cut ends. a's
+                                       access must still be open when b enters SBINIT and must end
+                                       with done and err, REMOTE_RDATA unchanged. b's counters fall
+                                       exactly once, b sends no register reply other than a refusal
+                                       between its SBINIT and the new link, and once the link is
+                                       back b's STAT_SB_ERR reads the same non-zero value through
+                                       the window and on b's own APB.
+test_top_retrain_outside_active        CTRL[1] written on a while it trains (SBINIT to DESKEW), then
+                                       on both dies while they are in RETRAIN, once after a retrain
+                                       requested by a and once by b, under AXI traffic. The die's
+                                       state is read before and after each write, and a write whose
+                                       state changed in between fails the test. STAT_RETRAIN_DROP
+                                       rises by one for every such write and STAT_RETRAIN by exactly
+                                       one on each die for each requested retrain, counted 4,000
+                                       cycles after both dies are ACTIVE again.
+test_top_lone_second_beat              Under AXI traffic both ways, the monitor on a's lanes sends
+                                       filler for the second beat of a sequenced flit and for the
+                                       first beat of the next sequenced flit of the same frame, whose
+                                       second beat goes out as sent. This is done four times. b's
+                                       STAT_BEAT_DROP rises by exactly four and a's not at all, b
+                                       counts no CRC error, and a's replay after each pair starts
+                                       with the first of the two flits, so b never took that flit
+                                       with the second beat of the next one. The scoreboard and the
+                                       memory checks must pass as well.
+=====================================  ===============================================================
+
+In ``test_top_remote_clear_across_sbinit`` b leaves SBINIT only once an SBINIT
+request from a has arrived, and a sends one only after it has ended the access
+itself. The sideband delivers a's frames in order, so every resend reaches b
+while b is still in SBINIT and is dropped there. The test therefore checks
+the outcome around the far SBINIT, and it cannot make a resend arrive in b's
+new session. That case, where the session stamps of the register window
+matter, can be produced only by a unit testbench that drives the session of a
+die directly.
 
 Running
 -------
@@ -487,6 +573,28 @@ test_top_write_bandwidth        21.3 GB/s          21.30 GB/s (63.9 bytes a cycl
 ``test_top_read_bandwidth`` reaches 21.33 GB/s (64.0 bytes a cycle), each
 stream class alone 1.000 message a cycle and ``test_top_stream_all`` 0.456
 messages a cycle a class.
+
+Four of the far-side fault tests fail on this tree and are kept as expected
+failures, because the behaviour they check is not built yet. The table gives
+the first failure each one reports.
+
+=========================================  ==================================================
+Test                                       First failure on this tree
+=========================================  ==================================================
+test_top_rsp_malformed[rsp_follow_short]   a read of a taken after the bad descriptor
+                                           reaches b's memory, so new requests are not
+                                           refused
+test_top_rsp_malformed[rsp_follow_long]    the same
+test_top_retrain_outside_active            STAT_RETRAIN_DROP stays 0 on both dies, while
+                                           STAT_RETRAIN rises by one per requested retrain
+                                           as it should
+test_top_lone_second_beat                  a 30-beat write from a lands at b with wrong data,
+                                           so b took a flit made of the beats of two flits
+=========================================  ==================================================
+
+``test_top_remote_clear_across_sbinit`` passes. In its run a's fourth send of
+the request started 84 cycles before b entered SBINIT, b cleared its counters
+once, and the access ended with done and err 310 cycles after b's SBINIT.
 
 The flit monitor and the statistics registers agree on the payload to within
 30 slots in 134,000. ``test_top_stream_all`` passes: 3,000 messages a class in

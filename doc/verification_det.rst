@@ -122,8 +122,12 @@ its cycle (``test_top_det_load_clustered_l128``).
 Tests
 -----
 
-All tests are in ``dv/top/test_top_det.py``. Each runs from Verilator's random
-initial state with every bound checker and a cycle watchdog. The load of
+All tests are in ``dv/top/test_top_det.py``, except the remote window test
+across a far SBINIT, which sits with the other far-side fault tests in
+``dv/top/test_top_faults.py``. Each runs from Verilator's random initial state
+with every bound checker and a cycle watchdog. Under ``make test`` they are
+built with coverage counters and each run writes its own coverage data file,
+like every other test. The load of
 every load test is AXI both ways with random bursts and backpressure and all
 four stream classes at random valid and ready, with the deterministic port
 offering a message in every cycle, so it runs at its full rate. In
@@ -211,6 +215,13 @@ about the share the packer reaches under saturated traffic.
 |                                   | remote ``STAT_CLEAR`` with its reply lost and with its      |
 |                                   | request damaged (the far counter falls once), and a read    |
 |                                   | refused with ``err`` while the far die is held in reset.    |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_remote_clear_across\_    | A remote ``STAT_CLEAR`` whose replies are all lost, resent  |
+| sbinit                            | while b fails training and falls back to SBINIT. The access |
+|                                   | ends with ``err``, b's counters are cleared exactly once,   |
+|                                   | and the events b counted after the clear are still there    |
+|                                   | once the link is back (Top-level verification, section      |
+|                                   | Far-side faults and refused requests).                      |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_write_rate               | 600 writes of 256 bytes from a alone, steady rate against   |
 |                                   | the 64 bytes a cycle of the W port.                         |

@@ -1,3 +1,3 @@
 `verilator_config
-// The malformed-descriptor tests force the response offer into the packer
-forceable -module "abd_top" -var "am_rsp_slots"
+// The malformed-descriptor tests force the response offer at the packer's port
+forceable -module "abd_packer" -var "am_rsp_slots"

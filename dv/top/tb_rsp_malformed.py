@@ -1,7 +1,7 @@
 """An R descriptor with a wrong follow count from the far die: reads end SLVERR, never OKAY with foreign data."""
 import cocotb
 from cocotb.handle import Force, Release
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from abd_tb_axi import OKAY, SLVERR, beat_lanes
 from abd_tb_cover import cover
@@ -29,14 +29,14 @@ class FollowCorruptor:
     """
 
     def __init__(self, env, side, change):
-        die = getattr(env.dut, f"u_die_{side}")
+        packer = getattr(env.dut, f"u_die_{side}").u_packer
         self.env = env
         self.side = side
         self.change = change
-        self.slots = die.am_rsp_slots
-        self.count = die.am_rsp_count
-        self.rdata = die.am_rsp_rdata
-        self.take = die.pk_rsp_take
+        self.slots = packer.am_rsp_slots
+        self.count = packer.am_rsp_count
+        self.rdata = packer.am_rsp_rdata
+        self.take = packer.pk_rsp_take
         self.armed = False
         self.done = None
         self.on_done = None
@@ -54,33 +54,45 @@ class FollowCorruptor:
     async def run(self):
         clock = self.env.clock[self.side]
         target = None
+        forced = False
+        taken = False
         while self.done is None:
             await FallingEdge(clock)
+
+            # A Release in the rising-edge callback would undo the force before the edge samples it,
+            # so it waits for the falling edge, and the offer is read once the release has settled
+            if forced:
+                self.slots.value = Release()
+                forced = False
+                if taken:
+                    self.done = (self.env.cycles[self.side], *target[1:])
+                    if self.on_done is not None:
+                        self.on_done()
+                    break
+                await Timer(1, "ps")
             if not self.armed:
                 continue
             slots = int(self.slots.value)
             count = int(self.count.value)
             rdata = int(self.rdata.value)
             if target is None:
-                target = self._find(slots, count, rdata)
-                if target is None:
+                found = self._find(slots, count, rdata)
+                if found is None:
                     continue
-            index, slot = target
+                index, slot = found
+                follow = (slot >> FOLLOW_SHIFT) & FOLLOW_MASK
+                target = (index, slot, follow, follow + self.change)
+            index, slot, follow, bad_follow = target
             if index >= count or (slots >> (SLOT_BITS * index)) & SLOT_MASK != slot:
                 self.env._fail(f"{self.side}: R descriptor {slot:#034x} left slot {index} of the offer untaken")
-            follow = (slot >> FOLLOW_SHIFT) & FOLLOW_MASK
-            bad = slot ^ ((follow ^ (follow + self.change)) << FOLLOW_SHIFT)
+            bad = slot ^ ((follow ^ bad_follow) << FOLLOW_SHIFT)
             self.slots.value = Force(slots ^ ((slot ^ bad) << (SLOT_BITS * index)))
+            forced = True
             await ReadOnly()
             take = int(self.take.value)
-            await RisingEdge(clock)
-            self.slots.value = Release()
-            if index < take:
-                self.done = (self.env.cycles[self.side], slot, follow, follow + self.change)
-                if self.on_done is not None:
-                    self.on_done()
-            else:
-                target = (index - take, slot)
+            taken = index < take
+            if not taken:
+                target = (index - take, slot, follow, bad_follow)
 
 
 def check_reads(env, host):
