@@ -420,9 +420,9 @@ makes that port forceable in the two-adapter build. The test reads the offer,
 the count, the R data flags and ``pk_rsp_take`` at the falling edge of the far
 clock and changes the follow count of one R descriptor (bits 121:116) until
 the packer has taken it. Its entries and its data slots are left alone. Note
-that forcing the ``abd_top`` net between the AXI master side and the packer
-does not work: the forced value is seen on the net, but the descriptor goes
-out unchanged, so Verilator must feed the packer from the driver directly.
+that the force is released at the next falling edge. A release written in the
+rising-edge callback takes effect before the edge samples the port, and the
+descriptor then goes out unchanged.
 
 =====================================  ===============================================================
 Test                                   Stimulus and checks
