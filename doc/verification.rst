@@ -581,10 +581,12 @@ the first failure each one reports.
 =========================================  ==================================================
 Test                                       First failure on this tree
 =========================================  ==================================================
-test_top_rsp_malformed[rsp_follow_short]   a read of a taken after the bad descriptor
+test_top_rsp_malformed[rsp_follow_short]   STAT_RSP_ERR and IRQ_STATUS bit 8 are right,
+                                           but a read of a taken after the bad descriptor
                                            reaches b's memory, so new requests are not
                                            refused
-test_top_rsp_malformed[rsp_follow_long]    the same
+test_top_rsp_malformed[rsp_follow_long]    a 39-beat read of a ends OKAY, and its beat 32
+                                           carries data that b's memory did not hold
 test_top_retrain_outside_active            STAT_RETRAIN_DROP stays 0 on both dies, while
                                            STAT_RETRAIN rises by one per requested retrain
                                            as it should
