@@ -574,8 +574,8 @@ test_top_write_bandwidth        21.3 GB/s          21.30 GB/s (63.9 bytes a cycl
 stream class alone 1.000 message a cycle and ``test_top_stream_all`` 0.456
 messages a cycle a class.
 
-Four of the far-side fault tests fail on this tree and are kept as expected
-failures, because the behaviour they check is not built yet. The table gives
+Three of the four far-side fault tests (four cases) fail on this tree and are
+kept as expected failures, because the behaviour they check is not built yet. The table gives
 the first failure each one reports.
 
 =========================================  ==================================================
