@@ -344,34 +344,21 @@ edge.
 Known failures
 --------------
 
-Two tests are kept as expected failures, both on the same bound checker.
+``test_top_det_filler_error`` and ``test_top_time_load[time_load_master_slow]``
+used to stop at the ``a_flit_pairs`` assertion of ``abd_lane_rx_chk``, when the
+lanes page restarted the first and second beat alternation at every marker.
+The lane receiver now labels every beat by its place in its flit slot, counted
+from the marker, and neither test is marked as an expected failure.
+``test_top_det_filler_error`` passed in a run on this tree with the bound
+checkers and coverage counters on, and so did
+``test_top_det_corner[lane_fail_det_pending]``. ``time_load_master_slow`` was
+not run again.
 
-+-------------------------------------------+------------------------------------------------------------+
-| Test                                      | Failure                                                    |
-+===========================================+============================================================+
-| test_top_det_filler_error                 | ``a_flit_pairs`` of ``abd_lane_rx_chk`` in die b fails at  |
-|                                           | 18,867 ns, 126 cycles after the damaged filler word, which |
-|                                           | is the first beat after the next marker.                   |
-+-------------------------------------------+------------------------------------------------------------+
-| test_top_time_load[time_load_master_slow] | The same assertion at 116,697 ns, about 14,000 cycles      |
-|                                           | after the lane repair, under random bit errors.            |
-+-------------------------------------------+------------------------------------------------------------+
-
-The lanes page lets a damaged filler word through as a beat and restarts the
-first and second beat alternation after every marker, while the checker
-carries it across markers. A frame with an odd number of beats therefore trips
-the checker, although the receiver follows the specification.
-
-The same page also means that one damaged filler word mispairs every beat up
-to the next marker. We ran ``test_top_det_filler_error`` once with
-``ABD_TB_NO_CHECKERS=1`` to see the cost. It passes, and each of its three
-damaged filler words cost one replay timeout, while 110 messages arrived 57 to
-228 cycles late, all flagged and counted. A filler slot follows every replay
-start, so this is one more way for two errors in one replay window to make
-messages late. Because each beat carries the CRC of its own half, beats paired
-across two flits pass both checks, and their header comes out of slot data. An
-ack taken from such a header could free flits that never arrived. That was not
-seen, and no test aims at it.
+Because each beat carries the CRC of its own half, a first beat held from one
+flit and the second beat of the next pass both checks, and their header comes
+out of the first flit. ``test_top_lone_second_beat`` (Top-level verification,
+section Far-side faults and refused requests) builds that case on the lanes.
+On this tree the far die takes such a flit and a write lands with wrong data.
 
 The target of zero variation at one CRC error per 500 flits holds at the
 default L = 96 only when the errors are spaced one replay window apart. With
