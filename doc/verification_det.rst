@@ -122,8 +122,12 @@ its cycle (``test_top_det_load_clustered_l128``).
 Tests
 -----
 
-All tests are in ``dv/top/test_top_det.py``. Each runs from Verilator's random
-initial state with every bound checker and a cycle watchdog. The load of
+All tests are in ``dv/top/test_top_det.py``, except the remote window test
+across a far SBINIT, which sits with the other far-side fault tests in
+``dv/top/test_top_faults.py``. Each runs from Verilator's random initial state
+with every bound checker and a cycle watchdog. Under ``make test`` they are
+built with coverage counters and each run writes its own coverage data file,
+like every other test. The load of
 every load test is AXI both ways with random bursts and backpressure and all
 four stream classes at random valid and ready, with the deterministic port
 offering a message in every cycle, so it runs at its full rate. In
@@ -211,6 +215,13 @@ about the share the packer reaches under saturated traffic.
 |                                   | remote ``STAT_CLEAR`` with its reply lost and with its      |
 |                                   | request damaged (the far counter falls once), and a read    |
 |                                   | refused with ``err`` while the far die is held in reset.    |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_remote_clear_across\_    | A remote ``STAT_CLEAR`` whose replies are all lost, resent  |
+| sbinit                            | while b fails training and falls back to SBINIT. The access |
+|                                   | ends with ``err``, b's counters are cleared exactly once,   |
+|                                   | and the events b counted after the clear are still there    |
+|                                   | once the link is back (Top-level verification, section      |
+|                                   | Far-side faults and refused requests).                      |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_write_rate               | 600 writes of 256 bytes from a alone, steady rate against   |
 |                                   | the 64 bytes a cycle of the W port.                         |
@@ -333,34 +344,21 @@ edge.
 Known failures
 --------------
 
-Two tests are kept as expected failures, both on the same bound checker.
+``test_top_det_filler_error`` and ``test_top_time_load[time_load_master_slow]``
+used to stop at the ``a_flit_pairs`` assertion of ``abd_lane_rx_chk``, when the
+lanes page restarted the first and second beat alternation at every marker.
+The lane receiver now labels every beat by its place in its flit slot, counted
+from the marker, and neither test is marked as an expected failure.
+``test_top_det_filler_error`` passed in a run on this tree with the bound
+checkers and coverage counters on, and so did
+``test_top_det_corner[lane_fail_det_pending]``. ``time_load_master_slow`` was
+not run again.
 
-+-------------------------------------------+------------------------------------------------------------+
-| Test                                      | Failure                                                    |
-+===========================================+============================================================+
-| test_top_det_filler_error                 | ``a_flit_pairs`` of ``abd_lane_rx_chk`` in die b fails at  |
-|                                           | 18,867 ns, 126 cycles after the damaged filler word, which |
-|                                           | is the first beat after the next marker.                   |
-+-------------------------------------------+------------------------------------------------------------+
-| test_top_time_load[time_load_master_slow] | The same assertion at 116,697 ns, about 14,000 cycles      |
-|                                           | after the lane repair, under random bit errors.            |
-+-------------------------------------------+------------------------------------------------------------+
-
-The lanes page lets a damaged filler word through as a beat and restarts the
-first and second beat alternation after every marker, while the checker
-carries it across markers. A frame with an odd number of beats therefore trips
-the checker, although the receiver follows the specification.
-
-The same page also means that one damaged filler word mispairs every beat up
-to the next marker. We ran ``test_top_det_filler_error`` once with
-``ABD_TB_NO_CHECKERS=1`` to see the cost. It passes, and each of its three
-damaged filler words cost one replay timeout, while 110 messages arrived 57 to
-228 cycles late, all flagged and counted. A filler slot follows every replay
-start, so this is one more way for two errors in one replay window to make
-messages late. Because each beat carries the CRC of its own half, beats paired
-across two flits pass both checks, and their header comes out of slot data. An
-ack taken from such a header could free flits that never arrived. That was not
-seen, and no test aims at it.
+Because each beat carries the CRC of its own half, a first beat held from one
+flit and the second beat of the next pass both checks, and their header comes
+out of the first flit. ``test_top_lone_second_beat`` (Top-level verification,
+section Far-side faults and refused requests) builds that case on the lanes.
+On this tree the far die takes such a flit and a write lands with wrong data.
 
 The target of zero variation at one CRC error per 500 flits holds at the
 default L = 96 only when the errors are spaced one replay window apart. With
