@@ -150,7 +150,8 @@ PNR_CORES ?= 4
 pnr:
 	@failed=""; for unit in $(PNR_UNITS); do \
 	  log=$(WORK)/$$unit/logs/asap7/$$unit/base/signoff.log; \
-	  $(ORFS) WORK_HOME=$(WORK)/$$unit ABD_UNIT=$$unit NUM_CORES=$(PNR_CORES) && \
+	  mkdir -p $(WORK)/$$unit && /usr/bin/time -o $(WORK)/$$unit/pnr_time.txt -f "pnr: $$unit %e s, peak memory %M kB" \
+	    $(ORFS) WORK_HOME=$(WORK)/$$unit ABD_UNIT=$$unit NUM_CORES=$(PNR_CORES) && \
 	  $(ORFS) WORK_HOME=$(WORK)/$$unit ABD_UNIT=$$unit run \
 	    RUN_SCRIPT=$(ROOT)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff && \
 	  grep -q "signoff: PASS" $$log || failed="$$failed $$unit"; \

@@ -51,7 +51,9 @@ if {[catch {open $drc_file r} handle]} {
   }
 }
 
-# Insertion delay of the real clock tree, for the layout table
+# Size and insertion delay of the real clock tree, for the layout table
+report_design_area
+puts "signoff: instances [llength [[ord::get_db_block] getInsts]]"
 report_clock_latency -digits 1
 
 # Slack per corner
