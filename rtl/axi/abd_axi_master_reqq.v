@@ -1,7 +1,9 @@
-// Request queue taking up to two messages a cycle, banked by entry parity
-// Each entry also holds the W-buffer count at which its write data is
-// complete. Because W data arrives in AW order, the complete entries are
-// always a prefix of the queue, and a flush can keep exactly that prefix.
+// Request queue taking up to two messages a cycle, payloads in register files
+// Payloads alternate between an even and an odd register file, so the two
+// pushes of a cycle always go to different files. The oldest two entries are
+// read ahead into flops, which keeps one pop a cycle despite the registered
+// read. End counts and old marks stay in flops, because the flush compares
+// every end count at once and the complete entries are always a prefix.
 module abd_axi_master_reqq #(
     parameter integer WIDTH = 128,
     parameter integer DEPTH = 32,
@@ -35,41 +37,114 @@ module abd_axi_master_reqq #(
 
   localparam integer HALF = DEPTH / 2;
 
-  reg  [WIDTH-1:0] even_reg                                                 [ 0:HALF-1];
-  reg  [WIDTH-1:0] odd_reg                                                  [ 0:HALF-1];
-  reg  [CNT_W-1:0] end_reg                                                  [0:DEPTH-1];
-  reg  [DEPTH-1:0] old_reg;
-  reg  [   AW-1:0] rd_reg;
-  reg  [   AW-1:0] wr_reg;
-  reg  [     AW:0] count_reg;
+  reg [CNT_W-1:0] end_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] old_reg;
+  reg [AW-1:0] rd_reg;
+  reg [AW-1:0] wr_reg;
+  reg [AW:0] count_reg;
 
-  wire [   AW-1:0] wr_next = wr_reg + 1'b1;
-  wire [   AW-1:0] rd_next = rd_reg + 1'b1;
-  wire             do_pop = pop && (count_reg != {(AW + 1) {1'b0}});
-  wire [      1:0] pushes = {1'b0, push0} + {1'b0, push0 && push1};
+  wire [AW-1:0] wr_next = wr_reg + 1'b1;
+  wire [AW-1:0] rd_next = rd_reg + 1'b1;
+  wire [1:0] pushes = {1'b0, push0} + {1'b0, push0 && push1};
 
-  // Payload banks. The two pushes of a cycle always land in different banks,
-  // so each bank has one write port fed by whichever push falls in it.
-  wire             even_first = !wr_reg[0];
-  wire             even_write = push0 && (even_first || push1);
-  wire             odd_write = push0 && (!even_first || push1);
-  wire [   AW-2:0] even_row = even_first ? wr_reg[AW-1:1] : wr_next[AW-1:1];
-  wire [   AW-2:0] odd_row = even_first ? wr_next[AW-1:1] : wr_reg[AW-1:1];
+  // Payload files. Each has one write port fed by whichever push falls in it.
+  wire even_first = !wr_reg[0];
+  wire even_write = push0 && (even_first || push1);
+  wire odd_write = push0 && (!even_first || push1);
+  wire [AW-2:0] even_row = even_first ? wr_reg[AW-1:1] : wr_next[AW-1:1];
+  wire [AW-2:0] odd_row = even_first ? wr_next[AW-1:1] : wr_reg[AW-1:1];
   wire [WIDTH-1:0] even_data = even_first ? push0_data : push1_data;
   wire [WIDTH-1:0] odd_data = even_first ? push1_data : push0_data;
 
+  // Read ahead state: entries fetched and not yet popped, at most two
+  reg [AW-1:0] fetch_reg;
+  reg [1:0] held_count_reg;
+  reg landing_reg;
+  reg landing_odd_reg;
+  reg [WIDTH-1:0] first_held_reg;
+  reg [WIDTH-1:0] second_held_reg;
+  wire [1:0] ahead = held_count_reg + {1'b0, landing_reg};
+  wire fetch = !truncate && (ahead != 2'd2) && (count_reg > {{(AW - 1) {1'b0}}, ahead});
+  wire [WIDTH-1:0] even_rdata;
+  wire [WIDTH-1:0] odd_rdata;
+
+  abd_ram_1r1w #(
+      .DEPTH(HALF),
+      .WIDTH(WIDTH),
+      .AW   (AW - 1)
+  ) u_even (
+      .clk  (clk),
+      .we   (even_write),
+      .waddr(even_row),
+      .wdata(even_data),
+      .re   (fetch && !fetch_reg[0]),
+      .raddr(fetch_reg[AW-1:1]),
+      .rdata(even_rdata)
+  );
+
+  abd_ram_1r1w #(
+      .DEPTH(HALF),
+      .WIDTH(WIDTH),
+      .AW   (AW - 1)
+  ) u_odd (
+      .clk  (clk),
+      .we   (odd_write),
+      .waddr(odd_row),
+      .wdata(odd_data),
+      .re   (fetch && fetch_reg[0]),
+      .raddr(fetch_reg[AW-1:1]),
+      .rdata(odd_rdata)
+  );
+
   always @(posedge clk) begin
-    if (even_write) begin
-      even_reg[even_row] <= even_data;
-    end
-    if (odd_write) begin
-      odd_reg[odd_row] <= odd_data;
-    end
     if (push0) begin
       end_reg[wr_reg] <= push0_end;
     end
     if (push0 && push1) begin
       end_reg[wr_next] <= push1_end;
+    end
+  end
+
+  // The head is the oldest held entry, or the read landing in this cycle
+  wire [WIDTH-1:0] landed = landing_odd_reg ? odd_rdata : even_rdata;
+  wire             head_here = (held_count_reg != 2'd0) || landing_reg;
+  wire             do_pop = pop && head_here;
+
+  // A truncate that cuts into the fetched entries drops them all, and the
+  // kept ones are read again. Pops and pushes never come with a truncate.
+  wire             refetch = truncate && ({{(AW - 1) {1'b0}}, ahead} > truncate_keep);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_reg      <= {AW{1'b0}};
+      held_count_reg <= 2'd0;
+      landing_reg    <= 1'b0;
+    end else if (refetch) begin
+      fetch_reg      <= rd_reg;
+      held_count_reg <= 2'd0;
+      landing_reg    <= 1'b0;
+    end else begin
+      fetch_reg      <= fetch_reg + {{(AW - 1) {1'b0}}, fetch};
+      held_count_reg <= ahead - {1'b0, do_pop};
+      landing_reg    <= fetch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch) begin
+      landing_odd_reg <= fetch_reg[0];
+    end
+  end
+
+  // Held entries shift down on a pop, the landing read fills the first free one
+  always @(posedge clk) begin
+    if (do_pop && (held_count_reg == 2'd2)) begin
+      first_held_reg <= second_held_reg;
+    end else if (landing_reg && (held_count_reg == 2'd0 || (do_pop && held_count_reg == 2'd1))) begin
+      first_held_reg <= landed;
+    end
+    if (landing_reg && !do_pop && (held_count_reg == 2'd1)) begin
+      second_held_reg <= landed;
     end
   end
 
@@ -120,8 +195,8 @@ module abd_axi_master_reqq #(
 
   assign complete_count = done_count;
   assign complete_end   = end_reg[last_done];
-  assign head_valid     = (count_reg != {(AW + 1) {1'b0}});
-  assign head_data      = rd_reg[0] ? odd_reg[rd_reg[AW-1:1]] : even_reg[rd_reg[AW-1:1]];
+  assign head_valid     = head_here;
+  assign head_data      = (held_count_reg != 2'd0) ? first_held_reg : landed;
   assign head_end       = end_reg[rd_reg];
   assign head_old       = old_reg[rd_reg];
   assign count          = count_reg;
