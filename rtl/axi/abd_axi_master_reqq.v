@@ -3,12 +3,15 @@
 // pushes of a cycle always go to different files. The oldest two entries are
 // read ahead into flops, which keeps one pop a cycle despite the registered
 // read. End counts and old marks stay in flops, because the flush compares
-// every end count at once and the complete entries are always a prefix.
+// every end count at once and the complete entries are always a prefix. The
+// AR queue has no end counts.
 module abd_axi_master_reqq #(
     parameter integer WIDTH = 128,
     parameter integer DEPTH = 32,
     parameter integer AW    = 5,
-    parameter integer CNT_W = 11
+    parameter integer CNT_W = 11,
+    // entries carry end counts (the AW queue)
+    parameter integer ENDS  = 1
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -37,7 +40,6 @@ module abd_axi_master_reqq #(
 
   localparam integer HALF = DEPTH / 2;
 
-  reg [CNT_W-1:0] end_reg[0:DEPTH-1];
   reg [DEPTH-1:0] old_reg;
   reg [AW-1:0] rd_reg;
   reg [AW-1:0] wr_reg;
@@ -95,15 +97,6 @@ module abd_axi_master_reqq #(
       .raddr(fetch_reg[AW-1:1]),
       .rdata(odd_rdata)
   );
-
-  always @(posedge clk) begin
-    if (push0) begin
-      end_reg[wr_reg] <= push0_end;
-    end
-    if (push0 && push1) begin
-      end_reg[wr_next] <= push1_end;
-    end
-  end
 
   // The head is the oldest held entry, or the read landing in this cycle
   wire [WIDTH-1:0] landed = landing_odd_reg ? odd_rdata : even_rdata;
@@ -174,31 +167,52 @@ module abd_axi_master_reqq #(
     end
   end
 
-  // Complete prefix: entries whose end count has been written
-  reg     [     AW:0] done_count;
-  reg     [   AW-1:0] offset;
-  reg     [CNT_W-1:0] behind;
-  integer             i;
+  // End counts and the complete prefix
+  generate
+    if (ENDS != 0) begin : gen_ends
+      reg     [CNT_W-1:0] end_reg    [0:DEPTH-1];
+      reg     [     AW:0] done_count;
+      reg     [   AW-1:0] offset;
+      reg     [CNT_W-1:0] behind;
+      integer             i;
 
-  always @(*) begin
-    done_count = {(AW + 1) {1'b0}};
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      offset = i[AW-1:0] - rd_reg;
-      behind = written - end_reg[i];
-      if (({1'b0, offset} < count_reg) && !behind[CNT_W-1]) begin
-        done_count = done_count + 1'b1;
+      always @(posedge clk) begin
+        if (push0) begin
+          end_reg[wr_reg] <= push0_end;
+        end
+        if (push0 && push1) begin
+          end_reg[wr_next] <= push1_end;
+        end
       end
+
+      always @(*) begin
+        done_count = {(AW + 1) {1'b0}};
+        for (i = 0; i < DEPTH; i = i + 1) begin
+          offset = i[AW-1:0] - rd_reg;
+          behind = written - end_reg[i];
+          if (({1'b0, offset} < count_reg) && !behind[CNT_W-1]) begin
+            done_count = done_count + 1'b1;
+          end
+        end
+      end
+
+      wire [AW-1:0] last_done = rd_reg + done_count[AW-1:0] - 1'b1;
+
+      assign complete_count = done_count;
+      assign complete_end   = end_reg[last_done];
+      assign head_end       = end_reg[rd_reg];
+    end else begin : gen_no_ends
+      wire unused_ends = ^{push0_end, push1_end, written};
+
+      assign complete_count = {(AW + 1) {1'b0}};
+      assign complete_end   = {CNT_W{1'b0}};
+      assign head_end       = {CNT_W{1'b0}};
     end
-  end
+  endgenerate
 
-  wire [AW-1:0] last_done = rd_reg + done_count[AW-1:0] - 1'b1;
-
-  assign complete_count = done_count;
-  assign complete_end   = end_reg[last_done];
-  assign head_valid     = head_here;
-  assign head_data      = (held_count_reg != 2'd0) ? first_held_reg : landed;
-  assign head_end       = end_reg[rd_reg];
-  assign head_old       = old_reg[rd_reg];
-  assign count          = count_reg;
+  assign head_valid = head_here;
+  assign head_data  = (held_count_reg != 2'd0) ? first_held_reg : landed;
+  assign head_old   = old_reg[rd_reg];
+  assign count      = count_reg;
 
 endmodule
