@@ -422,7 +422,9 @@ The reset column was measured by ``make -C syn gatesim-reset-units`` and the
 AXI column by ``make -C syn gatesim-axi-units``. A pass in the reset column
 means every control output was known in every one of the 200 cycles after
 reset. The runs marked (1) used a netlist of the same RTL from an earlier
-``synth-unit`` run.
+``synth-unit`` run. The ``abd_axi_master`` reset check was run again, with
+``make -C syn gatesim-reset GATESIM_UNITS=abd_axi_master``, on the netlist
+with the request queues in register files, and passed.
 
 ===================  ===========  ==========
 Unit as gates        Reset check  AXI check
