@@ -447,9 +447,10 @@ throughput                         the measured results above
 =================================  ================================================
 
 At the top level the unit is exercised by ``dv/top/test_top_axi.py``,
-``test_top_axi_errors.py``, ``test_top_axi_random.py`` and
-``test_top_rate.py``. On the current design all of them pass except
-``test_top_write_bandwidth``, which is an expected failure (63.9 bytes a
-cycle against the 64 of the target). ``test_top_read_bandwidth`` measures
-64.0 bytes a cycle (21.33 GB/s) with an unloaded read round trip of 180
-cycles.
+``test_top_axi_errors.py``, ``test_top_axi_random.py``,
+``test_top_rate.py``, and for the flush rules by
+``test_top_link_window.py`` and ``test_top_reset_classes.py``. On the
+current design all of them pass except ``test_top_write_bandwidth``, which
+is an expected failure (63.9 bytes a cycle against the 64 of the target).
+``test_top_read_bandwidth`` measures 64.0 bytes a cycle (21.33 GB/s) with an
+unloaded read round trip of 180 cycles.
