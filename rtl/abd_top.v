@@ -406,6 +406,7 @@ module abd_top (
       .ls_failed      (ls_failed),
       .ls_retrain     (ls_retrain),
       .rp_retrain_req (rp_retrain_req),
+      .as_rsp_err     (as_rsp_err),
       .rg_rw_req_valid(rg_rw_req_valid),
       .sb_rw_req_ready(sb_rw_req_ready),
       .rg_rw_req_write(rg_rw_req_write),

@@ -23,6 +23,7 @@ module abd_ltsm_chk (
     input logic                  ev_train_fail,
     input logic                  cfg_retrain_req,
     input logic                  ev_retrain_drop,
+    input logic                  as_rsp_err,
     input logic                  lt_req_valid,
     input logic                  sb_lt_req_ready,
     input logic                  lt_rsp_valid,
@@ -121,6 +122,11 @@ module abd_ltsm_chk (
       rst_before |-> ev_retrain_drop == (retrain_req_before &&
       !(state_before == `ABD_LS_ACTIVE && ls_state == `ABD_LS_RETRAIN)));
 
+  // A response error drops a running link as a far SBINIT request does
+  a_rsp_err_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      as_rsp_err && (ls_active || ls_retrain) |=> ls_state == `ABD_LS_RESET && ls_flush);
+
   // Maps hold while the lanes use them
   a_rx_map_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,6 +180,7 @@ bind abd_ltsm abd_ltsm_chk u_ltsm_chk (
     .ev_train_fail  (ev_train_fail),
     .cfg_retrain_req(cfg_retrain_req),
     .ev_retrain_drop(ev_retrain_drop),
+    .as_rsp_err     (as_rsp_err),
     .lt_req_valid   (lt_req_valid),
     .sb_lt_req_ready(sb_lt_req_ready),
     .lt_rsp_valid   (lt_rsp_valid),

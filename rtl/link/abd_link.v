@@ -34,6 +34,7 @@ module abd_link (
     output wire                     ls_failed,
     output wire                     ls_retrain,
     input  wire                     rp_retrain_req,
+    input  wire                     as_rsp_err,
     // remote register window, local requests to the far die
     input  wire                     rg_rw_req_valid,
     output wire                     sb_rw_req_ready,
@@ -79,6 +80,7 @@ module abd_link (
       .rst_n          (rst_n),
       .cfg_retrain_req(cfg_retrain_req),
       .rp_retrain_req (rp_retrain_req),
+      .as_rsp_err     (as_rsp_err),
       .ls_tx_mode     (ls_tx_mode),
       .ls_tx_map      (ls_tx_map),
       .ls_tx_reverse  (ls_tx_reverse),

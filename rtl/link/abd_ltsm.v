@@ -10,6 +10,7 @@ module abd_ltsm (
     input  wire                     rst_n,
     input  wire                     cfg_retrain_req,
     input  wire                     rp_retrain_req,
+    input  wire                     as_rsp_err,
     // lane transmit and receive control
     output wire [              1:0] ls_tx_mode,
     output wire [   `ABD_LANES-1:0] ls_tx_map,
@@ -176,6 +177,10 @@ module abd_ltsm (
 
   // A far die that restarts sends SBINIT without having heard us
   wire far_restart = rx_sbinit && ((in_training && !msg_flag) || up_state);
+  // The AXI slave side loses response credit after a stream it cannot parse, and
+  // only a flush gives it back. We drop the link, and our SBINIT request takes the
+  // far die down with us.
+  wire rsp_restart = as_rsp_err && up_state;
   // Lane test requests of an earlier session can still arrive in SBINIT
   wire lt_new = rx_lt && !msg_repeat && test_state && heard_reg;
   wire map_new = rx_map && !msg_repeat && map_state;
@@ -227,7 +232,7 @@ module abd_ltsm (
       end
 
       `ABD_LS_ACTIVE: begin
-        if (far_restart) begin
+        if (far_restart || rsp_restart) begin
           state_next = `ABD_LS_RESET;
         end else if (map_new || retrain_cause) begin
           state_next = `ABD_LS_RETRAIN;
@@ -235,7 +240,7 @@ module abd_ltsm (
       end
 
       `ABD_LS_RETRAIN: begin
-        if (far_restart || rq_fail || retrain_timeout) begin
+        if (far_restart || rsp_restart || rq_fail || retrain_timeout) begin
           state_next = `ABD_LS_RESET;
         end else if (rx_error || (map_done && !map_ok)) begin
           state_next = `ABD_LS_FAILED;

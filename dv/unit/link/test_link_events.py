@@ -9,8 +9,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import abd_runner
 import lane_model as lm
 import sb_model as sb
-from test_link import (CHECKERS, REPAIR_LIMIT, STATE_FAILED, STATE_LANETEST, STATE_SBINIT,
-                       TRAIN_LIMIT, Pair, Registers, train)
+from test_link import (CHECKERS, REPAIR_LIMIT, STATE_ACTIVE, STATE_DESKEW, STATE_FAILED,
+                       STATE_LANETEST, STATE_MAP, STATE_RESET, STATE_SBINIT, TRAIN_LIMIT, Pair,
+                       Registers, train)
 
 HERE = os.path.dirname(__file__)
 
@@ -162,6 +163,85 @@ async def sbinit_reply_dropped_behind_error_message(dut):
     answered = [sb.msg_type(sb.decode(f)) for start, f in pair.wire_ba.frames
                 if start > arrived and sb.decode(f) is not None]
     assert sb.TYPE_SBINIT_RSP in answered, answered
+
+
+FULL_TRAINING = [STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW, STATE_ACTIVE]
+
+
+async def response_error_in_flight(pair, die):
+    """Pulse ``as_rsp_err`` on a die whose flit layer is up and follow both dies through a
+    full training. Returns the cycles from the pulse to both dies in ACTIVE."""
+    other = pair.b if die is pair.a else pair.a
+    marks = {d.name: (len(d.states), dict(d.counts)) for d in (pair.a, pair.b)}
+    start = pair.cycle
+    await pulse(pair, die, "as_rsp_err")
+    await pair.until(lambda: die.counts["flush"] > marks[die.name][1]["flush"], 3, "flush")
+    assert die.status["state"] == STATE_RESET and die.status["link_up"] == 0
+    await pair.until(lambda: other.counts["flush"] > marks[other.name][1]["flush"], 2000,
+                     "flush on the far die")
+    assert other.status["state"] == STATE_RESET
+    await train(pair)
+    taken = pair.cycle - start
+    for d in (pair.a, pair.b):
+        first, counts = marks[d.name]
+        visited = [s for _, s in d.states[first:]]
+        assert visited == FULL_TRAINING, (d.name, visited)
+        for name, step in (("flush", 1), ("link_init", 1), ("ev_retrain", 0),
+                           ("ev_train_fail", 0), ("ev_repair", 0)):
+            assert d.counts[name] == counts[name] + step, (d.name, name)
+    pair.check_active_maps(list(range(16)), list(range(16)))
+    return taken
+
+
+@cocotb.test()
+async def response_error_takes_link_down(dut):
+    """``as_rsp_err`` in ACTIVE or RETRAIN sends the die to RESET with ``ls_flush``, its SBINIT
+    request takes the far die down as well, and both train again from SBINIT. A pulse in RESET
+    or in training changes nothing."""
+    pair = Pair(dut, seed=18)
+    await pair.start(limit=4 * TRAIN_LIMIT)
+    a, b = pair.a, pair.b
+
+    # Ignored while the link is not up
+    for state in (STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW):
+        await pair.until(lambda: a.status.get("state") == state, TRAIN_LIMIT, f"state {state}")
+        await pulse(pair, a, "as_rsp_err")
+    await train(pair)
+    for d in (a, b):
+        assert [s for _, s in d.states] == FULL_TRAINING, (d.name, d.states)
+        assert d.counts["flush"] == 0 and d.counts["link_init"] == 1
+
+    # In ACTIVE
+    taken = await response_error_in_flight(pair, a)
+    pair.dut._log.info("ACTIVE: pulse to both dies in ACTIVE in %d cycles", taken)
+
+    # In RETRAIN, on the die that follows a retrain of the far die
+    await pulse(pair, b, "cfg_retrain_req")
+    await pair.until(lambda: a.status["retrain"] == 1, 2 * REPAIR_LIMIT, "retrain on A")
+    taken = await response_error_in_flight(pair, a)
+    pair.dut._log.info("RETRAIN: pulse to both dies in ACTIVE in %d cycles", taken)
+    for d in (a, b):
+        assert d.counts["ev_retrain"] == 1 and d.counts["link_init"] == 3
+
+
+@cocotb.test()
+async def response_error_ignored_in_failed(dut):
+    """``as_rsp_err`` in FAILED neither ends the back-off nor pulses ``ls_flush``."""
+    rng = random.Random(19)
+    ab = lm.Direction(rng, dead=set(range(11)))
+    pair = Pair(dut, seed=19, ab=ab)
+    await pair.start(limit=5 * TRAIN_LIMIT)
+    b = pair.b
+    await pair.until(lambda: b.status.get("failed") == 1, TRAIN_LIMIT, "training failure")
+    entered = len(b.states)
+    await pair.cycles(10)
+    await pulse(pair, b, "as_rsp_err")
+    await pair.cycles(10)
+    assert b.status["state"] == STATE_FAILED and len(b.states) == entered
+    assert b.counts["flush"] == 0 and b.counts["ev_train_fail"] == 1
+    ab.dead.clear()
+    await train(pair, limit=3 * TRAIN_LIMIT)
+    assert b.counts["flush"] == 0 and b.counts["link_init"] == 1
 
 
 def test_link_events():

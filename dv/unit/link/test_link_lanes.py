@@ -63,6 +63,7 @@ class LanePair:
         for d in (self.a, self.b):
             d.write("rst_n", 0)
             d.write("cfg_retrain_req", 0)
+            d.write("as_rsp_err", 0)
             d.write("phy_rx_data", 0)
         for _ in range(4):
             await FallingEdge(self.dut.clk)
