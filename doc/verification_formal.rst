@@ -187,26 +187,39 @@ Sideband register window
 
 The frame layer is replaced by stand-ins whose outputs the solver chooses, so
 any message can arrive in any cycle (never two cycles running) and a frame is
-sent and finished at will, one at a time. The far requester is a model: it
+sent and finished at will, one at a time. The far requester is a model. It
 sends copies of its current request or of the last one received, and a new
-request, which may be a flush, takes the next 4-bit tag. When it enters
-SBINIT its tag restarts and its first request carries tag 1. When it handles
-our SBINIT request it keeps its tag and moves on to a new request if the
-current one was sent. The line keeps order. An SBINIT request of the far die
-comes after every copy it sent before, and it sends no register request until
-one of its SBINIT requests has arrived. After this die enters SBINIT, its
-session reopens only once the far die has handled our SBINIT request, and no
-earlier copy arrives while the session is open.
+request, which may be a flush, takes the next 4-bit tag and any session
+stamp. When it enters SBINIT its tag restarts and its first request carries
+tag 1. When it handles our SBINIT request, or sends us an SBINIT reply, it
+keeps its tag and moves on to a new request if the current one was sent.
+
+Our session opens and closes at will, also before the far die has handled our
+SBINIT request, and our die can be reset at any time, so copies of an old
+request do reach an open session. The model keeps two facts of the real pair.
+A copy sent before an SBINIT request or reply of the far die never arrives
+after it, and the far die sends no register request until one of its SBINIT
+requests has arrived. We also enter SBINIT fewer than 15 times between a run
+and a later copy of the same request, because the session number has 4 bits.
 
 Properties: a request that has run never runs again, and a flush is never
-answered from the store. The induction also checks why: the request that ran
-last is in the store with its tag, or its copies can no longer arrive in an
-open session. Our own requester runs against any received message, and the
-harness checks that its tag steps by one for each new request, that resends
-repeat it, and that a request other than a flush is never more than 7 tags
-past the last matching reply or our own SBINIT. A copy of the RTL that
-restarts the tag on a received SBINIT request fails the proof. The cover task
-reaches a run after an earlier run and a restart.
+answered from the store. The induction also checks why. After the run, either
+our session number has moved on from the request's stamp by the number of our
+SBINIT entries since, or the request is still in the store with its tag (no
+entry yet), or our die was reset and has not heard the far die since, or the
+copies of the request can no longer arrive. Our own requester runs against
+any received message, and the harness checks that its tag steps by one for
+each new request, that resends repeat it, and that a request other than a
+flush is never more than 7 tags past the last matching reply or our own
+SBINIT.
+
+Three copies of the RTL fail the proof within 5 steps, each on one of the
+invariants that give the reasons: one that serves a request whatever its
+stamp, one that serves it before the far die has been heard, and one that
+restarts its own request tag on a received SBINIT request. The cover task reaches a run after an earlier run
+and a restart, and a refused copy of a request that ran. On its own,
+``make -C formal sideband`` took 11 s (4 s for the proof, 5 s for the cover
+task).
 
 Assertions in simulation
 ------------------------
