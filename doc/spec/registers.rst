@@ -93,7 +93,7 @@ Offset  Name                Access  Reset       Fields
 0x228   STAT_PAYLOAD        RO      00000000    payload slots sent
 0x22C   STAT_MARKER_ERR     RO      00000000    bad alignment markers
 0x230   STAT_TRAIN_FAIL     RO      00000000    training failures
-0x234   STAT_RSP_ERR        RO      00000000    malformed R descriptors received
+0x234   STAT_RSP_ERR        RO      00000000    entries into the response error state
 0x238   STAT_BEAT_DROP      RO      00000000    second beats dropped by the lane receiver
 0x23C   STAT_RETRAIN_DROP   RO      00000000    retrain requests refused outside ACTIVE
 0x2FC   STAT_CLEAR          WO      00000000    any write clears every counter
@@ -191,9 +191,16 @@ STAT_PAYLOAD        payload slot of a sequenced flit handed from the packer to
                     counted once at hand-over, never for a replay
 STAT_MARKER_ERR     marker position with a bad marker on the deskew output
 STAT_TRAIN_FAIL     entry into FAILED
-STAT_RSP_ERR        R descriptor received by the AXI slave side whose follow
-                    count does not match its data (AXI slave specification,
-                    Malformed R descriptors)
+STAT_RSP_ERR        entry into the response error state of the AXI slave
+                    side, that is the first R descriptor since reset or
+                    the last flush whose follow count does not match its
+                    data (AXI slave specification, Malformed R
+                    descriptors). Later malformed descriptors are not
+                    parsed and not counted.
+                    The link is then lost and trains again from SBINIT
+                    (link specification, Link loss, far reset and
+                    failure), which counts in neither STAT_RETRAIN nor
+                    STAT_TRAIN_FAIL
 STAT_BEAT_DROP      second beat that the lane receiver drops because the
                     first beat of its flit slot was filler (lanes
                     specification)
