@@ -139,6 +139,35 @@ A software retrain request is refused when it does not lead into RETRAIN.
 ``ev_retrain_drop`` in the next cycle, the same cycle in which
 ``ev_retrain`` would have pulsed.
 
+A response error from the AXI slave side (``as_rsp_err``) is handled as a far
+SBINIT request. ``rsp_restart`` is the pulse gated by ACTIVE or RETRAIN, and
+it sits next to ``far_restart`` in the next-state block, so the die goes to
+RESET with ``ls_flush``, waits the 16 cycles and enters SBINIT with its own
+SBINIT request. The heard flag is loaded from ``far_restart`` on the way into
+RESET and stays clear, so the request goes out with ``heard`` = 0 and the
+far die leaves ACTIVE or RETRAIN on it as after a reset of ours. We take the
+link down here because after a malformed descriptor the receive check
+classes some response slots idle, their credit never comes back and the far
+master can stall. Only a flush clears that, and the AXI slave side's error
+state ends with it as well. The cost is the stream and deterministic traffic
+in flight, which is acceptable for a protocol fault of the far side. In the
+other states the flit layer is down, nothing needs a flush and the pulse is
+ignored.
+
+At bit time 4 with the Python lane model (``response_error_takes_link_down``),
+the far die flushed 319 cycles after a pulse in ACTIVE, when our SBINIT
+request arrived, and both dies were in ACTIVE again 4,301 cycles after the
+pulse. After a pulse in RETRAIN our request waited behind a frame already on
+the line, so the far die flushed after 598 cycles, and both dies were back
+after 4,557 cycles. Through the lane units with a lane fail limit of 2
+(``response_error_through_lane_units``) the far deskew failed the lanes first.
+The far die flushed 292 cycles after the pulse on its way through RETRAIN into
+FAILED, and both dies were in ACTIVE 8,786 cycles after the pulse, once its
+back-off had ended. With the top-level defaults (limit 3, marker period 256)
+a lane fails no earlier than about 512 cycles after our lanes stop, so only a
+request delayed by a frame on our line should lose that race. We have not run
+a pulse in the two-adapter testbench.
+
 The lane test runs on the cycle counter. The far die's test request starts a
 128-cycle settle time, then ``ls_test_clear`` is pulsed and 512 cycles later
 ``abd_ltsm_map`` is asked to judge the lanes. The map module takes one cycle
@@ -233,7 +262,8 @@ number at its first send and keeps the stamp (``a_stamp_first``,
 (``a_sbinit_session``), and that only a request with our number, received
 after we heard the far die, runs (``a_run_in_session``). The ltsm checker adds
 ``a_retrain_refused`` (``ev_retrain_drop`` exactly when a request does not
-start a retrain) and ``a_stale_rsp_dropped`` (a test, map or aligned reply
+start a retrain), ``a_rsp_err_restart`` (``as_rsp_err`` in ACTIVE or RETRAIN
+is followed by RESET and ``ls_flush``) and ``a_stale_rsp_dropped`` (a test, map or aligned reply
 waiting in the slot is gone after the store is emptied). A planted fault (``ls_link_init`` held for two cycles) was caught by
 ``a_init_on_entry`` in ``train_clean``.
 
@@ -325,6 +355,12 @@ Test (``dv/unit/link``)                          What it shows
                                                  not sent after SBINIT entry
 ``sbinit_reply_dropped_behind_error_message``    an SBINIT request in FAILED while the error message
                                                  waits for the line gets no reply, the next one does
+``response_error_takes_link_down``              ``as_rsp_err`` in RESET, SBINIT, LANETEST, MAP and
+                                                 DESKEW changes nothing. In ACTIVE and in RETRAIN
+                                                 both dies flush and train again from SBINIT, with
+                                                 no retrain or training failure counted
+``response_error_ignored_in_failed``             ``as_rsp_err`` in FAILED neither ends the back-off
+                                                 nor flushes
 ``test_link_lanes: train_through_lane_units``    with ``abd_lane_tx``, ``abd_deskew`` and
                                                  ``abd_lane_rx``: reversal, skew 0 to 2, dead lane
 ``three_dead_lanes_through_lane_units``          8 lanes one way through the lane units
@@ -333,6 +369,8 @@ Test (``dv/unit/link``)                          What it shows
 ``retrain_and_far_reset_through_lane_units``     software retrain and a reset of one die
 ``random_events_through_lane_units``             eight resets, retrain requests and lane deaths at
                                                  random times
+``response_error_through_lane_units``            ``as_rsp_err`` in ACTIVE, both dies flush and
+                                                 train again through the lane units
 ===============================================  ====================================================
 
 In ``test_sideband_window`` the expected responses, far accesses and request

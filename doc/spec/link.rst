@@ -431,6 +431,36 @@ DESKEW that receives one without ``heard``, goes to RESET and trains again.
 An SBINIT request with ``heard`` in LANETEST, MAP or DESKEW is a late copy
 from the far die's SBINIT and is only answered.
 
+The AXI slave side pulses ``as_rsp_err`` when it finds a response stream that
+it cannot parse (AXI slave specification, Malformed R descriptors). From then
+on response credit can leak until the next flush, so the far master may stall
+with reads outstanding. A die in ACTIVE or RETRAIN therefore treats the pulse
+like a received SBINIT request. In the next cycle it enters RESET, pulses
+``ls_flush`` and drops ``ls_link_up``, and after the RESET wait it trains
+again from SBINIT. The pulse takes priority over a retrain cause in the same
+cycle. In every other state the flit layer is already down and the pulse is
+ignored. The die counts no retrain and no training failure for it, because
+``as_rsp_err`` is already counted in STAT_RSP_ERR (Registers, section
+Statistics counters).
+
+The far die sees nothing but our SBINIT request, which carries ``heard`` = 0
+as after a reset of ours. It goes from ACTIVE or RETRAIN to RESET on it,
+pulses its own ``ls_flush`` and trains again with us. Our lanes are ``OFF``
+from RESET on, so this is the same race as after a reset of one die. If the
+far die's deskew fails its mapped lanes while it is still in ACTIVE, before
+the request arrives, the far die enters RETRAIN, finds fewer than 8 good lanes
+and fails training. It then pulses ``ls_flush`` on entering FAILED, counts one
+retrain and one training failure, and trains again with us after its
+back-off. The request arrives after the RESET wait and one frame, plus the
+rest of a frame that was already on our line. With the default marker period
+and lane fail limit and a bit time of 4, the far die only goes through FAILED
+when such a frame delays the request.
+
+Note that ``ls_flush`` follows ``as_rsp_err`` by one cycle, so a response
+ahead of the malformed descriptor that the AXI slave side has not yet
+applied by then ends with SLVERR, as at any flush (AXI slave specification,
+Link states).
+
 Training fails in SBINIT as described there, and in LANETEST, MAP and DESKEW
 on a training request sent 8 times without reply, on 4,096 bit times in one
 state, on too few good lanes, or on an error message from the far die. The die
@@ -459,6 +489,9 @@ seven register requests given up in a row          next request replaced by a fl
                                                    reopens the window when it is answered
 far die reset alone                                SBINIT request arrives, link lost,
                                                    both dies train from SBINIT
+``as_rsp_err`` in ACTIVE or RETRAIN                link lost, our SBINIT request takes the
+                                                   far die down, both train from SBINIT
+``as_rsp_err`` in any other state                  ignored
 both dies reset together                           both train from SBINIT
 fewer than 8 good lanes in LANETEST or RETRAIN     FAILED, error message to the far die
 mapped lane dies during RETRAIN                    no alignment, the retrain times out and
@@ -516,6 +549,9 @@ Port                   Dir   Width  Meaning
 ``ls_retrain``         out   1      RETRAIN
 ``rp_retrain_req``     in    1      retrain request of the replay unit, sampled in
                                     ACTIVE
+``as_rsp_err``         in    1      one-cycle pulse when the AXI slave side cannot
+                                    parse the response stream, drops the link in
+                                    ACTIVE and RETRAIN
 ``rg_rw_req_*``        in           remote register request (valid, write, addr,
                                     wdata)
 ``sb_rw_req_ready``    out   1      the request is taken

@@ -180,6 +180,7 @@ async def response_error_in_flight(pair, die):
     await pair.until(lambda: other.counts["flush"] > marks[other.name][1]["flush"], 2000,
                      "flush on the far die")
     assert other.status["state"] == STATE_RESET
+    pair.dut._log.info("far die flushed %d cycles after the pulse", pair.cycle - start)
     await train(pair)
     taken = pair.cycle - start
     for d in (pair.a, pair.b):

@@ -10,7 +10,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import abd_runner
 import lane_model as lm
-from test_link import Die, TRAIN_LIMIT, REPAIR_LIMIT
+from test_link import (Die, REPAIR_LIMIT, STATE_ACTIVE, STATE_DESKEW, STATE_FAILED,
+                       STATE_LANETEST, STATE_MAP, STATE_RESET, STATE_RETRAIN, STATE_SBINIT,
+                       TRAIN_LIMIT)
 
 HERE = os.path.dirname(__file__)
 RTL = os.path.join(HERE, "..", "..", "..", "rtl")
@@ -223,6 +225,42 @@ async def random_events_through_lane_units(dut):
         await pair.cycles(800)
         await pair.train(limit=3 * TRAIN_LIMIT)
         pair.check_maps()
+
+
+@cocotb.test()
+async def response_error_through_lane_units(dut):
+    """``as_rsp_err`` on die A in ACTIVE: A flushes at once and both train again through the
+    lane units. With a lane fail limit of 2, B's deskew fails every lane before A's SBINIT
+    request arrives, so B flushes on its way through RETRAIN into FAILED, as after a reset
+    of A, and the pair trains once B's back-off ends."""
+    rng = random.Random(5)
+    pair = LanePair(dut, Channel(skew=random_skew(rng)), Channel(reverse=True, skew=random_skew(rng)))
+    await pair.start(limit=3 * TRAIN_LIMIT)
+    await pair.train()
+    a, b = pair.a, pair.b
+    marks = {d.name: len(d.states) for d in (a, b)}
+    start = pair.cycle
+    a.write("as_rsp_err", 1)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    a.write("as_rsp_err", 0)
+    await pair.until(lambda: a.counts["flush"] == 1, 3, "flush on A")
+    await pair.until(lambda: b.counts["flush"] == 1, 2000, "flush on B")
+    far_flush = pair.cycle - start
+    taken = await pair.until(pair.both_active, TRAIN_LIMIT, "ACTIVE on both dies")
+    await pair.cycles(2 * MARKER_PERIOD)
+    assert pair.both_active()
+    pair.check_maps()
+    full = [STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW, STATE_ACTIVE]
+    assert [s for _, s in a.states[marks["a"]:]] == full, a.states
+    b_visited = [s for _, s in b.states[marks["b"]:]]
+    assert b_visited == [STATE_RETRAIN, STATE_FAILED] + full, b_visited
+    for d in (a, b):
+        assert d.counts["link_init"] == 2 and d.counts["flush"] == 1
+    assert a.counts["ev_retrain"] == 0 and a.counts["ev_train_fail"] == 0
+    assert b.counts["ev_retrain"] == 1 and b.counts["ev_train_fail"] == 1
+    dut._log.info("far die flushed %d cycles after the pulse (states %s), both ACTIVE %d cycles "
+                  "after the pulse", far_flush, b_visited, far_flush + taken)
 
 
 def test_link_lanes():
