@@ -355,7 +355,7 @@ Test (``dv/unit/link``)                          What it shows
                                                  not sent after SBINIT entry
 ``sbinit_reply_dropped_behind_error_message``    an SBINIT request in FAILED while the error message
                                                  waits for the line gets no reply, the next one does
-``response_error_takes_link_down``              ``as_rsp_err`` in RESET, SBINIT, LANETEST, MAP and
+``response_error_takes_link_down``               ``as_rsp_err`` in RESET, SBINIT, LANETEST, MAP and
                                                  DESKEW changes nothing. In ACTIVE and in RETRAIN
                                                  both dies flush and train again from SBINIT, with
                                                  no retrain or training failure counted
@@ -369,8 +369,10 @@ Test (``dv/unit/link``)                          What it shows
 ``retrain_and_far_reset_through_lane_units``     software retrain and a reset of one die
 ``random_events_through_lane_units``             eight resets, retrain requests and lane deaths at
                                                  random times
-``response_error_through_lane_units``            ``as_rsp_err`` in ACTIVE, both dies flush and
-                                                 train again through the lane units
+``response_error_through_lane_units``            ``as_rsp_err`` in ACTIVE, the far deskew fails the
+                                                 lanes first and the far die flushes on its way
+                                                 through RETRAIN into FAILED, both train again
+                                                 after its back-off
 ===============================================  ====================================================
 
 In ``test_sideband_window`` the expected responses, far accesses and request
