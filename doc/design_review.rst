@@ -405,6 +405,128 @@ cases named are in ``dv/unit/link/test_sideband_window.py::test_sideband_window`
        the session and is never given up.
      - ``unsent_request_waits_for_session``.
 
+Review of the response error state of the AXI slave side
+---------------------------------------------------------
+
+An R descriptor whose follow count did not match its data was flagged, but
+only the reads the bridge was sure of ended with SLVERR. The rule that
+replaced it, a response error state from the first malformed descriptor to
+the next flush, was reviewed against the requirements and the rule alone
+before its RTL. A1 is the weakness itself and A2 to A6 the findings of that
+review. The fix of A3 takes the link down on ``as_rsp_err``. At the top level
+``dv/top/test_top_faults.py::test_top_rsp_malformed`` corrupts the follow
+count of an R descriptor on the far die's packer port and checks that no
+read returns OKAY with data the far die did not send for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - An R descriptor's follow count is wrong. The receive check splits the
+       response stream by that count, so behind the descriptor R data is
+       taken for descriptors and descriptors for R data. The bridge ended
+       only the reads it was sure of with SLVERR, and the other reads of the
+       descriptor, or reads completed by data parsed as a descriptor, could
+       return wrong data with OKAY. A count too large swallowed later
+       descriptors, whose reads then never completed.
+     - serious
+     - The bridge stops using the response stream at the first malformed
+       descriptor (AXI slave specification, Malformed R descriptors). A read
+       whose data all arrived ahead of it, and a write whose B entry did, end
+       normally, and every other outstanding or new request ends with SLVERR
+       until ``ls_flush``. Later slots are dropped with their credits
+       returned. B descriptors wait for every R descriptor ahead of them to
+       be checked. ``as_rsp_err`` pulses once.
+     - ``dv/unit/axi_slave/test_axi_slave.py::test_axi_slave``
+       (``malformed_follow``, ``malformed_first``, ``malformed_mid_stream``,
+       ``malformed_flit_boundary``, slot classes from the receive check's
+       parse of the true stream). At the top level not covered yet.
+   * - A2
+     - A descriptor of twelve single-slot reads with a follow count of 10
+       arrives in one flit. The first read has all its data at the first
+       entry and leaves with OKAY, and the count is found short eleven
+       cycles later at the last entry, when the read can no longer be ended
+       with SLVERR.
+     - serious
+     - A read completed by a record of the descriptor being unpacked is held
+       in a 64-bit mask until the descriptor's last entry has been checked,
+       and a good verdict releases it. At most eleven cycles, none for
+       256-byte reads.
+     - ``malformed_held`` in ``test_axi_slave``, assertion "held read
+       released before its descriptor was checked" in
+       ``abd_axi_slave_reorder_chk``.
+   * - A3
+     - After a wrong follow count the receive check classes a response-run
+       slot at a descriptor position whose type is neither 3 nor 4 as idle.
+       The slot never reaches the bridge and its credit is never returned.
+       A far master that keeps miscounting, for example sending each
+       256-byte burst as a descriptor with a follow count of 6 and 16 data
+       slots, loses 10 units a burst and uses up the 320 response units
+       after about 32 bursts. It then holds ``m_axi_rready`` low with reads
+       outstanding, and only a reset of one die ends the error state. A
+       retrain does not.
+     - serious
+     - The link unit takes the link down on ``as_rsp_err`` in ACTIVE and
+       RETRAIN as on a far SBINIT request: RESET and ``ls_flush`` in the
+       next cycle, then SBINIT, whose request takes the far die through
+       RESET and its own ``ls_flush``. The flush restores the credits, frees
+       the far master and ends the error state, and AXI reopens after one
+       training without software. In other states the pulse is ignored. No
+       retrain or training failure is counted (link specification, Link
+       loss, far reset and failure). Assertion ``a_rsp_err_restart`` in
+       ``abd_ltsm_chk``.
+     - ``dv/unit/link/test_link_events.py::test_link_events``
+       (``response_error_takes_link_down``,
+       ``response_error_ignored_in_failed``),
+       ``dv/unit/link/test_link_lanes.py::test_link_lanes``
+       (``response_error_through_lane_units``). At the top level not
+       covered yet (no test corrupts a follow count between two adapters).
+   * - A4
+     - The last entry of a malformed descriptor is checked in the cycle of
+       ``ls_flush``, or a descriptor received before the flush is checked
+       after it, and the new link comes up with every request refused.
+     - minor
+     - ``ls_flush`` wins in its own cycle (no ``as_rsp_err``, no arming), and
+       the flush empties the descriptor queues with the staging buffer, so
+       nothing received before it is checked after it.
+     - ``malformed_at_flush`` in ``test_axi_slave`` (flush driven in the
+       cycle of the check, no ``as_rsp_err``, normal traffic after it).
+   * - A5
+     - An AW accepted before the error state whose W burst is still arriving
+       is neither queued for the packer nor new, and the rule did not say
+       whether it is sent.
+     - minor
+     - It is not sent. Entering the state marks every write without a B
+       entry with an error, and the write buffer drops a burst whose tag is
+       marked when its last beat arrives, as after a flush. A burst that was
+       complete before is still sent.
+     - Not checked. The testbench accepts both for a request ended by the
+       error state.
+   * - A6
+     - The AXI slave specification said that the other reads of a malformed
+       descriptor end normally and that ``as_rsp_err`` pulses for every
+       malformed descriptor, and the register page counted malformed
+       descriptors received, so a model written from them fails on the
+       second one.
+     - minor
+     - The AXI slave specification gives the new rule and one pulse per
+       entry into the state. The register page defines ``STAT_RSP_ERR`` as
+       one count per entry into the response error state, that is the
+       first malformed descriptor since reset or the last flush, and says
+       that the link then trains again from SBINIT.
+     - ``dv/unit/axi_slave/test_axi_slave.py::test_axi_slave``
+       (``malformed_mid_stream``, ``malformed_held``: one ``as_rsp_err``
+       per entry into the state, branch axislave) and
+       ``dv/unit/regs/test_regs.py::test_regs`` (each ``ev_rsp_err`` pulse
+       counts one in ``STAT_RSP_ERR``). No test reads ``STAT_RSP_ERR``
+       after two malformed descriptors between two adapters.
+
 Review of the register window sessions and the link refusals
 -------------------------------------------------------------
 

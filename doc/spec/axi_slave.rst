@@ -188,9 +188,15 @@ of them waits for the far side.
 
 The state ends with ``ls_flush`` or reset. A flush in the cycle of the check
 wins, so that descriptor raises no ``as_rsp_err`` and the state is not
-entered. Every link initialisation
-(``ls_link_init``) that follows a lost link comes after a flush, so normal
-service resumes once the link has trained again. A retrain keeps the state.
+entered. The link unit takes the link down on ``as_rsp_err`` (link
+specification, Link loss, far reset and failure), so ``ls_flush`` follows in
+the next cycle, both dies train again from SBINIT and normal service resumes
+at the next ``ls_link_init`` without software. Because the flush comes one
+cycle after the pulse, a response ahead of the malformed descriptor that the
+bridge has not yet applied by then ends as the flush rules give (section
+Link states), with SLVERR, and not with its real response. The table above
+therefore gives the outcome only of requests whose responses were applied
+before the flush, and every other request ends as after a link loss.
 
 For example, take an R descriptor with two entries of 64-byte beats (four
 slots each) and a follow count of 6. The receive check passes on 6 slots as
