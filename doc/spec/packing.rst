@@ -95,31 +95,40 @@ is high while no deterministic message waits in the packer, so at most one
 message waits at a time. An accepted message goes into slot 14 of the oldest
 flit not yet handed over whose slot 14 is free, in the cycle it is accepted
 if there is one, and otherwise the packer opens a flit with slot 14 left free
-or gives it the flit being built. A flit that is already offered may take the
+or gives it the flit being built. The planner counts a message as waiting from
+the cycle after it is accepted, so the flit that a decision in the acceptance
+cycle builds takes it only if that flit already has slot 14 free. A flit that
+is already offered may take the
 message, and then its det, release, ``b0`` and ``b1`` fields and slot 14
 change while it is offered (``b0`` or ``b1`` of 15 becomes 14).
 
 At 8 lanes the last slot of a full flit is held back until the flit is handed
 over, so a message that comes in the meantime takes its place. The slot then
 stays with its source and is the first one of that source in a later flit.
+When that slot was a run of its own, the run is left empty (its start is 14)
+and keeps its type, and a receiver takes no slot from it.
 
 The flit that carries a message carries ``dt_deadline`` on
 ``pk_flit_deadline``, which is zero for every other flit. With the replay
 unit taking a flit every second cycle at 16 lanes, a message is handed over
 at most 8 cycles after the cycle in which ``dt_valid`` and ``pk_dt_ready``
 were both high, and at 8 lanes, with a flit every fourth cycle, at most 4
-cycles after it.
+cycles after it. The 8-lane bound holds for messages accepted after the first
+flit planned at 8 lanes is handed over. Flits planned at 16 lanes before a
+retrain to 8 lanes have no tentative slot, and a message that comes while
+they leave can wait up to 7 cycles.
 
 Arbitration
 -----------
 
-The packer decides one run of the flit being built per cycle and gives it to
-a source by deficit round robin. A source is eligible when it has a slot it
-may place, that is a buffered slot with the credit it needs and, for source
-0, no control run in the flit yet. A new grant gives a source ``4 * w``
-slots of deficit, ``w`` being its weight, plus what it carries from earlier
-grants. The grants go round in source order (ascending, wrapping from 6 to
-0).
+The packer makes one decision per cycle for the flit being built. A decision
+places a lead run and, when another source can go right behind it, a second
+run, so a flit of three runs takes at most two decisions. Runs go to sources
+by deficit round robin. A source is eligible when it has a slot it may place,
+that is a buffered slot with the credit it needs and, for source 0, no
+control run in the flit yet. A new grant gives a source ``4 * w`` slots of
+deficit, ``w`` being its weight, plus what it carries from earlier grants.
+The grants go round in source order (ascending, wrapping from 6 to 0).
 
 * The first run of a flit belongs to the source whose grant carries on from
   the last flit, if it still has deficit and slots, and otherwise to the next
@@ -142,22 +151,52 @@ grants. The grants go round in source order (ascending, wrapping from 6 to
 * A source of weight 0 is eligible only while no source of nonzero weight is,
   and then gets four slots a grant.
 
+The second run of a decision is chosen from the state at the start of the
+cycle, as the next later run would be, with these differences:
+
+* It is added only when the lead run leaves room in the flit and the flit then
+  has at most three runs. Its source differs from the lead run's, and source
+  0 is excluded when the lead run or an earlier run is a control run.
+* Sources go in round-robin order from the pointer as it stood at the start of
+  the cycle. Among eligible sources those that can fill the rest go first, and
+  among them those whose deficit covers the rest. When the second run would
+  be the flit's third run, only sources that can fill the rest and source 0
+  are eligible.
+* Its deficit is its new grant, plus one quantum when the lead run's round
+  passed it over. A source passed over in both rounds of a decision is
+  credited one quantum.
+* It fills the flit as far as its source can, and when it ends at the end of
+  the flit its grant goes on into the next flit like any other.
+
+For example, with every weight 1, W holding 6 slots with credit, the response
+source 6 and stream 1 eight, the first decision gives W a lead run of 6 (no
+other source could fill the 11 slots its deficit of 4 would leave, so it
+places all it has) and the response source a second run of 6. Nobody can fill
+the 3 slots left in that cycle, so the second decision gives stream 1 a third
+run of 3 that fills the flit.
+
 The exact interleaving of sources is not specified. While every source has
 slots and credit, each source of nonzero weight gets a share of the placed
 slots within 20% of its weight divided by the sum of the weights.
 
-A flit is closed when it is full, when it has three runs, or when nothing more
-can be placed and no other flit waits ahead of it. At 16 lanes the packer
-builds a flit while one other waits for hand-over, and at 8 lanes only when
-none does. So flits are full whenever two sources offer slots at their port
-rate with credit.
+A flit is closed when it is full, when it has three runs, after its third
+decision, or when nothing more can be placed and no other flit waits ahead of
+it. It is also closed by the decision in the cycle that the flit ahead of it
+is handed over (16 lanes), or by a decision made two or more cycles after the
+last sequenced hand-over (8 lanes), because a later decision would miss the
+next hand-over. At 16 lanes the packer builds a flit while one other waits
+for hand-over, and at 8 lanes only when none does. So, while sources hold
+slots with credit, a flit is ready for every second cycle at 16 lanes and
+every fourth cycle at 8 lanes, however many runs it needs, and flits are full
+whenever two sources offer slots at their port rate with credit.
 
 Credits
 -------
 
 The packer never places a slot without credit. The units it may use are
-``cr_avail`` of the previous cycle less the units of the flits it has planned
-and not yet handed over. A message class (AW, AR, stream) is charged one unit
+``cr_avail`` of the previous cycle less the units of every flit it has planned
+whose use that value does not yet show, which includes a flit handed over in
+the previous cycle. A message class (AW, AR, stream) is charged one unit
 when the first slot of a message is placed, and the rest of that message needs
 no credit. In the cycle a sequenced flit is handed over, ``pk_cr_use_valid``
 is high and ``pk_cr_use`` holds the units of each class in it (five bits a

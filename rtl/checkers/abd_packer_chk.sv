@@ -40,6 +40,15 @@ module abd_packer_chk (
     input logic [                          1:0] aw_count,
     input logic [                          2:0] ar_count,
     input logic                                 close,
+    input logic                                 second,
+    input logic [                          2:0] source_b,
+    input logic [                          3:0] length_b,
+    input logic [                          1:0] aw_count_b,
+    input logic [                          2:0] ar_count_b,
+    input logic [                          3:0] pos_final,
+    input logic [                          1:0] runs_final,
+    input logic                                 width8,
+    input logic [                          1:0] since_handover_reg,
     input logic                                 det_wait_reg,
     input logic [                      8*7-1:0] held_reg,
     input logic [    `ABD_CC_NUM*`ABD_CR_W-1:0] credit_reg,
@@ -100,6 +109,25 @@ module abd_packer_chk (
   a_ctrl_limit :
   assert property (@(posedge clk) disable iff (!rst_n) decide && source == 3'd0 |->
                    aw_count <= 2'd2 && ar_count <= 3'd2);
+
+  // The second run of a decision sits right behind the lead run, from another
+  // source, and never takes the flit past its room or beyond three runs
+  a_second_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> pos_final <= room_now &&
+                   pos_final >= pos_next);
+  a_second_source :
+  assert property (@(posedge clk) disable iff (!rst_n) second |-> decide && source_b != source &&
+                   length_b != 4'd0 && pos_next < room_now);
+  a_second_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) second |-> runs_next <= 2'd2 &&
+                   runs_final == runs_next + 2'd1);
+  // At 8 lanes a decision two or more cycles after a hand-over is the flit's last
+  a_eight_lane_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) width8 && decide &&
+                   since_handover_reg >= 2'd2 |-> close);
+  a_second_ctrl_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) second && source_b == 3'd0 |->
+                   aw_count_b <= 2'd2 && ar_count_b <= 3'd2);
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pending_reg <= 2'd2);
   a_det_ready :
@@ -142,7 +170,11 @@ module abd_packer_chk (
   endgenerate
 
   c_three_runs :
-  cover property (@(posedge clk) decide && runs_next == 2'd3 && pos_next == room_now);
+  cover property (@(posedge clk) decide && runs_final == 2'd3 && pos_final == room_now);
+  c_second_third_run :
+  cover property (@(posedge clk) second && runs_final == 2'd3 && pos_final == room_now);
+  c_second_ctrl :
+  cover property (@(posedge clk) second && source_b == 3'd0);
   c_slot14_late :
   cover property (@(posedge clk) pk_flit_valid && !rp_flit_ready ##1 pk_flit_valid &&
                   pk_flit_data[`ABD_H_DETP] && !$past(
@@ -152,49 +184,58 @@ module abd_packer_chk (
 endmodule
 
 bind abd_packer abd_packer_chk u_abd_packer_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ls_active      (ls_active),
-    .ls_flush       (ls_flush),
-    .as_aw_valid    (as_aw_valid),
-    .pk_aw_ready    (pk_aw_ready),
-    .as_ar_valid    (as_ar_valid),
-    .pk_ar_ready    (pk_ar_ready),
-    .as_w_count     (as_w_count),
-    .pk_w_take      (pk_w_take),
-    .am_rsp_count   (am_rsp_count),
-    .pk_rsp_take    (pk_rsp_take),
-    .st_tx_count    (st_tx_count),
-    .pk_st_take     (pk_st_take),
-    .dt_valid       (dt_valid),
-    .pk_dt_ready    (pk_dt_ready),
-    .tm_tx_req      (tm_tx_req),
-    .pk_tm_ack      (pk_tm_ack),
-    .cr_avail       (cr_avail),
-    .pk_cr_use_valid(pk_cr_use_valid),
-    .pk_cr_use      (pk_cr_use),
-    .cr_ret_valid   (cr_ret_valid),
-    .pk_cr_ret_take (pk_cr_ret_take),
-    .pk_flit_valid  (pk_flit_valid),
-    .pk_flit_kind   (pk_flit_kind),
-    .rp_flit_ready  (rp_flit_ready),
-    .rp_full        (rp_full),
-    .decide         (u_plan.decide),
-    .pos_next       (u_plan.pos_next),
-    .room_now       (u_plan.room_now),
-    .open_reg       (u_plan.open_reg),
-    .runs_next      (u_plan.runs_next),
-    .pending_reg    (u_plan.pending_reg),
-    .source         (u_plan.source),
-    .length         (u_plan.length),
-    .aw_count       (u_plan.aw_count),
-    .ar_count       (u_plan.ar_count),
-    .close          (u_plan.close),
-    .det_wait_reg   (det_wait_reg),
-    .held_reg       (u_plan.held_reg),
-    .credit_reg     (credit_reg),
-    .start_reg      (u_plan.start_reg),
-    .carry_reg      (u_plan.carry_reg),
-    .quantum_now_reg(u_plan.quantum_now_reg),
-    .pk_flit_data   (pk_flit_data)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ls_active         (ls_active),
+    .ls_flush          (ls_flush),
+    .as_aw_valid       (as_aw_valid),
+    .pk_aw_ready       (pk_aw_ready),
+    .as_ar_valid       (as_ar_valid),
+    .pk_ar_ready       (pk_ar_ready),
+    .as_w_count        (as_w_count),
+    .pk_w_take         (pk_w_take),
+    .am_rsp_count      (am_rsp_count),
+    .pk_rsp_take       (pk_rsp_take),
+    .st_tx_count       (st_tx_count),
+    .pk_st_take        (pk_st_take),
+    .dt_valid          (dt_valid),
+    .pk_dt_ready       (pk_dt_ready),
+    .tm_tx_req         (tm_tx_req),
+    .pk_tm_ack         (pk_tm_ack),
+    .cr_avail          (cr_avail),
+    .pk_cr_use_valid   (pk_cr_use_valid),
+    .pk_cr_use         (pk_cr_use),
+    .cr_ret_valid      (cr_ret_valid),
+    .pk_cr_ret_take    (pk_cr_ret_take),
+    .pk_flit_valid     (pk_flit_valid),
+    .pk_flit_kind      (pk_flit_kind),
+    .rp_flit_ready     (rp_flit_ready),
+    .rp_full           (rp_full),
+    .decide            (u_plan.decide),
+    .pos_next          (u_plan.pos_next),
+    .room_now          (u_plan.room_now),
+    .open_reg          (u_plan.open_reg),
+    .runs_next         (u_plan.runs_next),
+    .pending_reg       (u_plan.pending_reg),
+    .source            (u_plan.source),
+    .length            (u_plan.length),
+    .aw_count          (u_plan.aw_count),
+    .ar_count          (u_plan.ar_count),
+    .close             (u_plan.close),
+    .second            (u_plan.second),
+    .source_b          (u_plan.source_b),
+    .length_b          (u_plan.length_b),
+    .aw_count_b        (u_plan.aw_count_b),
+    .ar_count_b        (u_plan.ar_count_b),
+    .pos_final         (u_plan.pos_final),
+    .runs_final        (u_plan.runs_final),
+    .width8            (u_plan.width8),
+    .since_handover_reg(u_plan.since_handover_reg),
+    .det_wait_reg      (det_wait_reg),
+    .held_reg          (u_plan.held_reg),
+    .credit_reg        (credit_reg),
+    .start_reg         (u_plan.start_reg),
+    .carry_reg         (u_plan.carry_reg),
+    .quantum_now_reg   (u_plan.quantum_now_reg),
+    .pk_flit_data      (pk_flit_data)
 );

@@ -122,6 +122,15 @@ module abd_packer_out (
   wire det_target = older_free ? offer_index_reg : !offer_index_reg;
   assign det_placed = enable && det_valid && (older_free || newer_free);
 
+  // A tentative payload slot that a message would replace. A flit whose run
+  // is written in this cycle has none yet, whatever the register held before.
+  reg [1:0] tent_payload;
+  always @* begin
+    for (i = 0; i < 2; i = i + 1) begin
+      tent_payload[i] = tent_reg[i] && tent_flag_reg[i] && !(rec_valid && build_index_reg == i[0]);
+    end
+  end
+
   // Payload slots of each flit register
   reg [3:0] payload_next[0:1];
   always @* begin
@@ -131,7 +140,7 @@ module abd_packer_out (
         payload_next[i] = (rec_first ? 4'd0 : payload_reg[i]) + copy_payload;
       end
       if (det_placed && det_target == i[0]) begin
-        payload_next[i] = payload_next[i] + 4'd1 - {3'd0, tent_reg[i] && tent_flag_reg[i]};
+        payload_next[i] = payload_next[i] + 4'd1 - {3'd0, tent_payload[i]};
       end
     end
   end
@@ -315,7 +324,8 @@ module abd_packer_out (
   assign pk_tm_ack = handover && offer_time;
   // A tentative slot that no message took is charged as it leaves
   assign tent_take = seq_handover && tent_reg[index] && !insert_now;
-  assign tent_done = tent_take || (det_placed && tent_reg[det_target]);
+  assign tent_done = tent_take || (det_placed && tent_reg[det_target] &&
+                                    !(rec_valid && build_index_reg == det_target));
 
   reg [CW-1:0] use_out;
   always @* begin

@@ -203,6 +203,11 @@ class CreditModel:
                 self.avail[c] += n
                 self.outstanding[c] -= n
 
+    def return_all(self):
+        for c in range(CLASSES):
+            self.avail[c] += self.outstanding[c]
+            self.outstanding[c] = 0
+
     def flush(self):
         self.avail = [0] * CLASSES
         self.outstanding = [0] * CLASSES

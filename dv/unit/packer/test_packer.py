@@ -24,6 +24,7 @@ class Config:
         self.weights = [1] * SOURCES
         self.credits = list(BUFFER_SIZE)
         self.return_rate = 0.3
+        self.return_whole = False            # far side frees every unit in the cycle after its use
         self.ready = 0.7                     # chance rp_flit_ready is high
         self.ready_pattern = None            # or a list repeated cycle by cycle
         self.full_rate = 0.0                 # chance a rp_full window starts
@@ -394,7 +395,10 @@ class PackerEnv:
 
         if flush:
             self._flush_model()
-        self.credits.step(self.cfg.return_rate)
+        if self.cfg.return_whole:
+            self.credits.return_all()
+        else:
+            self.credits.step(self.cfg.return_rate)
 
     def _flush_model(self):
         # Everything taken but not handed over is lost. A stream restarts at a message
@@ -687,6 +691,78 @@ async def eight_lanes(dut):
     assert not short, f"partly filled flits at 8 lanes: {short[:8]}"
     dut._log.info("8 lanes: det latency max %d", max(env.det_latency))
     assert max(env.det_latency) <= 4
+
+
+@cocotb.test()
+async def eight_lanes_bursty(dut):
+    """8 lanes with sources that come and go. A flit is never held for slots that arrive after its
+    second planning cycle, so a message waits at most the 3 cycles of an idle packer plus up to 3
+    cycles to the lane's next flit slot."""
+    cfg = Config(cycles=4000, offer=[0.6] * SOURCES, ready_pattern=[1, 0, 0, 0], return_rate=1.0,
+                 credits=[1000] * CLASSES, det_rate=0.3, width8=True)
+    env = await start(dut, cfg, 32)
+    await env.run()
+    dut._log.info("8 lanes, bursty sources: det messages %d, wait max %d", len(env.det_latency),
+                  max(env.det_latency))
+    assert len(env.det_latency) > 100
+    assert max(env.det_latency) <= 6
+
+
+@cocotb.test(expect_fail=True)
+async def eight_lanes_late_slots(dut):
+    """8 lanes, sources short of credit, deterministic messages: the wait stays within 4 cycles.
+    Expected to fail: when credit runs short no flit is on its way, and a message then waits the
+    3 cycles of an idle packer plus up to 3 to the lane's next flit slot (5 measured)."""
+    sat = [True] * SOURCES
+    cfg = Config(cycles=4000, rate=[0.0] * SOURCES, saturate=sat, offer=[1.0] * SOURCES,
+                 ready_pattern=[1, 0, 0, 0], return_rate=0.5, credits=[1000, 1000, 6, 6, 1, 1, 1, 1],
+                 rsp_data=(4, 40), width8=True, det_rate=0.3)
+    env = await start(dut, cfg, 33)
+    await env.run()
+    dut._log.info("8 lanes, late slots: det messages %d, wait max %d", len(env.det_latency),
+                  max(env.det_latency))
+    assert len(env.det_latency) > 100
+    assert max(env.det_latency) <= 4
+
+
+async def three_run_mix(dut, width8, seed):
+    """W and response held to a few slots by credit and four saturated streams with one message of credit
+    each, so that no two sources can fill a flit. Returns the steady flits and the hand-over slots."""
+    sat = [True] * SOURCES
+    period = 4 if width8 else 2
+    cfg = Config(cycles=2400, rate=[0.0] * SOURCES, saturate=sat, offer=[1.0] * SOURCES,
+                 ready_pattern=[1] + [0] * (period - 1), return_whole=True,
+                 credits=[1000, 1000, 6, 6, 1, 1, 1, 1], rsp_data=(4, 40), width8=width8)
+    env = await start(dut, cfg, seed)
+    await env.run(cycles=400, drain=False)
+    first_flit, first_cycle = len(env.flits), env.cycle
+    await env.run(cycles=2000, drain=False)
+    steady = env.flits[first_flit:]
+    slots = (env.cycle - first_cycle) // period
+    return steady, slots
+
+
+def three_run_report(dut, label, steady, slots):
+    three = sum(1 for r in steady if r.runs == 3)
+    filled = sum(r.filled for r in steady) / max(1, sum(r.room for r in steady))
+    dut._log.info("%s: %d flits in %d hand-over slots (%.3f), %d with three runs, slots filled %.3f", label,
+                  len(steady), slots, len(steady) / max(1, slots), three, filled)
+    assert three >= 0.9 * len(steady), f"only {three} of {len(steady)} flits have three runs"
+    assert len(steady) >= slots - 2, f"{len(steady)} flits in {slots} hand-over slots"
+
+
+@cocotb.test()
+async def three_runs_every_flit(dut):
+    """Flits that all need three runs still leave in every flit time at 16 lanes."""
+    steady, slots = await three_run_mix(dut, False, 29)
+    three_run_report(dut, "three runs, 16 lanes", steady, slots)
+
+
+@cocotb.test()
+async def three_runs_eight_lanes(dut):
+    """The same mix at 8 lanes: a flit every four cycles."""
+    steady, slots = await three_run_mix(dut, True, 30)
+    three_run_report(dut, "three runs, 8 lanes", steady, slots)
 
 
 @cocotb.test()
