@@ -40,13 +40,8 @@ module abd_packer_chk (
     input logic [                          1:0] aw_count,
     input logic [                          2:0] ar_count,
     input logic                                 close,
-    input logic                                 second,
-    input logic [                          2:0] source_b,
-    input logic [                          3:0] length_b,
-    input logic [                          1:0] aw_count_b,
-    input logic [                          2:0] ar_count_b,
-    input logic [                          3:0] pos_final,
-    input logic [                          1:0] runs_final,
+    input logic                                 control_ahead,
+    input logic [                          2:0] ahead_length,
     input logic                                 width8,
     input logic [                          1:0] since_handover_reg,
     input logic                                 det_wait_reg,
@@ -109,25 +104,17 @@ module abd_packer_chk (
   a_ctrl_limit :
   assert property (@(posedge clk) disable iff (!rst_n) decide && source == 3'd0 |->
                    aw_count <= 2'd2 && ar_count <= 3'd2);
-
-  // The second run of a decision sits right behind the lead run, from another
-  // source, and never takes the flit past its room or beyond three runs
-  a_second_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> pos_final <= room_now &&
-                   pos_final >= pos_next);
-  a_second_source :
-  assert property (@(posedge clk) disable iff (!rst_n) second |-> decide && source_b != source &&
-                   length_b != 4'd0 && pos_next < room_now);
-  a_second_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) second |-> runs_next <= 2'd2 &&
-                   runs_final == runs_next + 2'd1);
+  // A control run ahead of the first run takes positions 0 to 3, before a run of
+  // another source, and leaves room for it
+  a_control_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) control_ahead |-> decide && !open_reg &&
+                   source != 3'd0 && ahead_length != 3'd0 && ahead_length <= 3'd4 &&
+                   aw_count + ar_count == 3'(ahead_length) && aw_count <= 2'd2 && ar_count <= 3'd2 &&
+                   {1'b0, ahead_length} < room_now);
   // At 8 lanes a decision two or more cycles after a hand-over is the flit's last
   a_eight_lane_deadline :
   assert property (@(posedge clk) disable iff (!rst_n) width8 && decide &&
                    since_handover_reg >= 2'd2 |-> close);
-  a_second_ctrl_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) second && source_b == 3'd0 |->
-                   aw_count_b <= 2'd2 && ar_count_b <= 3'd2);
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pending_reg <= 2'd2);
   a_det_ready :
@@ -169,12 +156,11 @@ module abd_packer_chk (
     end
   endgenerate
 
+  c_control_ahead_three_runs :
+  cover property (@(posedge clk) control_ahead ##1 decide && runs_next == 2'd3 &&
+                  pos_next == room_now);
   c_three_runs :
-  cover property (@(posedge clk) decide && runs_final == 2'd3 && pos_final == room_now);
-  c_second_third_run :
-  cover property (@(posedge clk) second && runs_final == 2'd3 && pos_final == room_now);
-  c_second_ctrl :
-  cover property (@(posedge clk) second && source_b == 3'd0);
+  cover property (@(posedge clk) decide && runs_next == 2'd3 && pos_next == room_now);
   c_slot14_late :
   cover property (@(posedge clk) pk_flit_valid && !rp_flit_ready ##1 pk_flit_valid &&
                   pk_flit_data[`ABD_H_DETP] && !$past(
@@ -222,13 +208,8 @@ bind abd_packer abd_packer_chk u_abd_packer_chk (
     .aw_count          (u_plan.aw_count),
     .ar_count          (u_plan.ar_count),
     .close             (u_plan.close),
-    .second            (u_plan.second),
-    .source_b          (u_plan.source_b),
-    .length_b          (u_plan.length_b),
-    .aw_count_b        (u_plan.aw_count_b),
-    .ar_count_b        (u_plan.ar_count_b),
-    .pos_final         (u_plan.pos_final),
-    .runs_final        (u_plan.runs_final),
+    .control_ahead     (u_plan.control_ahead),
+    .ahead_length      (u_plan.ahead_length),
     .width8            (u_plan.width8),
     .since_handover_reg(u_plan.since_handover_reg),
     .det_wait_reg      (det_wait_reg),

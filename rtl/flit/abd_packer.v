@@ -1,10 +1,10 @@
 // Packer: weighted arbitration and slot packing into flits
 //
-// Every slot source feeds a small input buffer. The planner grants up to two
-// runs of a flit per cycle from what is buffered and has credit, two copy
-// stages move those runs' slots into a flit register in the next cycle, and a
-// flit is offered to the replay unit once its last run is in. A deterministic
-// message waits in a register until it finds a free slot 14.
+// Every slot source feeds a small input buffer. The planner grants one run of
+// a flit per cycle from what is buffered and has credit, the copy stage moves
+// that run's slots into a flit register in the next cycle, and a flit is
+// offered to the replay unit once its last run is in. A deterministic message
+// waits in a register until it finds a free slot 14.
 `include "abd_defines.vh"
 module abd_packer (
     input  wire                                 clk,
@@ -300,16 +300,12 @@ module abd_packer (
   wire                  rec_room14;
   wire                  rec_spare14;
   wire                  rec_tent;
-  wire                  rec_second;
-  wire [           2:0] rec_second_source;
-  wire [           3:0] rec_second_start;
-  wire [           3:0] rec_second_length;
-  wire [           3:0] rec_second_rd_ptr;
-  wire [           2:0] rec_second_aw_count;
+  wire [           2:0] rec_ahead;
   wire                  tent_take;
   wire                  tent_done;
   wire [           2:0] tent_class;
   wire                  tent_unit;
+  wire                  copy_last_payload;
   wire [           3:0] rec_fill;
   wire [           1:0] rec_runs;
   wire [       2*4-1:0] rec_run_start;
@@ -317,63 +313,53 @@ module abd_packer (
   wire [BUFFERS*UW-1:0] rec_use;
 
   abd_packer_plan u_plan (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .flush                  (ls_flush),
-      .link_init              (ls_link_init),
-      .active                 (active_reg),
-      .width8                 (width8_reg),
-      .quantum                (quantum_reg),
-      .weighted               (weighted_reg),
-      .credit                 (credit_reg),
-      .handed_use             (handed_use_reg),
-      .count                  (data_count),
-      .rd_ptr                 (rd_ptr),
-      .consume                (consume),
-      .det_wait               (det_wait_reg),
-      .det_home               (det_home),
-      .credit_wait            (credit_wait_reg),
-      .seq_handover           (seq_handover),
-      .tent_take              (tent_take),
-      .tent_done              (tent_done),
-      .tent_class             (tent_class),
-      .tent_unit              (tent_unit),
-      .rec_valid_reg          (rec_valid),
-      .rec_first_reg          (rec_first),
-      .rec_last_reg           (rec_last),
-      .rec_source_reg         (rec_source),
-      .rec_start_reg          (rec_start),
-      .rec_length_reg         (rec_length),
-      .rec_rd_ptr_reg         (rec_rd_ptr),
-      .rec_aw_count_reg       (rec_aw_count),
-      .rec_aw_rd_ptr_reg      (rec_aw_rd_ptr),
-      .rec_ar_rd_ptr_reg      (rec_ar_rd_ptr),
-      .rec_room14_reg         (rec_room14),
-      .rec_spare14_reg        (rec_spare14),
-      .rec_tent_reg           (rec_tent),
-      .rec_second_reg         (rec_second),
-      .rec_second_source_reg  (rec_second_source),
-      .rec_second_start_reg   (rec_second_start),
-      .rec_second_length_reg  (rec_second_length),
-      .rec_second_rd_ptr_reg  (rec_second_rd_ptr),
-      .rec_second_aw_count_reg(rec_second_aw_count),
-      .rec_fill_reg           (rec_fill),
-      .rec_runs_reg           (rec_runs),
-      .rec_run_start_reg      (rec_run_start),
-      .rec_run_type_reg       (rec_run_type),
-      .rec_use_reg            (rec_use)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (ls_flush),
+      .link_init        (ls_link_init),
+      .active           (active_reg),
+      .width8           (width8_reg),
+      .quantum          (quantum_reg),
+      .weighted         (weighted_reg),
+      .credit           (credit_reg),
+      .handed_use       (handed_use_reg),
+      .count            (data_count),
+      .rd_ptr           (rd_ptr),
+      .consume          (consume),
+      .det_wait         (det_wait_reg),
+      .det_home         (det_home),
+      .credit_wait      (credit_wait_reg),
+      .seq_handover     (seq_handover),
+      .tent_take        (tent_take),
+      .tent_done        (tent_done),
+      .tent_class       (tent_class),
+      .tent_unit        (tent_unit),
+      .rec_valid_reg    (rec_valid),
+      .rec_first_reg    (rec_first),
+      .rec_last_reg     (rec_last),
+      .rec_source_reg   (rec_source),
+      .rec_start_reg    (rec_start),
+      .rec_length_reg   (rec_length),
+      .rec_rd_ptr_reg   (rec_rd_ptr),
+      .rec_aw_count_reg (rec_aw_count),
+      .rec_aw_rd_ptr_reg(rec_aw_rd_ptr),
+      .rec_ar_rd_ptr_reg(rec_ar_rd_ptr),
+      .rec_room14_reg   (rec_room14),
+      .rec_spare14_reg  (rec_spare14),
+      .rec_tent_reg     (rec_tent),
+      .rec_ahead_reg    (rec_ahead),
+      .rec_fill_reg     (rec_fill),
+      .rec_runs_reg     (rec_runs),
+      .rec_run_start_reg(rec_run_start),
+      .rec_run_type_reg (rec_run_type),
+      .rec_use_reg      (rec_use)
   );
 
-  // Copy stages, one per run of a decision; the runs' buffer entries are
-  // released as they are copied
-  wire [`ABD_SLOTS_W-1:0] lead_slots;
-  wire [  `ABD_SLOTS-1:0] lead_mask;
-  wire [             3:0] lead_payload;
-  wire                    lead_last_payload;
-  wire [`ABD_SLOTS_W-1:0] second_slots;
-  wire [  `ABD_SLOTS-1:0] second_mask;
-  wire [             3:0] second_payload;
-  wire                    second_last_payload;
+  // Copy stage; the run's buffer entries are released as they are copied
+  wire [`ABD_SLOTS_W-1:0] run_slots;
+  wire [  `ABD_SLOTS-1:0] run_mask;
+  wire [             3:0] run_payload;
+  wire [        4*SW-1:0] control_window;
 
   abd_packer_copy u_copy (
       .source       (rec_source),
@@ -390,47 +376,38 @@ module abd_packer (
       .rsp_entries  (rsp_entries),
       .rsp_rdata    (rsp_flags),
       .st_entries   (st_entries),
-      .slots        (lead_slots),
-      .mask         (lead_mask),
-      .payload_count(lead_payload),
-      .last_payload (lead_last_payload)
+      .slots        (run_slots),
+      .mask         (run_mask),
+      .payload_count(run_payload),
+      .last_payload (copy_last_payload),
+      .window       (control_window)
   );
 
-  abd_packer_copy u_copy_second (
-      .source       (rec_second_source),
-      .start        (rec_second_start),
-      .length       (rec_second_length),
-      .rd_ptr       (rec_second_rd_ptr),
-      .aw_count     (rec_second_aw_count),
-      .aw_rd_ptr    (rec_aw_rd_ptr),
-      .ar_rd_ptr    (rec_ar_rd_ptr),
-      .aw_entries   (aw_entries),
-      .ar_entries   (ar_entries),
-      .w_entries    (w_entries),
-      .w_strobe     (w_flags),
-      .rsp_entries  (rsp_entries),
-      .rsp_rdata    (rsp_flags),
-      .st_entries   (st_entries),
-      .slots        (second_slots),
-      .mask         (second_mask),
-      .payload_count(second_payload),
-      .last_payload (second_last_payload)
-  );
-
-  // The two runs never share a position
+  // A control run ahead of the run fills positions 0 up to the run's start
+  // straight from the control window, every slot of it payload
   wire [`ABD_SLOTS_W-1:0] copy_slots;
-  wire [`ABD_SLOTS-1:0] copy_mask = lead_mask | (rec_second ? second_mask : {`ABD_SLOTS{1'b0}});
-  wire [3:0] copy_payload = lead_payload + (rec_second ? second_payload : 4'd0);
-  wire copy_last_payload = (rec_second && second_mask[`ABD_SLOTS-1]) ? second_last_payload :
-      lead_last_payload;
-
+  reg  [  `ABD_SLOTS-1:0] copy_mask;
+  wire [             3:0] copy_payload = run_payload + {1'b0, rec_ahead};
   genvar p;
   generate
-    for (p = 0; p < `ABD_SLOTS; p = p + 1) begin : g_merge
-      assign copy_slots[SW*p+:SW] = (rec_second && second_mask[p]) ? second_slots[SW*p+:SW] :
-          lead_slots[SW*p+:SW];
+    for (p = 0; p < `ABD_SLOTS; p = p + 1) begin : g_ahead
+      if (p < 4) begin : g_window
+        assign copy_slots[SW*p+:SW] = (p < rec_ahead) ? control_window[SW*p+:SW] : run_slots[SW*p+:SW];
+      end else begin : g_run
+        assign copy_slots[SW*p+:SW] = run_slots[SW*p+:SW];
+      end
     end
   endgenerate
+
+  integer m;
+  always @* begin
+    copy_mask = run_mask;
+    for (m = 0; m < 4; m = m + 1) begin
+      if (m < rec_ahead) begin
+        copy_mask[m] = 1'b1;
+      end
+    end
+  end
 
   reg [BUFFERS*5-1:0] release_next;
   integer r;
@@ -441,21 +418,11 @@ module abd_packer (
         release_next[5*BUF_AW+:5] = {2'b00, rec_aw_count};
         release_next[5*BUF_AR+:5] = {1'b0, rec_length} - {2'b00, rec_aw_count};
       end else begin
+        release_next[5*BUF_AW+:5] = {2'b00, rec_aw_count};
+        release_next[5*BUF_AR+:5] = {2'b00, rec_ahead} - {2'b00, rec_aw_count};
         for (r = BUF_W; r < BUFFERS; r = r + 1) begin
           if (r[2:0] == rec_source + 3'd1) begin
-            release_next[5*r+:5] = {1'b0, rec_length} - {4'd0, rec_tent && !rec_second};
-          end
-        end
-      end
-    end
-    if (rec_valid && rec_second) begin
-      if (rec_second_source == 3'd0) begin
-        release_next[5*BUF_AW+:5] = {2'b00, rec_second_aw_count};
-        release_next[5*BUF_AR+:5] = {1'b0, rec_second_length} - {2'b00, rec_second_aw_count};
-      end else begin
-        for (r = BUF_W; r < BUFFERS; r = r + 1) begin
-          if (r[2:0] == rec_second_source + 3'd1) begin
-            release_next[5*r+:5] = {1'b0, rec_second_length} - {4'd0, rec_tent};
+            release_next[5*r+:5] = {1'b0, rec_length} - {4'd0, rec_tent};
           end
         end
       end

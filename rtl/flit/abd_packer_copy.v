@@ -25,7 +25,9 @@ module abd_packer_copy (
     output wire [    `ABD_SLOTS_W-1:0] slots,
     output reg  [      `ABD_SLOTS-1:0] mask,
     output reg  [                 3:0] payload_count,
-    output wire                        last_payload
+    output wire                        last_payload,
+    // the control window on its own, for a control run ahead of the run
+    output wire [   4*`ABD_SLOT_W-1:0] window
 );
 
   localparam integer SW = `ABD_SLOT_W;
@@ -94,6 +96,13 @@ module abd_packer_copy (
   end
 
   assign last_payload = aligned[EW*(`ABD_SLOTS-1)+SW];
+
+  genvar w;
+  generate
+    for (w = 0; w < 4; w = w + 1) begin : g_window
+      assign window[SW*w+:SW] = ctrl_window[EW*w+:SW];
+    end
+  endgenerate
 
   genvar k;
   generate
