@@ -5,8 +5,9 @@ The packer turns the slot streams of the AXI bridges and the stream unit into
 flits for the replay unit. It has to fill 15 slots every two cycles at 16 lanes
 from sources that deliver 4 or 8 slots a cycle, in at most three runs a flit.
 We decouple the sources from the flit with small input buffers, decide up to
-two runs of the flit per cycle, copy them into a flit register in the next
-cycle and offer the flit once its last run is in. The credit unit beside it is a set of
+one run of the flit per cycle (two when a control run goes ahead of a flit's
+first run), copy them into a flit register in the next cycle and offer the
+flit once its last run is in. The credit unit beside it is a set of
 counters and a small comparison tree.
 
 Pipeline
@@ -15,16 +16,17 @@ Pipeline
 .. code-block:: text
 
    sources --> input buffers --> planner --> run record --> copy --> flit registers --> replay
-   (take)      8 buffers         two runs    source, start,  two select two sequenced
-                                 a cycle     length each     and rotate flits, one time flit
+   (take)      8 buffers         one run a   source, start,  select,    two sequenced
+                                 cycle, and  length, control rotate     flits, one time flit
+                                 control     ahead
 
 =============  =================================================================  ======
 Stage          Work                                                               Cycles
 =============  =================================================================  ======
 take           each source writes up to 4 or 8 slots into its buffer               1
 availability   slots each source could place, from buffer counts and credit        1
-planner        lead and second run, the grant and credit updates                  1
-copy           select each run's buffer, rotate it, write the run's positions     1
+planner        one run and a control run ahead, the grant and credit updates      1
+copy           select the run's buffer, rotate it, write the run's positions      1
 offer          the flit waits for ``rp_flit_ready``                               0 or more
 =============  =================================================================  ======
 
@@ -63,24 +65,23 @@ Planner
 ``abd_packer_plan`` keeps the flit being built (position, runs, run starts and
 types) and the arbitration state (grant holder and its deficit, a signed carry
 per source with its start value, round-robin pointer, stream message index).
-Each cycle it makes at most one decision, which places a lead run and, when
-another source can go behind it, a second run:
+Each cycle it makes at most one decision, which places one run and, in the
+first decision of a flit, a control run ahead of it:
 
 #. Availability comes from a register loaded in the previous cycle, less the
    runs decided in the previous cycle (``correction_reg``). Takes and credit
    returns since then can only add, so the figure never overstates, and the
    loop through the grant state covers one decision per cycle.
-#. The lead run's source is the grant holder at the start of a flit, the last
+#. The run's source is the grant holder at the start of a flit, the last
    run's source if it comes round again, the most suitable source after the
    first run, or the next one in round-robin order among sources not in
    debt. After the first run the most suitable source is one that can fill
    the rest within its deficit, then one that can fill it at all.
 #. The first run is bounded by the deficit while another source could fill
    the rest of the flit, later runs fill it.
-#. The second run is chosen the same way as a later run, from the same
-   start-of-cycle state, among the sources other than the lead's. It is added
-   when the lead leaves room and the flit then has at most three runs, and as
-   a third run it must fill the flit unless it is a control run.
+#. When the first run of a flit goes to another source and control would be
+   eligible for a turn in that round, the control messages go in positions 0
+   to 3 ahead of it, and the first run starts behind them.
 #. The flit closes when it is full, has three runs, after three decisions, or
    when nothing more fits and no other flit waits ahead of it, so a flit under
    light load leaves at once and one under heavy load keeps collecting slots
@@ -91,27 +92,26 @@ A flit is opened only while at most one other flit is on its way at 16 lanes,
 and none at 8 lanes. With hand-overs at ``h``, ``h+2`` and ``h+4`` at 16
 lanes, flit ``n`` opens in ``h-1``, after flit ``n-2`` left, and a decision in
 cycle ``d`` is offered from ``d+2``. So the decisions in ``h-1`` and ``h`` are
-the flit's budget, and with two runs a decision that covers three runs. At 8
-lanes the flit opens in ``h+1`` after its predecessor left in ``h`` and has
-``h+1`` and ``h+2`` for the hand-over in ``h+4``. A third decision would miss
-that hand-over and leave a flit time empty, so the planner closes a flit at
-the decision in the cycle its predecessor is handed over (16 lanes) or at any
-decision two or more cycles after the last hand-over (8 lanes,
-``since_handover_reg``). A flit that leaves a slot or two short costs less than
-an empty flit time, and at 8 lanes a waiting deterministic message would
-otherwise wait 7 cycles.
+the flit's budget. At 8 lanes the flit opens in ``h+1`` after its predecessor
+left in ``h`` and has ``h+1`` and ``h+2`` for the hand-over in ``h+4``. A
+third decision would miss that hand-over and leave a flit time empty, so the
+planner closes a flit at the decision in the cycle its predecessor is handed
+over (16 lanes) or at any decision two or more cycles after the last
+hand-over (8 lanes, ``since_handover_reg``). A flit that leaves a slot or two
+short costs less than an empty flit time, and at 8 lanes a waiting
+deterministic message would otherwise wait 7 cycles.
 
-The second run is worked out for all seven possible leads at once. For each
-lead ``x`` the planner knows the lead's length (``trial_length``), so the rest
-of the flit, the candidate sets without ``x``, the preference for fillers and
-the round-robin pick follow as for the lead, and the selection by the actual
-lead is a multiplexer at the end. To keep the lead's length on a short path,
-each source's ability to fill is a threshold on the lead's length
-(``need_fill``, ``need_within``) formed from registers. The second run's round
-starts at the pointer of the start of the cycle rather than at the lead, which
-differs from a second cycle only when a source skipped by the lead's round
-could fill the rest. Its deficit adds the quantum that the lead's round
-credited to it, and a source passed over in both rounds is credited once.
+Two decisions cover three runs only when one of them is a control run, which
+rides ahead of the first run. A general second run per decision, chosen for
+every possible first run in parallel, planned every flit of three runs in two
+cycles and gave 90.2% and 90.3% payload in ``test_lanes_efficiency[mixed]``,
+but its second copy stage alone was 44,738 cells, so the unit came to 202,115
+cells, and the second-run choice behind the first run's length made the loop
+miss 3.0 ns by 408 ps. The control run needs no copy stage of its own: it
+always starts at position 0, so its slots come straight from the control
+window that the copy stage builds anyway, and its length is known from
+registers before the first run is chosen. The first run is then clamped to
+the room behind it.
 
 We tried a deficit bound on the second run of a flit as well. It made the
 weights exact but left flits part full in the two-source test.
@@ -155,8 +155,7 @@ cycle. We keep everything else off that path:
 * A stream message is charged at its first slot. With ``phase`` one less than
   the stream's message index (mod 4), a run of ``n`` slots starts
   ``(n + phase) / 4`` messages, one 5-bit add instead of a compare, two
-  subtracts and an add. The second run of a decision belongs to another
-  source, so its stream index is never the lead's.
+  subtracts and an add.
 * The run record carries the credit units of its own run, and
   ``abd_packer_out`` adds them per class into the flit register as the runs
   are copied, one cycle after the decision. The planner keeps no running
@@ -173,12 +172,9 @@ Copy stage and flit registers
 bits including a four-slot window of AW messages followed by AR messages, and
 rotates it by the read pointer less the run's start, in four binary steps.
 Entry ``p`` of the result belongs at flit position ``p``, and a mask selects
-the run's positions. Its payload flags are counted on the way. There are two
-instances, one for the lead run and one for the second run of the record.
-Their masks never overlap, so the slot of each position is taken from the
-copy whose mask covers it, and the payload counts add. A run that places
-nothing still has its record, so the second copy is ignored unless the
-record names a second run.
+the run's positions. Its payload flags are counted on the way. The control
+window also goes out on its own, and a control run ahead of the run takes
+positions 0 up to the run's start from it, every slot counted as payload.
 
 ``abd_packer_out`` holds two sequenced flit registers, used in turn, and a time
 flit register. The copy stage writes the run into the register being built, and
@@ -189,8 +185,7 @@ waiting deterministic message goes into slot 14 of the oldest flit whose slot
 flit handed over in that cycle carries it. At 8 lanes the last slot of a full
 flit is tentative: the planner charges it but leaves it in its buffer, and the
 slot leaves the buffer only with the hand-over of its flit, so a message that
-comes first takes its place. The tentative slot belongs to the run that ends
-the flit, the second run when there is one. A register that a run is written
+comes first takes its place. A register that a run is written
 into in the same cycle as a message has no tentative slot yet, whatever flag
 its previous flit left behind, so the payload count of that flit is not
 lowered for it.
@@ -268,6 +263,13 @@ Test                               Result   Covers
 ``reset_in_traffic``               pass     reset in traffic, take in first cycle
 ``debt_kept_while_idle``           pass     a source at the debt floor, idle
                                             while others run, then busy again
+``eight_lanes_bursty``             pass     8 lanes, sources that come and go,
+                                            messages within the idle bound
+``eight_lanes_late_slots``         xfail    8 lanes short of credit, message wait
+                                            of 4 cycles (5 measured)
+``three_runs_every_flit``          xfail    flits that all need three runs, one
+                                            every 2 cycles with three runs
+``three_runs_eight_lanes``         xfail    the same at 8 lanes, every 4 cycles
 =================================  =======  ===========================================
 
 The credit unit tests (``dv/unit/credit``) compare ``cr_avail``, the units

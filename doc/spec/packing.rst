@@ -122,11 +122,11 @@ Arbitration
 -----------
 
 The packer makes one decision per cycle for the flit being built. A decision
-places a lead run and, when another source can go right behind it, a second
-run, so a flit of three runs takes at most two decisions. Runs go to sources
-by deficit round robin. A source is eligible when it has a slot it may place,
-that is a buffered slot with the credit it needs and, for source 0, no
-control run in the flit yet. A new grant gives a source ``4 * w`` slots of
+places one run, and the first decision of a flit can also place a control run
+ahead of it, so a flit whose three runs include a control run takes two
+decisions. Runs go to sources by deficit round robin. A source is eligible
+when it has a slot it may place, that is a buffered slot with the credit it
+needs and, for source 0, no control run in the flit yet. A new grant gives a source ``4 * w`` slots of
 deficit, ``w`` being its weight, plus what it carries from earlier grants.
 The grants go round in source order (ascending, wrapping from 6 to 0).
 
@@ -151,29 +151,18 @@ The grants go round in source order (ascending, wrapping from 6 to 0).
 * A source of weight 0 is eligible only while no source of nonzero weight is,
   and then gets four slots a grant.
 
-The second run of a decision is chosen from the state at the start of the
-cycle, as the next later run would be, with these differences:
+A control run goes ahead of the first run of a flit when the first run goes to
+another source and source 0 has messages it may place and would be eligible
+for a turn in that round (weighted, and not in debt unless every weighted
+source with slots is, outside a round that they all sit out). It holds as many
+messages as source 0 may place, at most 2 AW and 2 AR, leaves at least one
+slot for the first run and is charged to source 0 like a run that does not end
+the flit. The first run then starts behind it and keeps its own bound.
 
-* It is added only when the lead run leaves room in the flit and the flit then
-  has at most three runs. Its source differs from the lead run's, and source
-  0 is excluded when the lead run or an earlier run is a control run.
-* Sources go in round-robin order from the pointer as it stood at the start of
-  the cycle. Among eligible sources those that can fill the rest go first, and
-  among them those whose deficit covers the rest. When the second run would
-  be the flit's third run, only sources that can fill the rest and source 0
-  are eligible.
-* Its deficit is its new grant, plus one quantum when the lead run's round
-  passed it over. A source passed over in both rounds of a decision is
-  credited one quantum.
-* It fills the flit as far as its source can, and when it ends at the end of
-  the flit its grant goes on into the next flit like any other.
-
-For example, with every weight 1, W holding 6 slots with credit, the response
-source 6 and stream 1 eight, the first decision gives W a lead run of 6 (no
-other source could fill the 11 slots its deficit of 4 would leave, so it
-places all it has) and the response source a second run of 6. Nobody can fill
-the 3 slots left in that cycle, so the second decision gives stream 1 a third
-run of 3 that fills the flit.
+For example, with every weight 1, source 0 holding an AW and an AR, W holding
+6 slots and stream 1 twelve, and W next in round-robin order, the first
+decision places the AW and AR in slots 0 and 1 and W in slots 2 to 7. The
+second decision gives stream 1 a run that fills slots 8 to 14.
 
 The exact interleaving of sources is not specified. While every source has
 slots and credit, each source of nonzero weight gets a share of the placed
@@ -187,8 +176,9 @@ last sequenced hand-over (8 lanes), because a later decision would miss the
 next hand-over. At 16 lanes the packer builds a flit while one other waits
 for hand-over, and at 8 lanes only when none does. So, while sources hold
 slots with credit, a flit is ready for every second cycle at 16 lanes and
-every fourth cycle at 8 lanes, however many runs it needs, and flits are full
-whenever two sources offer slots at their port rate with credit.
+every fourth cycle at 8 lanes. A flit that needs three runs of sources other
+than source 0 leaves with its first two. Flits are full whenever two sources
+offer slots at their port rate with credit.
 
 Credits
 -------

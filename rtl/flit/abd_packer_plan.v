@@ -384,9 +384,11 @@ module abd_packer_plan (
   wire flit_end = (pos_next == room_now);
   wire [1:0] ahead = pending_reg - {1'b0, open_reg};
 
-  // The decision in the cycle that the flit ahead leaves is the last one that
-  // meets the next hand-over, and at 8 lanes the one two cycles after a
-  // hand-over. Closing there sends a flit short rather than a flit time empty.
+  // At 8 lanes a flit opens after its predecessor left, and a decision two
+  // cycles after that hand-over is the last one that meets the next. Closing
+  // there sends a flit short rather than a flit time empty, and keeps a
+  // waiting deterministic message within its 4 cycles. At 16 lanes a flit
+  // keeps collecting until nothing more fits, which measured better.
   reg [1:0] since_handover_reg;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -397,7 +399,7 @@ module abd_packer_plan (
       since_handover_reg <= since_handover_reg + 2'd1;
     end
   end
-  wire deadline = width8 ? (since_handover_reg >= 2'd2) : (seq_handover && ahead != 2'd0);
+  wire deadline = width8 && (since_handover_reg >= 2'd2);
 
   wire lone = !others && (source_avail == length) && (ahead == 2'd0 || seq_handover);
   wire close_after = flit_end || (decisions_next == 2'd3) || (runs_next == 2'd3) || lone ||
