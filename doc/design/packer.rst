@@ -85,29 +85,35 @@ first decision of a flit, a control run ahead of it:
 #. The flit closes when it is full, has three runs, after three decisions, or
    when nothing more fits and no other flit waits ahead of it, so a flit under
    light load leaves at once and one under heavy load keeps collecting slots
-   while the flit ahead waits for the replay unit. It also closes at the last
-   decision that still meets the next hand-over (below).
+   while the flit ahead waits for the replay unit. At 8 lanes it also closes
+   at the last decision that still meets the next hand-over (below).
 
 A flit is opened only while at most one other flit is on its way at 16 lanes,
 and none at 8 lanes. With hand-overs at ``h``, ``h+2`` and ``h+4`` at 16
 lanes, flit ``n`` opens in ``h-1``, after flit ``n-2`` left, and a decision in
 cycle ``d`` is offered from ``d+2``. So the decisions in ``h-1`` and ``h`` are
-the flit's budget. At 8 lanes the flit opens in ``h+1`` after its predecessor
-left in ``h`` and has ``h+1`` and ``h+2`` for the hand-over in ``h+4``. A
-third decision would miss that hand-over and leave a flit time empty, so the
-planner closes a flit at the decision in the cycle its predecessor is handed
-over (16 lanes) or at any decision two or more cycles after the last
-hand-over (8 lanes, ``since_handover_reg``). A flit that leaves a slot or two
-short costs less than an empty flit time, and at 8 lanes a waiting
-deterministic message would otherwise wait 7 cycles.
+the flit's budget, and a third decision costs the flit time in ``h+2``. At 8
+lanes the flit opens in ``h+1`` after its predecessor left in ``h`` and has
+``h+1`` and ``h+2`` for the hand-over in ``h+4``. A third decision there would
+cost four cycles and make a waiting deterministic message wait 7, so at 8
+lanes the planner closes a flit at any decision two or more cycles after the
+last hand-over (``since_handover_reg``). We tried the same close at 16 lanes,
+at the decision in the cycle the flit ahead is handed over. Without a second
+run per decision it sent too many short flits: flits went out in 98.8% of
+the cycles but with 2 empty slots each on average, and
+``test_lanes_efficiency[mixed]`` fell to 82.6% and 82.2%.
 
 Two decisions cover three runs only when one of them is a control run, which
-rides ahead of the first run. A general second run per decision, chosen for
-every possible first run in parallel, planned every flit of three runs in two
-cycles and gave 90.2% and 90.3% payload in ``test_lanes_efficiency[mixed]``,
-but its second copy stage alone was 44,738 cells, so the unit came to 202,115
+rides ahead of the first run. We first built a general second run per
+decision, chosen for every possible first run in parallel and copied by a
+second copy stage, with the 16-lane close above. It planned every flit of
+three runs in two cycles (``three_runs_every_flit``: 1,000 flits in 1,000
+flit times) and gave 90.2% and 90.3% payload in
+``test_lanes_efficiency[mixed]``, with flits in 98.8% of the cycles. But the
+second copy stage alone was 44,738 cells, so ``synth-unit`` gave 202,115
 cells, and the second-run choice behind the first run's length made the loop
-miss 3.0 ns by 408 ps. The control run needs no copy stage of its own: it
+miss 3.0 ns by 408 ps (``u_out`` ``state_reg`` through the slot 14 claim and
+both choices into ``held_reg``). The control run needs no copy stage of its own: it
 always starts at position 0, so its slots come straight from the control
 window that the copy stage builds anyway, and its length is known from
 registers before the first run is chosen. The first run is then clamped to
@@ -203,28 +209,27 @@ behind these figures.
 ==========================================  ============  ==============================================
 Figure                                      Value         Note
 ==========================================  ============  ==============================================
-cells after mapping                         147,298       145,649 before the loop changes
-flops                                       18,675        18,595 before
-worst setup slack at 3.0 ns                 +88 ps        ``ls_active`` to ``pk_rsp_take[3]``, port to
-                                                          port, 24 cells deep
-worst slack between flops                   +611 ps       ``u_out`` ``state_reg`` through the slot 14
-                                                          claim and the planner into the response
-                                                          buffer's ``data_count_reg``
-worst slack from a port into a flop         +454 ps       ``ls_active`` through a stream buffer's take
-                                                          into the planner's ``avail_reg``
-the same RTL before the loop changes        -462 ps       path 3.41 ns, 71 cells deep, from ``u_out``
-                                                          ``state_reg`` to ``flit_use_reg``
+cells after mapping                         146,387       147,298 before the control run ahead
+flops                                       18,680        18,675 before
+worst setup slack at 3.0 ns                 +165 ps       ``ls_active`` to ``pk_rsp_take[3]``, port to
+                                                          port, 24 cells deep (+88 ps before)
+worst slack into a flop                     +441 ps       the planner's ``held_reg``
+copy stage                                  42,491        one instance, the select and rotation
+the general second run, same flow           202,115       -408 ps, ``u_out`` ``state_reg`` to the
+                                                          planner's ``held_reg``, 68 cells deep
 ==========================================  ============  ==============================================
 
 The worst path left is the take of the W and response buffers, which has to
 follow ``ls_active`` in the same cycle, so that nothing is taken while the link
-is down. After the input and output budgets of 900 ps each it has about 1.15 ns
-of logic. The planner loop, which set the clock before, now has more than 600
-ps to spare. The loop changes added about 1,650 cells, mostly the seven trial
-lengths, and 80 flops net (the start values and the delayed weights, less the
-planner's running total of credit units). About two thirds of the cells are the
-flop arrays with their load enables, the copy stage's select and rotation and
-the write ports of the two flit registers.
+is down. After the input and output budgets of 900 ps each it has about 1.2 ns
+of logic. The planner loop keeps more than 400 ps. The control run ahead adds
+a clamp of the first run's length and the control charge to the loop, and its
+copy is the control window that the copy stage already builds, so the unit
+did not grow. About two thirds of the cells are the flop arrays with their
+load enables, the copy stage's select and rotation and the write ports of the
+two flit registers. A second copy stage, which any planner that places two
+runs of different buffers a cycle needs, costs about 44,700 cells, 30% of
+the unit.
 
 Verification
 ------------

@@ -170,15 +170,13 @@ slots within 20% of its weight divided by the sum of the weights.
 
 A flit is closed when it is full, when it has three runs, after its third
 decision, or when nothing more can be placed and no other flit waits ahead of
-it. It is also closed by the decision in the cycle that the flit ahead of it
-is handed over (16 lanes), or by a decision made two or more cycles after the
-last sequenced hand-over (8 lanes), because a later decision would miss the
-next hand-over. At 16 lanes the packer builds a flit while one other waits
-for hand-over, and at 8 lanes only when none does. So, while sources hold
-slots with credit, a flit is ready for every second cycle at 16 lanes and
-every fourth cycle at 8 lanes. A flit that needs three runs of sources other
-than source 0 leaves with its first two. Flits are full whenever two sources
-offer slots at their port rate with credit.
+it. At 8 lanes it is also closed by a decision made two or more cycles after
+the last sequenced hand-over, because a later decision would miss the next
+hand-over. At 16 lanes the packer builds a flit while one other waits for
+hand-over, and at 8 lanes only when none does. So flits are full whenever two
+sources offer slots at their port rate with credit, and a flit whose runs
+need three decisions at 16 lanes is ready one cycle after the replay unit's
+next slot.
 
 Credits
 -------
@@ -290,22 +288,40 @@ one W slot, offer to hand-over, idle packer          none          3 cycles     
 ``dt_valid`` to hand-over, idle packer               none          3 cycles        ``latency``
 ``dt_valid`` to hand-over, full load, 16 lanes       8 cycles      7 cycles        ``slot14_reserved_and_taken``
 ``dt_valid`` to hand-over, full load, 8 lanes        4 cycles      3 cycles        ``eight_lanes``
+``dt_valid`` to hand-over, bursty sources, 8 lanes   4 cycles      6 cycles        ``eight_lanes_bursty``
+``dt_valid`` to hand-over, short of credit, 8 lanes  4 cycles      5 cycles        ``eight_lanes_late_slots``
+flit times used, every flit needing three runs       all           1,000 of 1,000  ``three_runs_every_flit``
+flits with three runs, same test                     all           250 of 1,000    ``three_runs_every_flit``
+flits with three runs, same mix, 8 lanes             all           125 of 500      ``three_runs_eight_lanes``
 flits full, two saturated sources, 16 lanes          all           723 of 723      ``full_flits``
 flits handed over in 1,500 cycles, same test         750           748             ``full_flits``
 slots filled, all seven sources saturated            over 97%      100.0%          ``weights_honoured``
-share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.031           ``weights_honoured``
-worst setup slack at 3.0 ns, slow corner             positive      +88 ps          ``synth-unit UNIT=abd_packer``
-cells after mapping                                  none          147,298         ``synth-unit UNIT=abd_packer``
+share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.016           ``weights_honoured``
+worst setup slack at 3.0 ns, slow corner             positive      +165 ps         ``synth-unit UNIT=abd_packer``
+cells after mapping                                  none          146,387         ``synth-unit UNIT=abd_packer``
 ===================================================  ============  ==============  =================================
 
 The synthesis rows come from ``make -C syn synth-unit UNIT=abd_packer
 CORES=2``. The worst path of that run goes from ``ls_active`` to
-``pk_rsp_take[3]``, and the packer design page gives the other paths.
+``pk_rsp_take[3]``, and the packer design page gives the other paths. The
+bursty and short-of-credit rows include messages that came while no flit was
+on its way, which the bound does not cover (see Known limits), and those two
+tests check 6 cycles and 4 cycles, the second as an expected failure. The two
+three-run tests are expected failures.
 
 Known limits
 ------------
 
-A flit whose runs need three planning cycles is ready one cycle after the
-replay unit's next slot at 16 lanes, so it costs one flit time. With sources
-at port rate this is rare (748 of 750 flit times used in ``full_flits``).
+A flit whose runs need three decisions is ready one cycle after the replay
+unit's next slot at 16 lanes, so it costs one flit time. A control run ahead
+of the first run saves that decision for flits with control messages, but a
+flit of three runs of other sources still needs three. In
+``three_runs_every_flit``, where no two sources can fill a flit, the third run
+is never ready in time: a flit leaves in every flit time, but only 250 of
+1,000 carry three runs and 65.5% of the slots are filled. At 8 lanes such a
+flit leaves with two runs, to keep its hand-over.
+
+While no flit is on its way, a message at 8 lanes waits the 3 cycles of an
+idle packer plus up to 3 cycles to the lane's next flit slot, so the 4-cycle
+bound holds only under load (``eight_lanes_late_slots``, 5 cycles measured).
 
