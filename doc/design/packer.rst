@@ -4,10 +4,10 @@ Packer and credit unit
 The packer turns the slot streams of the AXI bridges and the stream unit into
 flits for the replay unit. It has to fill 15 slots every two cycles at 16 lanes
 from sources that deliver 4 or 8 slots a cycle, in at most three runs a flit.
-We decouple the sources from the flit with small input buffers, decide up to
-one run of the flit per cycle (two when a control run goes ahead of a flit's
-first run), copy them into a flit register in the next cycle and offer the
-flit once its last run is in. The credit unit beside it is a set of
+We decouple the sources from the flit with small input buffers, decide one
+run of the flit per cycle (two when a control run goes ahead of a flit's first
+run), copy them into a flit register in the next cycle and offer the flit
+once its last run is in. The credit unit beside it is a set of
 counters and a small comparison tree.
 
 Pipeline

@@ -5,8 +5,8 @@
 // consecutive slots by deficit round robin until the flit is full, three runs
 // are used or nothing more can be placed. The first decision of a flit can
 // also put a control run ahead of its run, so a flit of three runs takes two
-// cycles when one of them is control. A flit closes at the last decision that
-// still meets the next hand-over.
+// cycles when one of them is control. At 8 lanes a flit closes at the last
+// decision that still meets the next hand-over.
 `include "abd_defines.vh"
 module abd_packer_plan (
     input  wire                                 clk,
@@ -433,18 +433,17 @@ module abd_packer_plan (
       consume[5*BUF_AW+:5]   = {3'b000, aw_count};
       consume[5*BUF_AR+:5]   = {2'b00, ar_count};
     end
-    if (decide) begin
-      if (source == SRC_CTRL) begin
-      end else if (source == SRC_W) begin
-        use_now[UW*BUF_W+:UW] = {1'b0, used};
-        consume[5*BUF_W+:5]   = {1'b0, used};
-      end else if (source == SRC_RSP) begin
-        use_now[UW*BUF_RSP+:UW] = {1'b0, used};
-        consume[5*BUF_RSP+:5]   = {1'b0, used};
-      end else begin
-        use_now[UW*source_class+:UW] = starts;
-        consume[5*source_class+:5]   = {1'b0, used};
-      end
+    if (decide && source == SRC_W) begin
+      use_now[UW*BUF_W+:UW] = {1'b0, used};
+      consume[5*BUF_W+:5]   = {1'b0, used};
+    end
+    if (decide && source == SRC_RSP) begin
+      use_now[UW*BUF_RSP+:UW] = {1'b0, used};
+      consume[5*BUF_RSP+:5]   = {1'b0, used};
+    end
+    if (decide && source >= 3'd3) begin
+      use_now[UW*source_class+:UW] = starts;
+      consume[5*source_class+:5]   = {1'b0, used};
     end
     if (tent_take) begin
       consume[5*tent_buffer+:5]   = 5'd1;
