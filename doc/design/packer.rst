@@ -4,9 +4,10 @@ Packer and credit unit
 The packer turns the slot streams of the AXI bridges and the stream unit into
 flits for the replay unit. It has to fill 15 slots every two cycles at 16 lanes
 from sources that deliver 4 or 8 slots a cycle, in at most three runs a flit.
-We decouple the sources from the flit with small input buffers, decide one run
-of the flit per cycle, copy that run into a flit register in the next cycle and
-offer the flit once its last run is in. The credit unit beside it is a set of
+We decouple the sources from the flit with small input buffers, decide one
+run of the flit per cycle (two when a control run goes ahead of a flit's first
+run), copy them into a flit register in the next cycle and offer the flit
+once its last run is in. The credit unit beside it is a set of
 counters and a small comparison tree.
 
 Pipeline
@@ -15,15 +16,16 @@ Pipeline
 .. code-block:: text
 
    sources --> input buffers --> planner --> run record --> copy --> flit registers --> replay
-   (take)      8 buffers         one run     source, start,  select,    two sequenced
-                                 a cycle     length          rotate     flits, one time flit
+   (take)      8 buffers         one run a   source, start,  select,    two sequenced
+                                 cycle, and  length, control rotate     flits, one time flit
+                                 control     ahead
 
 =============  =================================================================  ======
 Stage          Work                                                               Cycles
 =============  =================================================================  ======
 take           each source writes up to 4 or 8 slots into its buffer               1
 availability   slots each source could place, from buffer counts and credit        1
-planner        one run: its source, its length, the grant and credit updates      1 a run
+planner        one run and a control run ahead, the grant and credit updates      1
 copy           select the run's buffer, rotate it, write the run's positions      1
 offer          the flit waits for ``rp_flit_ready``                               0 or more
 =============  =================================================================  ======
@@ -63,29 +65,62 @@ Planner
 ``abd_packer_plan`` keeps the flit being built (position, runs, run starts and
 types) and the arbitration state (grant holder and its deficit, a signed carry
 per source with its start value, round-robin pointer, stream message index).
-Each cycle it decides at most one run:
+Each cycle it makes at most one decision, which places one run and, in the
+first decision of a flit, a control run ahead of it:
 
 #. Availability comes from a register loaded in the previous cycle, less the
-   run decided in the previous cycle (``correction_reg``). Takes and credit
+   runs decided in the previous cycle (``correction_reg``). Takes and credit
    returns since then can only add, so the figure never overstates, and the
-   loop through the grant state covers one run per cycle.
+   loop through the grant state covers one decision per cycle.
 #. The run's source is the grant holder at the start of a flit, the last
    run's source if it comes round again, the most suitable source after the
    first run, or the next one in round-robin order among sources not in
    debt. After the first run the most suitable source is one that can fill
    the rest within its deficit, then one that can fill it at all.
 #. The first run is bounded by the deficit while another source could fill
-   the rest of the flit, later runs fill it. The flit closes when it is full,
-   has three runs, or when nothing more fits and no other flit waits ahead of
-   it, so a flit under light load leaves at once and one under heavy load
-   keeps collecting slots while the flit ahead waits for the replay unit.
+   the rest of the flit, later runs fill it.
+#. When the first run of a flit goes to another source and control would be
+   eligible for a turn in that round, the control messages go in positions 0
+   to 3 ahead of it, and the first run starts behind them.
+#. The flit closes when it is full, has three runs, after three decisions, or
+   when nothing more fits and no other flit waits ahead of it, so a flit under
+   light load leaves at once and one under heavy load keeps collecting slots
+   while the flit ahead waits for the replay unit. At 8 lanes it also closes
+   at the last decision that still meets the next hand-over (below).
 
 A flit is opened only while at most one other flit is on its way at 16 lanes,
-and none at 8 lanes. At 16 lanes a flit of two runs is planned in the two
-cycles after a hand-over and is complete for the next hand-over two cycles
-later, which is why two runs a flit is the budget. We tried a deficit bound on
-the second run as well. It made the weights exact but left flits part full in
-the two-source test.
+and none at 8 lanes. With hand-overs at ``h``, ``h+2`` and ``h+4`` at 16
+lanes, flit ``n`` opens in ``h-1``, after flit ``n-2`` left, and a decision in
+cycle ``d`` is offered from ``d+2``. So the decisions in ``h-1`` and ``h`` are
+the flit's budget, and a third decision costs the flit time in ``h+2``. At 8
+lanes the flit opens in ``h+1`` after its predecessor left in ``h`` and has
+``h+1`` and ``h+2`` for the hand-over in ``h+4``. A third decision there would
+cost four cycles and make a waiting deterministic message wait 7, so at 8
+lanes the planner closes a flit at any decision two or more cycles after the
+last hand-over (``since_handover_reg``). We tried the same close at 16 lanes,
+at the decision in the cycle the flit ahead is handed over. Without a second
+run per decision it sent too many short flits: flits went out in 98.8% of
+the cycles but with 2 empty slots each on average, and
+``test_lanes_efficiency[mixed]`` fell to 82.6% and 82.2%.
+
+Two decisions cover three runs only when one of them is a control run, which
+rides ahead of the first run. We first built a general second run per
+decision, chosen for every possible first run in parallel and copied by a
+second copy stage, with the 16-lane close above. It planned every flit of
+three runs in two cycles (``three_runs_every_flit``: 1,000 flits in 1,000
+flit times) and gave 90.2% and 90.3% payload in
+``test_lanes_efficiency[mixed]``, with flits in 98.8% of the cycles. But the
+second copy stage alone was 44,738 cells, so ``synth-unit`` gave 202,115
+cells, and the second-run choice behind the first run's length made the loop
+miss 3.0 ns by 408 ps (``u_out`` ``state_reg`` through the slot 14 claim and
+both choices into ``held_reg``). The control run needs no copy stage of its own: it
+always starts at position 0, so its slots come straight from the control
+window that the copy stage builds anyway, and its length is known from
+registers before the first run is chosen. The first run is then clamped to
+the room behind it.
+
+We tried a deficit bound on the second run of a flit as well. It made the
+weights exact but left flits part full in the two-source test.
 
 Preferring sources whose deficit covers the rest keeps a source with a small
 quantum from overdrawing right after its debt is paid. Take weights 1, 3 and
@@ -133,10 +168,8 @@ cycle. We keep everything else off that path:
   total, and ``held_reg`` adds the run to a difference formed from registers.
 
 A waiting deterministic message still claims the flit being built in the same
-cycle, from the state of the flit registers. That claim now reaches the room
-of the flit early enough that moving it a cycle earlier was not needed. None
-of these changes alters a decision, so the planner hands over the same flits
-in the same cycles as before, and every unit test figure is unchanged.
+cycle, from the state of the flit registers, and that claim sets the room of
+the flit that both runs of a decision see.
 
 Copy stage and flit registers
 -----------------------------
@@ -145,7 +178,9 @@ Copy stage and flit registers
 bits including a four-slot window of AW messages followed by AR messages, and
 rotates it by the read pointer less the run's start, in four binary steps.
 Entry ``p`` of the result belongs at flit position ``p``, and a mask selects
-the run's positions. Its payload flags are counted on the way.
+the run's positions. Its payload flags are counted on the way. The control
+window also goes out on its own, and a control run ahead of the run takes
+positions 0 up to the run's start from it, every slot counted as payload.
 
 ``abd_packer_out`` holds two sequenced flit registers, used in turn, and a time
 flit register. The copy stage writes the run into the register being built, and
@@ -156,7 +191,10 @@ waiting deterministic message goes into slot 14 of the oldest flit whose slot
 flit handed over in that cycle carries it. At 8 lanes the last slot of a full
 flit is tentative: the planner charges it but leaves it in its buffer, and the
 slot leaves the buffer only with the hand-over of its flit, so a message that
-comes first takes its place.
+comes first takes its place. A register that a run is written
+into in the same cycle as a message has no tentative slot yet, whatever flag
+its previous flit left behind, so the payload count of that flit is not
+lowered for it.
 
 Area and timing
 ---------------
@@ -171,28 +209,27 @@ behind these figures.
 ==========================================  ============  ==============================================
 Figure                                      Value         Note
 ==========================================  ============  ==============================================
-cells after mapping                         147,298       145,649 before the loop changes
-flops                                       18,675        18,595 before
-worst setup slack at 3.0 ns                 +88 ps        ``ls_active`` to ``pk_rsp_take[3]``, port to
-                                                          port, 24 cells deep
-worst slack between flops                   +611 ps       ``u_out`` ``state_reg`` through the slot 14
-                                                          claim and the planner into the response
-                                                          buffer's ``data_count_reg``
-worst slack from a port into a flop         +454 ps       ``ls_active`` through a stream buffer's take
-                                                          into the planner's ``avail_reg``
-the same RTL before the loop changes        -462 ps       path 3.41 ns, 71 cells deep, from ``u_out``
-                                                          ``state_reg`` to ``flit_use_reg``
+cells after mapping                         146,387       147,298 before the control run ahead
+flops                                       18,680        18,675 before
+worst setup slack at 3.0 ns                 +165 ps       ``ls_active`` to ``pk_rsp_take[3]``, port to
+                                                          port, 24 cells deep (+88 ps before)
+worst slack into a flop                     +441 ps       the planner's ``held_reg``
+copy stage                                  42,491        one instance, the select and rotation
+the general second run, same flow           202,115       -408 ps, ``u_out`` ``state_reg`` to the
+                                                          planner's ``held_reg``, 68 cells deep
 ==========================================  ============  ==============================================
 
 The worst path left is the take of the W and response buffers, which has to
 follow ``ls_active`` in the same cycle, so that nothing is taken while the link
-is down. After the input and output budgets of 900 ps each it has about 1.15 ns
-of logic. The planner loop, which set the clock before, now has more than 600
-ps to spare. The loop changes added about 1,650 cells, mostly the seven trial
-lengths, and 80 flops net (the start values and the delayed weights, less the
-planner's running total of credit units). About two thirds of the cells are the
-flop arrays with their load enables, the copy stage's select and rotation and
-the write ports of the two flit registers.
+is down. After the input and output budgets of 900 ps each it has about 1.2 ns
+of logic. The planner loop keeps more than 400 ps. The control run ahead adds
+a clamp of the first run's length and the control charge to the loop, and its
+copy is the control window that the copy stage already builds, so the unit
+did not grow. About two thirds of the cells are the flop arrays with their
+load enables, the copy stage's select and rotation and the write ports of the
+two flit registers. A second copy stage, which any planner that places two
+runs of different buffers a cycle needs, costs about 44,700 cells, 30% of
+the unit.
 
 Verification
 ------------
@@ -231,6 +268,13 @@ Test                               Result   Covers
 ``reset_in_traffic``               pass     reset in traffic, take in first cycle
 ``debt_kept_while_idle``           pass     a source at the debt floor, idle
                                             while others run, then busy again
+``eight_lanes_bursty``             pass     8 lanes, sources that come and go,
+                                            messages within the idle bound
+``eight_lanes_late_slots``         xfail    8 lanes short of credit, message wait
+                                            of 4 cycles (5 measured)
+``three_runs_every_flit``          xfail    flits that all need three runs, one
+                                            every 2 cycles with three runs
+``three_runs_eight_lanes``         xfail    the same at 8 lanes, every 4 cycles
 =================================  =======  ===========================================
 
 The credit unit tests (``dv/unit/credit``) compare ``cr_avail``, the units

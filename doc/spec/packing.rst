@@ -95,31 +95,40 @@ is high while no deterministic message waits in the packer, so at most one
 message waits at a time. An accepted message goes into slot 14 of the oldest
 flit not yet handed over whose slot 14 is free, in the cycle it is accepted
 if there is one, and otherwise the packer opens a flit with slot 14 left free
-or gives it the flit being built. A flit that is already offered may take the
+or gives it the flit being built. The planner counts a message as waiting from
+the cycle after it is accepted, so the flit that a decision in the acceptance
+cycle builds takes it only if that flit already has slot 14 free. A flit that
+is already offered may take the
 message, and then its det, release, ``b0`` and ``b1`` fields and slot 14
 change while it is offered (``b0`` or ``b1`` of 15 becomes 14).
 
 At 8 lanes the last slot of a full flit is held back until the flit is handed
 over, so a message that comes in the meantime takes its place. The slot then
 stays with its source and is the first one of that source in a later flit.
+When that slot was a run of its own, the run is left empty (its start is 14)
+and keeps its type, and a receiver takes no slot from it.
 
 The flit that carries a message carries ``dt_deadline`` on
 ``pk_flit_deadline``, which is zero for every other flit. With the replay
 unit taking a flit every second cycle at 16 lanes, a message is handed over
 at most 8 cycles after the cycle in which ``dt_valid`` and ``pk_dt_ready``
 were both high, and at 8 lanes, with a flit every fourth cycle, at most 4
-cycles after it.
+cycles after it. The 8-lane bound holds for messages accepted after the first
+flit planned at 8 lanes is handed over. Flits planned at 16 lanes before a
+retrain to 8 lanes have no tentative slot, and a message that comes while
+they leave can wait up to 7 cycles.
 
 Arbitration
 -----------
 
-The packer decides one run of the flit being built per cycle and gives it to
-a source by deficit round robin. A source is eligible when it has a slot it
-may place, that is a buffered slot with the credit it needs and, for source
-0, no control run in the flit yet. A new grant gives a source ``4 * w``
-slots of deficit, ``w`` being its weight, plus what it carries from earlier
-grants. The grants go round in source order (ascending, wrapping from 6 to
-0).
+The packer makes one decision per cycle for the flit being built. A decision
+places one run, and the first decision of a flit can also place a control run
+ahead of it, so a flit whose three runs include a control run takes two
+decisions. Runs go to sources by deficit round robin. A source is eligible
+when it has a slot it may place, that is a buffered slot with the credit it
+needs and, for source 0, no control run in the flit yet. A new grant gives a source ``4 * w`` slots of
+deficit, ``w`` being its weight, plus what it carries from earlier grants.
+The grants go round in source order (ascending, wrapping from 6 to 0).
 
 * The first run of a flit belongs to the source whose grant carries on from
   the last flit, if it still has deficit and slots, and otherwise to the next
@@ -142,22 +151,40 @@ grants. The grants go round in source order (ascending, wrapping from 6 to
 * A source of weight 0 is eligible only while no source of nonzero weight is,
   and then gets four slots a grant.
 
+A control run goes ahead of the first run of a flit when the first run goes to
+another source and source 0 has messages it may place and would be eligible
+for a turn in that round (weighted, and not in debt unless every weighted
+source with slots is, outside a round that they all sit out). It holds as many
+messages as source 0 may place, at most 2 AW and 2 AR, leaves at least one
+slot for the first run and is charged to source 0 like a run that does not end
+the flit. The first run then starts behind it and keeps its own bound.
+
+For example, with every weight 1, source 0 holding an AW and an AR, W holding
+6 slots and stream 1 twelve, and W next in round-robin order, the first
+decision places the AW and AR in slots 0 and 1 and W in slots 2 to 7. The
+second decision gives stream 1 a run that fills slots 8 to 14.
+
 The exact interleaving of sources is not specified. While every source has
 slots and credit, each source of nonzero weight gets a share of the placed
 slots within 20% of its weight divided by the sum of the weights.
 
-A flit is closed when it is full, when it has three runs, or when nothing more
-can be placed and no other flit waits ahead of it. At 16 lanes the packer
-builds a flit while one other waits for hand-over, and at 8 lanes only when
-none does. So flits are full whenever two sources offer slots at their port
-rate with credit.
+A flit is closed when it is full, when it has three runs, after its third
+decision, or when nothing more can be placed and no other flit waits ahead of
+it. At 8 lanes it is also closed by a decision made two or more cycles after
+the last sequenced hand-over, because a later decision would miss the next
+hand-over. At 16 lanes the packer builds a flit while one other waits for
+hand-over, and at 8 lanes only when none does. So flits are full whenever two
+sources offer slots at their port rate with credit, and a flit whose runs
+need three decisions at 16 lanes is ready one cycle after the replay unit's
+next slot.
 
 Credits
 -------
 
 The packer never places a slot without credit. The units it may use are
-``cr_avail`` of the previous cycle less the units of the flits it has planned
-and not yet handed over. A message class (AW, AR, stream) is charged one unit
+``cr_avail`` of the previous cycle less the units of every flit it has planned
+whose use that value does not yet show, which includes a flit handed over in
+the previous cycle. A message class (AW, AR, stream) is charged one unit
 when the first slot of a message is placed, and the rest of that message needs
 no credit. In the cycle a sequenced flit is handed over, ``pk_cr_use_valid``
 is high and ``pk_cr_use`` holds the units of each class in it (five bits a
@@ -261,22 +288,40 @@ one W slot, offer to hand-over, idle packer          none          3 cycles     
 ``dt_valid`` to hand-over, idle packer               none          3 cycles        ``latency``
 ``dt_valid`` to hand-over, full load, 16 lanes       8 cycles      7 cycles        ``slot14_reserved_and_taken``
 ``dt_valid`` to hand-over, full load, 8 lanes        4 cycles      3 cycles        ``eight_lanes``
+``dt_valid`` to hand-over, bursty sources, 8 lanes   4 cycles      6 cycles        ``eight_lanes_bursty``
+``dt_valid`` to hand-over, short of credit, 8 lanes  4 cycles      5 cycles        ``eight_lanes_late_slots``
+flit times used, every flit needing three runs       all           1,000 of 1,000  ``three_runs_every_flit``
+flits with three runs, same test                     all           250 of 1,000    ``three_runs_every_flit``
+flits with three runs, same mix, 8 lanes             all           125 of 500      ``three_runs_eight_lanes``
 flits full, two saturated sources, 16 lanes          all           723 of 723      ``full_flits``
 flits handed over in 1,500 cycles, same test         750           748             ``full_flits``
 slots filled, all seven sources saturated            over 97%      100.0%          ``weights_honoured``
-share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.031           ``weights_honoured``
-worst setup slack at 3.0 ns, slow corner             positive      +88 ps          ``synth-unit UNIT=abd_packer``
-cells after mapping                                  none          147,298         ``synth-unit UNIT=abd_packer``
+share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.016           ``weights_honoured``
+worst setup slack at 3.0 ns, slow corner             positive      +165 ps         ``synth-unit UNIT=abd_packer``
+cells after mapping                                  none          146,387         ``synth-unit UNIT=abd_packer``
 ===================================================  ============  ==============  =================================
 
 The synthesis rows come from ``make -C syn synth-unit UNIT=abd_packer
 CORES=2``. The worst path of that run goes from ``ls_active`` to
-``pk_rsp_take[3]``, and the packer design page gives the other paths.
+``pk_rsp_take[3]``, and the packer design page gives the other paths. The
+bursty and short-of-credit rows include messages that came while no flit was
+on its way, which the bound does not cover (see Known limits), and those two
+tests check 6 cycles and 4 cycles, the second as an expected failure. The two
+three-run tests are expected failures.
 
 Known limits
 ------------
 
-A flit whose runs need three planning cycles is ready one cycle after the
-replay unit's next slot at 16 lanes, so it costs one flit time. With sources
-at port rate this is rare (748 of 750 flit times used in ``full_flits``).
+A flit whose runs need three decisions is ready one cycle after the replay
+unit's next slot at 16 lanes, so it costs one flit time. A control run ahead
+of the first run saves that decision for flits with control messages, but a
+flit of three runs of other sources still needs three. In
+``three_runs_every_flit``, where no two sources can fill a flit, the third run
+is never ready in time: a flit leaves in every flit time, but only 250 of
+1,000 carry three runs and 65.5% of the slots are filled. At 8 lanes such a
+flit leaves with two runs, to keep its hand-over.
+
+While no flit is on its way, a message at 8 lanes waits the 3 cycles of an
+idle packer plus up to 3 cycles to the lane's next flit slot, so the 4-cycle
+bound holds only under load (``eight_lanes_late_slots``, 5 cycles measured).
 

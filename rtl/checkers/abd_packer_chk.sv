@@ -40,6 +40,10 @@ module abd_packer_chk (
     input logic [                          1:0] aw_count,
     input logic [                          2:0] ar_count,
     input logic                                 close,
+    input logic                                 control_ahead,
+    input logic [                          2:0] ahead_length,
+    input logic                                 width8,
+    input logic [                          1:0] since_handover_reg,
     input logic                                 det_wait_reg,
     input logic [                      8*7-1:0] held_reg,
     input logic [    `ABD_CC_NUM*`ABD_CR_W-1:0] credit_reg,
@@ -100,6 +104,17 @@ module abd_packer_chk (
   a_ctrl_limit :
   assert property (@(posedge clk) disable iff (!rst_n) decide && source == 3'd0 |->
                    aw_count <= 2'd2 && ar_count <= 3'd2);
+  // A control run ahead of the first run takes positions 0 to 3, before a run of
+  // another source, and leaves room for it
+  a_control_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) control_ahead |-> decide && !open_reg &&
+                   source != 3'd0 && ahead_length != 3'd0 && ahead_length <= 3'd4 &&
+                   aw_count + ar_count == 3'(ahead_length) && aw_count <= 2'd2 && ar_count <= 3'd2 &&
+                   {1'b0, ahead_length} < room_now);
+  // At 8 lanes a decision two or more cycles after a hand-over is the flit's last
+  a_eight_lane_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) width8 && decide &&
+                   since_handover_reg >= 2'd2 |-> close);
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pending_reg <= 2'd2);
   a_det_ready :
@@ -141,6 +156,9 @@ module abd_packer_chk (
     end
   endgenerate
 
+  c_control_ahead_three_runs :
+  cover property (@(posedge clk) control_ahead ##1 decide && runs_next == 2'd3 &&
+                  pos_next == room_now);
   c_three_runs :
   cover property (@(posedge clk) decide && runs_next == 2'd3 && pos_next == room_now);
   c_slot14_late :
@@ -152,49 +170,53 @@ module abd_packer_chk (
 endmodule
 
 bind abd_packer abd_packer_chk u_abd_packer_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ls_active      (ls_active),
-    .ls_flush       (ls_flush),
-    .as_aw_valid    (as_aw_valid),
-    .pk_aw_ready    (pk_aw_ready),
-    .as_ar_valid    (as_ar_valid),
-    .pk_ar_ready    (pk_ar_ready),
-    .as_w_count     (as_w_count),
-    .pk_w_take      (pk_w_take),
-    .am_rsp_count   (am_rsp_count),
-    .pk_rsp_take    (pk_rsp_take),
-    .st_tx_count    (st_tx_count),
-    .pk_st_take     (pk_st_take),
-    .dt_valid       (dt_valid),
-    .pk_dt_ready    (pk_dt_ready),
-    .tm_tx_req      (tm_tx_req),
-    .pk_tm_ack      (pk_tm_ack),
-    .cr_avail       (cr_avail),
-    .pk_cr_use_valid(pk_cr_use_valid),
-    .pk_cr_use      (pk_cr_use),
-    .cr_ret_valid   (cr_ret_valid),
-    .pk_cr_ret_take (pk_cr_ret_take),
-    .pk_flit_valid  (pk_flit_valid),
-    .pk_flit_kind   (pk_flit_kind),
-    .rp_flit_ready  (rp_flit_ready),
-    .rp_full        (rp_full),
-    .decide         (u_plan.decide),
-    .pos_next       (u_plan.pos_next),
-    .room_now       (u_plan.room_now),
-    .open_reg       (u_plan.open_reg),
-    .runs_next      (u_plan.runs_next),
-    .pending_reg    (u_plan.pending_reg),
-    .source         (u_plan.source),
-    .length         (u_plan.length),
-    .aw_count       (u_plan.aw_count),
-    .ar_count       (u_plan.ar_count),
-    .close          (u_plan.close),
-    .det_wait_reg   (det_wait_reg),
-    .held_reg       (u_plan.held_reg),
-    .credit_reg     (credit_reg),
-    .start_reg      (u_plan.start_reg),
-    .carry_reg      (u_plan.carry_reg),
-    .quantum_now_reg(u_plan.quantum_now_reg),
-    .pk_flit_data   (pk_flit_data)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ls_active         (ls_active),
+    .ls_flush          (ls_flush),
+    .as_aw_valid       (as_aw_valid),
+    .pk_aw_ready       (pk_aw_ready),
+    .as_ar_valid       (as_ar_valid),
+    .pk_ar_ready       (pk_ar_ready),
+    .as_w_count        (as_w_count),
+    .pk_w_take         (pk_w_take),
+    .am_rsp_count      (am_rsp_count),
+    .pk_rsp_take       (pk_rsp_take),
+    .st_tx_count       (st_tx_count),
+    .pk_st_take        (pk_st_take),
+    .dt_valid          (dt_valid),
+    .pk_dt_ready       (pk_dt_ready),
+    .tm_tx_req         (tm_tx_req),
+    .pk_tm_ack         (pk_tm_ack),
+    .cr_avail          (cr_avail),
+    .pk_cr_use_valid   (pk_cr_use_valid),
+    .pk_cr_use         (pk_cr_use),
+    .cr_ret_valid      (cr_ret_valid),
+    .pk_cr_ret_take    (pk_cr_ret_take),
+    .pk_flit_valid     (pk_flit_valid),
+    .pk_flit_kind      (pk_flit_kind),
+    .rp_flit_ready     (rp_flit_ready),
+    .rp_full           (rp_full),
+    .decide            (u_plan.decide),
+    .pos_next          (u_plan.pos_next),
+    .room_now          (u_plan.room_now),
+    .open_reg          (u_plan.open_reg),
+    .runs_next         (u_plan.runs_next),
+    .pending_reg       (u_plan.pending_reg),
+    .source            (u_plan.source),
+    .length            (u_plan.length),
+    .aw_count          (u_plan.aw_count),
+    .ar_count          (u_plan.ar_count),
+    .close             (u_plan.close),
+    .control_ahead     (u_plan.control_ahead),
+    .ahead_length      (u_plan.ahead_length),
+    .width8            (u_plan.width8),
+    .since_handover_reg(u_plan.since_handover_reg),
+    .det_wait_reg      (det_wait_reg),
+    .held_reg          (u_plan.held_reg),
+    .credit_reg        (credit_reg),
+    .start_reg         (u_plan.start_reg),
+    .carry_reg         (u_plan.carry_reg),
+    .quantum_now_reg   (u_plan.quantum_now_reg),
+    .pk_flit_data      (pk_flit_data)
 );

@@ -300,6 +300,7 @@ module abd_packer (
   wire                  rec_room14;
   wire                  rec_spare14;
   wire                  rec_tent;
+  wire [           2:0] rec_ahead;
   wire                  tent_take;
   wire                  tent_done;
   wire [           2:0] tent_class;
@@ -346,6 +347,7 @@ module abd_packer (
       .rec_room14_reg   (rec_room14),
       .rec_spare14_reg  (rec_spare14),
       .rec_tent_reg     (rec_tent),
+      .rec_ahead_reg    (rec_ahead),
       .rec_fill_reg     (rec_fill),
       .rec_runs_reg     (rec_runs),
       .rec_run_start_reg(rec_run_start),
@@ -354,9 +356,10 @@ module abd_packer (
   );
 
   // Copy stage; the run's buffer entries are released as they are copied
-  wire [`ABD_SLOTS_W-1:0] copy_slots;
-  wire [  `ABD_SLOTS-1:0] copy_mask;
-  wire [             3:0] copy_payload;
+  wire [`ABD_SLOTS_W-1:0] run_slots;
+  wire [  `ABD_SLOTS-1:0] run_mask;
+  wire [             3:0] run_payload;
+  wire [        4*SW-1:0] control_window;
 
   abd_packer_copy u_copy (
       .source       (rec_source),
@@ -373,11 +376,38 @@ module abd_packer (
       .rsp_entries  (rsp_entries),
       .rsp_rdata    (rsp_flags),
       .st_entries   (st_entries),
-      .slots        (copy_slots),
-      .mask         (copy_mask),
-      .payload_count(copy_payload),
-      .last_payload (copy_last_payload)
+      .slots        (run_slots),
+      .mask         (run_mask),
+      .payload_count(run_payload),
+      .last_payload (copy_last_payload),
+      .window       (control_window)
   );
+
+  // A control run ahead of the run fills positions 0 up to the run's start
+  // straight from the control window, every slot of it payload
+  wire [`ABD_SLOTS_W-1:0] copy_slots;
+  reg  [  `ABD_SLOTS-1:0] copy_mask;
+  wire [             3:0] copy_payload = run_payload + {1'b0, rec_ahead};
+  genvar p;
+  generate
+    for (p = 0; p < `ABD_SLOTS; p = p + 1) begin : g_ahead
+      if (p < 4) begin : g_window
+        assign copy_slots[SW*p+:SW] = (p < rec_ahead) ? control_window[SW*p+:SW] : run_slots[SW*p+:SW];
+      end else begin : g_run
+        assign copy_slots[SW*p+:SW] = run_slots[SW*p+:SW];
+      end
+    end
+  endgenerate
+
+  integer m;
+  always @* begin
+    copy_mask = run_mask;
+    for (m = 0; m < 4; m = m + 1) begin
+      if (m < rec_ahead) begin
+        copy_mask[m] = 1'b1;
+      end
+    end
+  end
 
   reg [BUFFERS*5-1:0] release_next;
   integer r;
@@ -388,6 +418,8 @@ module abd_packer (
         release_next[5*BUF_AW+:5] = {2'b00, rec_aw_count};
         release_next[5*BUF_AR+:5] = {1'b0, rec_length} - {2'b00, rec_aw_count};
       end else begin
+        release_next[5*BUF_AW+:5] = {2'b00, rec_aw_count};
+        release_next[5*BUF_AR+:5] = {2'b00, rec_ahead} - {2'b00, rec_aw_count};
         for (r = BUF_W; r < BUFFERS; r = r + 1) begin
           if (r[2:0] == rec_source + 3'd1) begin
             release_next[5*r+:5] = {1'b0, rec_length} - {4'd0, rec_tent};

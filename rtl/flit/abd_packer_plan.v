@@ -3,9 +3,10 @@
 // A flit is opened when there is something to send and the flit registers have
 // room for it, and each cycle after that one source is granted a run of
 // consecutive slots by deficit round robin until the flit is full, three runs
-// are used or nothing more can be placed. Availability is registered a cycle
-// ahead and corrected by the slots of the run decided in the previous cycle,
-// so the loop through the grant state covers a single run per cycle.
+// are used or nothing more can be placed. The first decision of a flit can
+// also put a control run ahead of its run, so a flit of three runs takes two
+// cycles when one of them is control. At 8 lanes a flit closes at the last
+// decision that still meets the next hand-over.
 `include "abd_defines.vh"
 module abd_packer_plan (
     input  wire                                 clk,
@@ -48,6 +49,7 @@ module abd_packer_plan (
     output reg                                  rec_room14_reg,
     output reg                                  rec_spare14_reg,
     output reg                                  rec_tent_reg,
+    output reg  [                          2:0] rec_ahead_reg,
     output reg  [                          3:0] rec_fill_reg,
     output reg  [                          1:0] rec_runs_reg,
     output reg  [                      2*4-1:0] rec_run_start_reg,
@@ -187,7 +189,6 @@ module abd_packer_plan (
   wire [3:0] pos_now = open_reg ? pos_reg : 4'd0;
   wire [1:0] runs_now = open_reg ? runs_reg : 2'd0;
   wire [3:0] room_left = room_now - pos_now;
-  wire [3:0] left15 = 4'd15 - pos_now;
   wire ctrl_done_now = open_reg && ctrl_done_reg;
   wire [1:0] pending_limit = width8 ? 2'd0 : 2'd1;
 
@@ -351,23 +352,58 @@ module abd_packer_plan (
     end
   end
 
-  wire [3:0] source_avail = avail[4*source+:4];
-  wire [3:0] length = trial_length[4*source+:4];
-  wire others = trial_others[source];
+  // Control ahead of the first run. A new flit whose first run goes to another
+  // source starts with the control messages when control could go this round,
+  // so that control does not need a decision of its own. The control run
+  // always sits at positions 0 to 3, which keeps its copy to a fixed window.
+  wire [3:0] control_avail = avail[4*SRC_CTRL+:4];
+  wire [3:0] control_room = room_now - 4'd1;
+  wire [2:0] control_length = (control_avail < control_room) ? control_avail[2:0] : control_room[2:0];
+  wire control_turn = (set_clear != 7'd0) ? set_clear[SRC_CTRL] : set_debt[SRC_CTRL];
+  wire control_ahead = decide && first && control_turn && (trial_length[4*SRC_CTRL+:4] != 4'd0) &&
+      (source != SRC_CTRL) && !skip_round;
+  wire [2:0] ahead_length = control_ahead ? control_length : 3'd0;
 
-  wire tent_now = decide && spare14_now && (source != SRC_CTRL) && (length == left15);
+  wire [3:0] source_avail = avail[4*source+:4];
+  wire [3:0] lead_room = room_left - {1'b0, ahead_length};
+  wire [3:0] trial_lead = trial_length[4*source+:4];
+  wire [3:0] length = (trial_lead < lead_room) ? trial_lead : lead_room;
+  wire others = trial_others[source];
+  wire [3:0] lead_start = pos_now + {1'b0, ahead_length};
+
+  wire [3:0] pos_next = lead_start + length;
+  wire tent_now = decide && spare14_now && (source != SRC_CTRL) && (pos_next == 4'd15);
   wire [3:0] used = length - {3'd0, tent_now};
 
-  wire [1:0] aw_count = ({2'b00, aw_avail} < length) ? aw_avail : length[1:0];
-  wire [2:0] ar_count = length[2:0] - {1'b0, aw_count};
-  wire [3:0] pos_next = pos_now + length;
+  wire [3:0] control_count = (source == SRC_CTRL) ? length : {1'b0, ahead_length};
+  wire [1:0] aw_count = ({2'b00, aw_avail} < control_count) ? aw_avail : control_count[1:0];
+  wire [2:0] ar_count = control_count[2:0] - {1'b0, aw_count};
   wire new_run = first || (source != last_run_source_reg);
-  wire [1:0] runs_next = runs_now + {1'b0, new_run};
+  wire [1:0] runs_next = runs_now + {1'b0, new_run} + {1'b0, control_ahead};
   wire [1:0] decisions_next = (open_reg ? decisions_reg : 2'd0) + 2'd1;
   wire flit_end = (pos_next == room_now);
   wire [1:0] ahead = pending_reg - {1'b0, open_reg};
+
+  // At 8 lanes a flit opens after its predecessor left, and a decision two
+  // cycles after that hand-over is the last one that meets the next. Closing
+  // there sends a flit short rather than a flit time empty, and keeps a
+  // waiting deterministic message within its 4 cycles. At 16 lanes a flit
+  // keeps collecting until nothing more fits, which measured better.
+  reg [1:0] since_handover_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      since_handover_reg <= 2'd3;
+    end else if (seq_handover) begin
+      since_handover_reg <= 2'd1;
+    end else if (since_handover_reg != 2'd3) begin
+      since_handover_reg <= since_handover_reg + 2'd1;
+    end
+  end
+  wire deadline = width8 && (since_handover_reg >= 2'd2);
+
   wire lone = !others && (source_avail == length) && (ahead == 2'd0 || seq_handover);
-  wire close_after = flit_end || (decisions_next == 2'd3) || (runs_next == 2'd3) || lone;
+  wire close_after = flit_end || (decisions_next == 2'd3) || (runs_next == 2'd3) || lone ||
+      deadline;
 
   // An open flit with nothing to place closes once it is the only one pending
   // or the one ahead leaves, so it keeps collecting slots while it waits.
@@ -391,22 +427,23 @@ module abd_packer_plan (
     starts = ({1'b0, used} + {3'b000, phase}) >> 2;
     use_now = {(CLASSES * UW) {1'b0}};
     consume = {(CLASSES * 5) {1'b0}};
-    if (decide) begin
-      if (source == SRC_CTRL) begin
-        use_now[UW*BUF_AW+:UW] = {3'b000, aw_count};
-        use_now[UW*BUF_AR+:UW] = {2'b00, ar_count};
-        consume[5*BUF_AW+:5]   = {3'b000, aw_count};
-        consume[5*BUF_AR+:5]   = {2'b00, ar_count};
-      end else if (source == SRC_W) begin
-        use_now[UW*BUF_W+:UW] = {1'b0, used};
-        consume[5*BUF_W+:5]   = {1'b0, used};
-      end else if (source == SRC_RSP) begin
-        use_now[UW*BUF_RSP+:UW] = {1'b0, used};
-        consume[5*BUF_RSP+:5]   = {1'b0, used};
-      end else begin
-        use_now[UW*source_class+:UW] = starts;
-        consume[5*source_class+:5]   = {1'b0, used};
-      end
+    if (decide && (source == SRC_CTRL || control_ahead)) begin
+      use_now[UW*BUF_AW+:UW] = {3'b000, aw_count};
+      use_now[UW*BUF_AR+:UW] = {2'b00, ar_count};
+      consume[5*BUF_AW+:5]   = {3'b000, aw_count};
+      consume[5*BUF_AR+:5]   = {2'b00, ar_count};
+    end
+    if (decide && source == SRC_W) begin
+      use_now[UW*BUF_W+:UW] = {1'b0, used};
+      consume[5*BUF_W+:5]   = {1'b0, used};
+    end
+    if (decide && source == SRC_RSP) begin
+      use_now[UW*BUF_RSP+:UW] = {1'b0, used};
+      consume[5*BUF_RSP+:5]   = {1'b0, used};
+    end
+    if (decide && source >= 3'd3) begin
+      use_now[UW*source_class+:UW] = starts;
+      consume[5*source_class+:5]   = {1'b0, used};
     end
     if (tent_take) begin
       consume[5*tent_buffer+:5]   = 5'd1;
@@ -434,6 +471,9 @@ module abd_packer_plan (
     end
   end
 
+  wire [2:0] run_type = (source == SRC_CTRL) ? `ABD_RUN_CTRL : (source == SRC_W) ? `ABD_RUN_WRITE :
+      (source == SRC_RSP) ? `ABD_RUN_RSP : (`ABD_RUN_ST0 + source - 3'd3);
+
   // Flit state
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -459,19 +499,20 @@ module abd_packer_plan (
       end
       if (decide) begin
         last_run_source_reg <= source;
-        if (source == SRC_CTRL) begin
+        if (source == SRC_CTRL || control_ahead) begin
           ctrl_done_reg <= 1'b1;
         end
-        if (new_run) begin
+        if (control_ahead) begin
+          run_start_reg[0+:4] <= lead_start;
+          run_type_reg <= {`ABD_RUN_IDLE, run_type, `ABD_RUN_CTRL};
+        end else if (new_run) begin
           if (runs_now == 2'd1) begin
             run_start_reg[0+:4] <= pos_now;
           end
           if (runs_now == 2'd2) begin
             run_start_reg[4+:4] <= pos_now;
           end
-          run_type_reg[3*runs_now+:3] <= (source == SRC_CTRL) ? `ABD_RUN_CTRL :
-              (source == SRC_W) ? `ABD_RUN_WRITE : (source == SRC_RSP) ? `ABD_RUN_RSP :
-              (`ABD_RUN_ST0 + source - 3'd3);
+          run_type_reg[3*runs_now+:3] <= run_type;
         end
       end
     end
@@ -498,6 +539,11 @@ module abd_packer_plan (
   wire signed [8:0] length_signed = $signed({5'd0, length});
   wire signed [8:0] deficit_left = deficit - length_signed;
   wire signed [8:0] debt_kept = (deficit_left < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left;
+
+  // A control run ahead is charged like any run that does not end the flit
+  wire signed [8:0] control_left = start_value[SRC_CTRL] - $signed({6'd0, ahead_length});
+  wire signed [8:0] control_carry = (control_left >= 9'sd0) ? 9'sd0 :
+      (control_left < DEBT_FLOOR) ? DEBT_FLOOR : control_left;
   integer t;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -530,6 +576,9 @@ module abd_packer_plan (
       if (source >= 3'd3) begin
         st_index_reg[2*stream+:2] <= st_index_reg[2*stream+:2] + used[1:0];
       end
+      if (control_ahead) begin
+        carry_reg[9*SRC_CTRL+:9] <= control_carry;
+      end
     end
   end
 
@@ -554,6 +603,9 @@ module abd_packer_plan (
       start_next[9*i+:9] = (new_round && passed[i]) ? start_passed : start_kept;
       if (arbitrate && source == i[2:0]) begin
         start_next[9*i+:9] = source_start;
+      end
+      if (arbitrate && control_ahead && i[2:0] == SRC_CTRL) begin
+        start_next[9*i+:9] = {1'b0, quantum[8*i+:8]} + control_carry;
       end
     end
   end
@@ -607,6 +659,7 @@ module abd_packer_plan (
       aw_avail_reg <= aw_avail_next;
       for (t = 0; t < SOURCES; t = t + 1) begin
         correction_reg[4*t+:4] <= (decide && source == t[2:0]) ? used :
+            (decide && control_ahead && t[2:0] == SRC_CTRL) ? {1'b0, ahead_length} :
             (tent_take && tent_source_reg == t[2:0]) ? 4'd1 : 4'd0;
       end
       aw_correction_reg <= consume[5*BUF_AW+:2];
@@ -626,7 +679,8 @@ module abd_packer_plan (
     rec_first_reg     <= first;
     rec_last_reg      <= close;
     rec_source_reg    <= source;
-    rec_start_reg     <= pos_now;
+    rec_start_reg     <= lead_start;
+    rec_ahead_reg     <= decide ? ahead_length : 3'd0;
     rec_length_reg    <= decide ? length : 4'd0;
     rec_rd_ptr_reg    <= rd_ptr[4*source_class+:4];
     rec_aw_count_reg  <= decide ? {1'b0, aw_count} : 3'd0;
@@ -644,16 +698,17 @@ module abd_packer_plan (
       rec_run_start_reg <= 8'd0;
       rec_run_type_reg  <= 9'd0;
     end
-    if (decide && new_run) begin
+    if (decide && control_ahead) begin
+      rec_run_start_reg[0+:4] <= lead_start;
+      rec_run_type_reg <= {`ABD_RUN_IDLE, run_type, `ABD_RUN_CTRL};
+    end else if (decide && new_run) begin
       if (runs_now == 2'd1) begin
         rec_run_start_reg[0+:4] <= pos_now;
       end
       if (runs_now == 2'd2) begin
         rec_run_start_reg[4+:4] <= pos_now;
       end
-      rec_run_type_reg[3*runs_now+:3] <= (source == SRC_CTRL) ? `ABD_RUN_CTRL :
-          (source == SRC_W) ? `ABD_RUN_WRITE : (source == SRC_RSP) ? `ABD_RUN_RSP :
-          (`ABD_RUN_ST0 + source - 3'd3);
+      rec_run_type_reg[3*runs_now+:3] <= run_type;
     end
   end
 
