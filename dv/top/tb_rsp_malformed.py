@@ -1,4 +1,5 @@
-"""An R descriptor with a wrong follow count from the far die: reads end SLVERR, never OKAY with foreign data."""
+"""An R descriptor with a wrong follow count from the far die: reads end SLVERR, never OKAY with foreign data,
+and the link goes down and trains again."""
 import cocotb
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
@@ -8,9 +9,12 @@ from abd_tb_cover import cover
 from abd_tb_det import quiet_none, write_reg
 from abd_tb_env import SIDES, RandomTraffic, TbEnv, backpressure, watchdog
 from abd_tb_model import other
-from tb_lanes_common import CTRL_RETRAIN, R_CTRL
 
 R_IRQ_STATUS = 0x040
+R_STATUS = 0x008
+STATUS_LINK_UP = 1 << 4
+IRQ_LINK_UP = 1 << 0
+IRQ_LINK_LOST = 1 << 1
 R_STAT_RSP_ERR = 0x234
 IRQ_RSP_ERR = 1 << 8
 SLOT_BITS = 128
@@ -185,19 +189,29 @@ async def burst_of(env, side, count, seed):
     return generator
 
 
+async def wait_link_down(env, side, limit):
+    start = env.cycles[side]
+    while (await env.read_reg(side, R_STATUS)) & STATUS_LINK_UP:
+        if env.cycles[side] - start > limit:
+            env._fail(f"{side}: link still up {limit} cycles after the bad descriptor")
+        await env.wait_cycles(16, side)
+    return env.cycles[side] - start
+
+
 async def rsp_error_state(dut, seed, change):
     quiet_none()
     env = TbEnv(dut, seed=seed, max_latency=40000)
     cocotb.start_soon(watchdog(env, 400000))
     host, far = "a", "b"
-    rules = HostRules(env, host)
+    rules = {side: HostRules(env, side) for side in SIDES}
     check_reads(env, host)
     corruptor = FollowCorruptor(env, far, change)
     cocotb.start_soon(corruptor.run())
     await env.start()
     await env.wait_link_up()
     before = {side: await env.read_reg(side, R_STAT_RSP_ERR) for side in SIDES}
-    await write_reg(env, host, R_IRQ_STATUS, 0xFFFFFFFF)
+    for side in SIDES:
+        await write_reg(env, side, R_IRQ_STATUS, 0xFFFFFFFF)
 
     # Reads mostly from the host, ordinary traffic the other way
     backpressure(env)
@@ -207,10 +221,14 @@ async def rsp_error_state(dut, seed, change):
     back_task = cocotb.start_soon(back.run(limit=48))
     await env.wait_cycles(3000)
 
+    # The bad descriptor takes the link down on both dies, so from then on every request of either
+    # host may end SLVERR and its writes may or may not land, until the link is up again
     def corrupted():
-        rules.mode = "unsettled"
-        rules.unsettle_outstanding(env)
+        for side in SIDES:
+            rules[side].mode = "unsettled"
+            rules[side].unsettle_outstanding(env)
         near.count = near.queued
+        back.count = back.queued
 
     corruptor.on_done = corrupted
     corruptor.armed = True
@@ -221,45 +239,37 @@ async def rsp_error_state(dut, seed, change):
     cycle, slot, follow, bad = corruptor.done
     env.log.info("%s: R descriptor %#034x taken at cycle %d with follow count %d instead of %d",
                  far, slot, cycle, bad, follow)
+    down = {side: await wait_link_down(env, side, 5000) for side in SIDES}
+    env.log.info("link down %s cycles after the bad descriptor was taken", down)
+    cover("rsp_error_state")
     await near_task
-    drained = await host_idle(env, host, 30000)
-    env.log.info("%s: every request answered %d cycles after the bad descriptor", host, drained)
+    await back_task
+    drained = {side: await host_idle(env, side, 30000) for side in SIDES}
+    env.log.info("every request answered, %s cycles after the link went down", drained)
+    await env.wait_link_up(limit=40000, poll=64)
 
     problems = []
     counted = {side: await env.read_reg(side, R_STAT_RSP_ERR) - before[side] for side in SIDES}
-    irq = await env.read_reg(host, R_IRQ_STATUS)
-    env.log.info("STAT_RSP_ERR rose by %s, %s IRQ_STATUS %#x", counted, host, irq)
+    irq = {side: await env.read_reg(side, R_IRQ_STATUS) for side in SIDES}
+    env.log.info("STAT_RSP_ERR rose by %s, IRQ_STATUS %s", counted, {s: hex(v) for s, v in irq.items()})
     if counted != {host: 1, far: 0}:
         problems.append(f"STAT_RSP_ERR rose by {counted[host]} on {host} and {counted[far]} on {far}, "
                         f"expected 1 and 0")
-    if not irq & IRQ_RSP_ERR:
-        problems.append(f"{host}: IRQ_STATUS {irq:#x} without the response error bit")
+    if not irq[host] & IRQ_RSP_ERR:
+        problems.append(f"{host}: IRQ_STATUS {irq[host]:#x} without the response error bit")
+    if irq[far] & IRQ_RSP_ERR:
+        problems.append(f"{far}: IRQ_STATUS {irq[far]:#x} with the response error bit")
+    for side in SIDES:
+        if irq[side] & (IRQ_LINK_LOST | IRQ_LINK_UP) != IRQ_LINK_LOST | IRQ_LINK_UP:
+            problems.append(f"{side}: IRQ_STATUS {irq[side]:#x} does not show the link lost and up again")
     await write_reg(env, host, R_IRQ_STATUS, IRQ_RSP_ERR)
     if await env.read_reg(host, R_IRQ_STATUS) & IRQ_RSP_ERR:
         problems.append(f"{host}: IRQ_STATUS response error bit not cleared by a write of 1")
-    for problem in problems:
-        env.log.error(problem)
-    cover("rsp_error_state")
 
-    # New requests are refused at the port, also after a retrain
-    rules.mode = "refused"
-    await burst_of(env, host, 30, seed * 10 + 2)
-    await host_idle(env, host, 20000)
-    ctrl = await env.read_reg(host, R_CTRL)
-    await write_reg(env, host, R_CTRL, (ctrl & ~CTRL_RETRAIN) | CTRL_RETRAIN)
-    await env.wait_cycles(200)
-    await env.wait_link_up(limit=20000, poll=16)
-    await burst_of(env, host, 30, seed * 10 + 3)
-    await host_idle(env, host, 20000)
-    env.log.info("%s: %d requests refused at the port in the error state", host, rules.refused)
-
-    # A reset of the far die loses the link, and the new link answers normally
-    back.count = back.queued
-    await back_task
+    # The new link answers normally both ways
     await env.drain(60000)
-    await env.reset_die(far, cycles=24)
-    await env.wait_link_up(limit=80000)
-    rules.mode = "settled"
+    for side in SIDES:
+        rules[side].mode = "settled"
     tasks = [cocotb.start_soon(burst_of(env, side, 150, seed * 10 + 4 + i)) for i, side in enumerate(SIDES)]
     for task in tasks:
         await task
@@ -267,6 +277,8 @@ async def rsp_error_state(dut, seed, change):
     after = await env.read_reg(host, R_STAT_RSP_ERR) - before[host]
     if after != 1:
         problems.append(f"{host}: STAT_RSP_ERR rose by {after} over the whole test, expected 1")
+    for problem in problems:
+        env.log.error(problem)
     env.log.info(env.summary())
     if problems:
         env._fail("; ".join(problems))
