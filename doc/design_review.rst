@@ -405,6 +405,100 @@ cases named are in ``dv/unit/link/test_sideband_window.py::test_sideband_window`
        the session and is never given up.
      - ``unsent_request_waits_for_session``.
 
+Review of the paired planning decisions
+---------------------------------------
+
+The planner change that lets one decision place a lead run and a second run
+behind it was reviewed against the flit format and packing specifications
+and the new planning rules alone, before its RTL. It was built first as a
+general second run and shipped as a control run ahead of a flit's first run
+(packer design, Planner). The reviewer worked three runs in every flit, a
+source running dry, slot 14 claimed late at both lane counts, credit
+returning in a run, flushes with two flits planned, link initialisation and
+``ls_active`` low between decisions. P1 to P5 are the findings, and P6 was
+found afterwards by a new unit test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - At 8 lanes a flit whose third run can be filled only a cycle after its
+       second decision (slots arriving in h+3 after the flit ahead left in h)
+       takes a third decision, is offered from h+5 and leaves in h+8. A
+       message that claimed it in h+1 waits 7 cycles against 4.
+     - serious
+     - At 8 lanes a flit is closed by any decision two or more cycles after
+       the last sequenced hand-over, so it never waits for slots that would
+       make it miss the next hand-over (packing specification, Arbitration).
+       The same close at 16 lanes, at the decision in the cycle the flit
+       ahead leaves, was tried and dropped: without a second run per decision
+       it sent short flits and lowered ``test_lanes_efficiency[mixed]`` to
+       82.6%.
+     - Assertion ``a_eight_lane_deadline`` in ``abd_packer_chk``, and
+       ``dv/unit/packer/test_packer.py::test_packer`` (``eight_lanes``,
+       ``eight_lanes_bursty``). No test produced the late third decision
+       itself: with the close removed, ``eight_lanes_bursty`` still passed.
+   * - P2
+     - The credit the planner works from was written as ``cr_avail`` of the
+       previous cycle less the flits planned and not handed over. A flit
+       handed over in the previous cycle is in neither, so a model following
+       the text would place its units twice.
+     - minor
+     - The text now subtracts every flit whose use that ``cr_avail`` value
+       does not yet show, which is what the planner does (``held_reg`` drops
+       a hand-over one cycle late, with ``credit_reg``). No RTL change.
+     - Assertion ``a_held`` in ``abd_packer_chk``, the credit model of
+       ``test_packer`` (``credits_tight``, ``random_traffic``).
+   * - P3
+     - After a retrain from 16 to 8 lanes up to two flits planned at 16 lanes
+       are handed over at 8 lanes. They have no tentative slot 14, so a
+       message that comes while they leave waits up to 7 cycles.
+     - minor
+     - None in the RTL: the case needs a lane failure and a message in the
+       few cycles after the retrain, and the replay that follows a retrain
+       delays messages anyway. The packing specification states that the
+       8-lane bound holds once the first flit planned at 8 lanes is handed
+       over.
+     - Not covered by a test.
+   * - P4
+     - At 8 lanes the tentative slot 14 can be a run of its own (W 0 to 9,
+       response 10 to 13, stream 2 at 14). When a message takes the slot,
+       ``b1`` is already 14 and the run keeps the type stream 2 while holding
+       no slot, which the rule "a run that is not used has type idle" does
+       not allow.
+     - minor
+     - None in the RTL (changing the type of an offered flit would need the
+       offer-stability check relaxed). The packing specification says that a
+       run emptied this way keeps its type, and the receiver takes runs by
+       their bounds, so it reads no slot from it.
+     - ``test_packer`` decoder, which takes runs by their bounds
+       (``eight_lanes``, ``eight_lanes_bursty``).
+   * - P5
+     - The rules did not say whether a message accepted in a decision cycle
+       already claims the flit of that decision.
+     - minor
+     - The planner counts a message as waiting from the cycle after it is
+       accepted. In the acceptance cycle it goes only into a flit whose slot
+       14 is already free, as the packing specification now says.
+     - ``test_packer`` (``latency``, ``slot14_reserved_and_taken``).
+   * - P6
+     - A message placed into a flit register in the same cycle as the first
+       run of a new flit is written there saw the tentative-slot flag left by
+       the register's previous flit, and the payload count of the flit came
+       out one low (14 reported, 15 carried). Found by ``eight_lanes`` after
+       the change and by ``eight_lanes_bursty`` on the previous planner too.
+     - minor
+     - The out stage ignores the old tentative flag of a register that a run
+       is written into in the same cycle, for the payload count and for the
+       release of the tentative slot.
+     - ``test_packer`` (``eight_lanes``, ``eight_lanes_bursty``).
+
 Review of the response error state of the AXI slave side
 ---------------------------------------------------------
 
@@ -446,7 +540,8 @@ read returns OKAY with data the far die did not send for it.
      - ``dv/unit/axi_slave/test_axi_slave.py::test_axi_slave``
        (``malformed_follow``, ``malformed_first``, ``malformed_mid_stream``,
        ``malformed_flit_boundary``, slot classes from the receive check's
-       parse of the true stream). At the top level not covered yet.
+       parse of the true stream), and at the top level
+       ``dv/top/test_top_faults.py::test_top_rsp_malformed``.
    * - A2
      - A descriptor of twelve single-slot reads with a follow count of 10
        arrives in one flit. The first read has all its data at the first
@@ -485,8 +580,9 @@ read returns OKAY with data the far die did not send for it.
        (``response_error_takes_link_down``,
        ``response_error_ignored_in_failed``),
        ``dv/unit/link/test_link_lanes.py::test_link_lanes``
-       (``response_error_through_lane_units``). At the top level not
-       covered yet (no test corrupts a follow count between two adapters).
+       (``response_error_through_lane_units``), and at the top level
+       ``dv/top/test_top_faults.py::test_top_rsp_malformed`` (both dies lose
+       the link and train again, and the new link answers normally).
    * - A4
      - The last entry of a malformed descriptor is checked in the cycle of
        ``ls_flush``, or a descriptor received before the flush is checked
