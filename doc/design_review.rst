@@ -662,7 +662,12 @@ findings of that review. The cases named are in
      - ``resend_across_far_sbinit_refused``,
        ``stale_session_refused_and_learned``, and ``make formal`` (sideband
        proof, which lets the session open at will and fails on a copy of the
-       RTL without the stamp compare).
+       RTL without the stamp compare). At the top level
+       ``dv/top/test_top_faults.py::test_top_remote_clear_across_sbinit``
+       sends a remote ``STAT_CLEAR`` whose resend is in flight across the far
+       die's SBINIT and checks that it ends with an error and clears once.
+       Between two adapters the resend always reaches the far die while it
+       is still in SBINIT, so that test also passes without the fix.
    * - W2
      - A test, map or aligned reply waits in the training reply slot behind a
        frame when the die enters SBINIT, and is sent afterwards. It can carry
@@ -682,9 +687,10 @@ findings of that review. The cases named are in
        ``cfg_retrain_req`` that does not lead into RETRAIN, and the
        registers count it.
      - ``retrain_request_refused_outside_active``, the checker assertion
-       ``a_retrain_refused``, and
+       ``a_retrain_refused``,
        ``dv/unit/regs/test_regs.py::test_regs``
-       (``drop_counters_and_response_error_irq``).
+       (``drop_counters_and_response_error_irq``), and at the top level
+       ``dv/top/test_top_faults.py::test_top_retrain_outside_active``.
    * - L1
      - The session number restarts at reset. The far die in session 1 runs a
        write whose reply is lost, is reset, enters SBINIT in session 1 again
@@ -825,7 +831,8 @@ was adopted (rows C4 to C8). A lone second beat behind a filler first beat
        forced filler first beat with a valid second beat at 16 and 8 lanes,
        and ``lane_filler_error``, a damaged second filler word dropped and
        counted), assertions ``a_second_after_first`` and ``a_drop_exact`` in
-       ``abd_lane_rx_chk``.
+       ``abd_lane_rx_chk``, and at the top level
+       ``dv/top/test_top_faults.py::test_top_lone_second_beat``.
    * - C10
      - The lanes specification still described a damaged second filler word
        as a stray second beat delivered to the receive check, and its Signals
