@@ -163,18 +163,14 @@ deadlines and two slot queues of the AXI slave.
 Constraints
 -----------
 
-ASAP7 works in picoseconds. Every port is budgeted against a neighbouring
-flop on the same clock tree, so the port delays contain the expected
-insertion delay of that tree, 600 ps at the slow corner and 350 ps at the
-fast one. Setup and input hold are worst at the slow corner and output hold
-at the fast one, so each delay uses the latency of its own worst corner. As
-an example, an input gets its data at 1,500 ps at the latest and the
-capturing flop sees its clock edge at about 3,600 ps, which leaves 2,100 ps
-less setup and uncertainty for our logic. Before CTS the clock is ideal with
-no latency, so the flow sees input paths 600 ps tighter and output paths
-600 ps looser than they are. The flow rewrites the SDC through OpenSTA,
-which drops ``-network_latency_included``, so that option cannot be used to
-correct it.
+ASAP7 works in picoseconds. Every port is budgeted against a flop of a
+neighbouring block on the same clock tree, and we model that flop as clocked
+exactly when a reference flop of our own block is. The SDC picks the first
+flip-flop of the netlist as the reference and gives every port delay against
+the clock at its clock pin (``-reference_pin``). Before CTS the clock is ideal
+and the reference adds nothing. After CTS the port delays move with the real
+insertion delay of the block's tree, so a budget means the same before and
+after the tree is built, and at both corners.
 
 =======================  ============  ==============================================
 Item                     Value         Meaning
@@ -182,19 +178,25 @@ Item                     Value         Meaning
 ``clk`` period           3,000 ps      333 MHz adapter clock
 clock uncertainty        50 ps setup,
                          20 ps hold
-input delay, maximum     1,500 ps      insertion delay plus 30% of the cycle
-input delay, minimum     640 ps        insertion delay plus a 40 ps clock-to-output
-output delay, maximum    300 ps        30% of the cycle less the insertion delay
-output delay, minimum    -370 ps       a 20 ps hold requirement at the far flop
+input delay, maximum     900 ps        30% of the cycle for the far side
+input delay, minimum     40 ps         a 40 ps clock-to-output at the far flop
+output delay, maximum    900 ps        30% of the cycle for the far side
+output delay, minimum    -20 ps        a 20 ps hold requirement at the far flop
 input drive              ``BUFx2``
 output load              4 fF
 =======================  ============  ==============================================
 
-The two latencies are estimates. After CTS the flops and macros of the replay
-unit sit between 280 and 480 ps from the clock port at the slow corner, so 600
-ps is high. It makes input setup pessimistic and output setup and input hold
-optimistic by up to about 120 ps, and it should come down once more units have
-been through CTS.
+All six delays are relative to the clock at the reference flop. The
+constraints used to add an assumed insertion delay instead, 600 ps at the slow
+corner and 350 ps at the fast one. CTS gives far less in a small unit. In
+``abd_credit`` the flops sit 50 to 121 ps from the clock port (WC and BC
+together, ``report_clock_latency`` in the sign-off log), so the output hold
+budget of the old constraints asked for about 370 ps of data delay on every
+output. CTS tried to meet it with hold buffers, reached the flow's buffer limit
+and stopped. With the reference flop the same unit needs no hold buffer on its
+outputs and closes with +24 ps of hold slack at the fast corner. In the replay
+unit the tree reaches 280 to 480 ps at the slow corner, and the reference
+follows it there too.
 
 Every input port other than ``clk`` gets both a minimum and a maximum input
 delay, and every output both a minimum and a maximum output delay. The
@@ -270,12 +272,18 @@ The pre-layout report times the netlist as synthesized, with no buffer trees.
 A net with thousands of sinks then looks far slower than it will be once
 placement buffers it, ``rst_n`` above all, so that report leaves ``rst_n``
 untimed and should be read for logic depth rather than for the last 100 ps.
-It gives every clock sink the 600 ps latency that the port budgets assume,
-so port paths are timed as they will be after CTS.
+The clock is ideal there, so port paths get exactly their budgets. The unit
+figures of this page were measured while the constraints still added the
+assumed 600 ps to both the ports and every clock sink, which gives the same
+budgets before CTS.
 
 The sign-off script (``syn/signoff.tcl``) runs on the final database of each
-unit. It fails the unit if any signal net is unrouted, if the router reports
-any DRC violation, or if setup or hold slack is negative at either corner.
+unit. It fails the unit if any signal net is unrouted, if the router's DRC
+report is missing or unreadable or lists any violation, or if setup or hold
+slack is negative at either corner. It also prints the design area, the
+instance count and the insertion delay of the clock tree, and ``make pnr``
+writes the run time and peak memory of each unit's flow to
+``build/syn/<unit>/pnr_time.txt``.
 
 Gate-level checks
 -----------------
