@@ -478,13 +478,22 @@ one. The AXI slave run was stopped after 37 minutes, still inside Verilator's
 own elaboration at 2.9 GB. The receive check and deskew runs were stopped
 early in their C++ compile.
 
+The AXI check was tried again with the deskew and lane transmit netlists
+(``make -C syn gatesim-axi GATESIM_UNITS=abd_deskew`` and ``abd_lane_tx``),
+two cores each, on a machine running two layouts and the test suite at the
+same time. Verilator itself took about 30 minutes and 2.4 GB for the deskew
+build. After that the deskew build had compiled 38 of its 321 C++ files in
+about 45 minutes, and the lane transmit build 5 of 496 in about an hour, so
+both were stopped. At that rate each needs several hours of compile on its
+own cores, which has to be planned as a run of its own.
+
 Runs not made
 -------------
 
 * The reset check and the AXI check on the whole joined netlist, and the AXI
   check for every unit marked "not run" or "stopped" above.
-* ``make pnr`` and the sign-off script, on any unit of the current RTL.
-* Hold timing, which depends on the clock tree and is left to layout.
+* ``make pnr`` and the sign-off script on every unit not in the README's
+  layout table.
 
 The RAM mapping was checked against the behavioural wrappers once, in Icarus
 with random traffic, on the eight shapes of an earlier memory table plus a
