@@ -481,10 +481,10 @@ early in their C++ compile.
 The AXI check was tried again with the deskew and lane transmit netlists
 (``make -C syn gatesim-axi GATESIM_UNITS=abd_deskew`` and ``abd_lane_tx``),
 two cores each, on a machine running two layouts and the test suite at the
-same time. Verilator itself took about 30 minutes and 2.4 GB for the deskew
-build. After that the deskew build had compiled 38 of its 321 C++ files in
-about 45 minutes, and the lane transmit build 5 of 496 in about an hour, so
-both were stopped. At that rate each needs several hours of compile on its
+same time. Both were stopped about an hour after they started. By then the
+deskew build had finished Verilator (2.4 GB peak) and compiled 38 of its 321
+C++ files, and the lane transmit build 5 of its 496. At that rate each needs
+several hours of compile on its
 own cores, which has to be planned as a run of its own.
 
 Runs not made
