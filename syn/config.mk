@@ -71,6 +71,11 @@ export ADDITIONAL_LIBS  = $(foreach m,$(ABD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Hold repair at CTS and after global routing stops 30 ps above zero,
+# because detailed routing still moves a short path into a macro by about
+# 10 ps, and the fakeram macros ask for 50 ps of hold
+export HOLD_SLACK_MARGIN ?= 30
+
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
