@@ -336,8 +336,7 @@ module abd_axi_master (
       .WIDTH(ARQ_W),
       .DEPTH(`ABD_ARQ_DEPTH),
       .AW   (5),
-      .CNT_W(CNT_W),
-      .ENDS (0)
+      .CNT_W(CNT_W)
   ) u_arq (
       .clk           (clk),
       .rst_n         (rst_n),
