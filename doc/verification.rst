@@ -430,17 +430,18 @@ Test                                   Stimulus and checks
 test_top_rsp_malformed                 Reads (70%) and writes from a to b, random traffic from b to a.
                                        The follow count of one R descriptor taken by b's packer is
                                        lowered by 1 (``rsp_follow_short``) or raised by 2
-                                       (``rsp_follow_long``), and a stops issuing. Every request of a
-                                       outstanding then, or taken before the error state, may end
-                                       SLVERR. A read is all OKAY with the data b's memory held or
-                                       all SLVERR with zero data, and every request is answered once
-                                       within 30,000 cycles. STAT_RSP_ERR rises by one on a and not on
-                                       b, and IRQ_STATUS bit 8 is set on a and clears on a write of 1.
-                                       Then 30 requests of a, and 30 more after a CTRL retrain, must
-                                       be refused at the port (SLVERR, zero data, nothing at b's
-                                       memory). After a reset of b the new link carries 150 requests
-                                       each way normally, and STAT_RSP_ERR of a has risen by one in
-                                       all.
+                                       (``rsp_follow_long``), and both hosts stop issuing. The link
+                                       is then taken down, so every request of either host
+                                       outstanding or issued before the new link may end SLVERR. A
+                                       read of a is all OKAY with the data b's memory held or all
+                                       SLVERR with zero data, and every request is answered once
+                                       within 30,000 cycles. Both dies must report the link down
+                                       within 5,000 cycles and up again within 40,000. STAT_RSP_ERR
+                                       rises by one on a and not on b, IRQ_STATUS bit 8 is set on a
+                                       only and clears on a write of 1, and both dies show the
+                                       link-lost and link-up bits. The new link then carries 150
+                                       requests each way normally, and STAT_RSP_ERR of a has risen
+                                       by one in all.
 test_top_remote_clear_across_sbinit    The sideband from b to a is cut and eleven lanes from a fail,
                                        so b's retrain finds 7 good lanes and fails training. b still
                                        serves the register window in FAILED, and right after it
@@ -569,44 +570,51 @@ and the target reports them without failing.
 Status
 ------
 
-Every top-level test passes on the landed tree except the rate tests below,
-which are kept as expected failures with their figures (README known issues).
+Every top-level test passes on the landed tree except the efficiency cases
+below, which are kept as expected failures with their figures (README known
+issues).
 
 ==============================  =================  ==============================
 Test                            Target             Measured
 ==============================  =================  ==============================
-test_lanes_efficiency[mixed]    88% of raw         83.8% (a to b), 83.7% (b to a)
-test_lanes_efficiency[axi_256]  88% of raw         77.5% (a to b), 80.4% (b to a)
-test_top_write_bandwidth        21.3 GB/s          21.30 GB/s (63.9 bytes a cycle)
+test_lanes_efficiency[mixed]    88% of raw         83.3% (a to b), 83.5% (b to a)
+test_lanes_efficiency[axi_256]  88% of raw         77.6% (a to b), 80.4% (b to a)
+test_lanes_efficiency           88% of raw         53.1% (writes), 50.0% (reads),
+[writes_one_way],                                  the rate of one AXI port
+[reads_one_way]
 ==============================  =================  ==============================
 
-``test_top_read_bandwidth`` reaches 21.33 GB/s (64.0 bytes a cycle), each
-stream class alone 1.000 message a cycle and ``test_top_stream_all`` 0.456
-messages a cycle a class.
+``test_top_read_bandwidth`` reaches 21.33 GB/s (64.0 bytes a cycle) and
+``test_top_write_bandwidth`` 21.33 GB/s (63.99 bytes a cycle) over a
+steady-state window of 51,275 cycles. Each stream class alone moves 1.000
+message a cycle and ``test_top_stream_all`` 0.456 messages a cycle a class.
 
-Three of the four far-side fault tests (four cases) fail on this tree and are
-kept as expected failures, because the behaviour they check is not built yet. The table gives
-the first failure each one reports.
+The four far-side fault tests (five cases) pass. They were written before
+the fixes they check, and on the tree before them three of them failed as
+the table gives.
 
 =========================================  ==================================================
-Test                                       First failure on this tree
+Test                                       First failure before the fix
 =========================================  ==================================================
-test_top_rsp_malformed[rsp_follow_short]   STAT_RSP_ERR and IRQ_STATUS bit 8 are right,
+test_top_rsp_malformed[rsp_follow_short]   STAT_RSP_ERR and IRQ_STATUS bit 8 were right,
                                            but a read of a taken after the bad descriptor
-                                           reaches b's memory, so new requests are not
-                                           refused
-test_top_rsp_malformed[rsp_follow_long]    a 39-beat read of a ends OKAY, and its beat 32
-                                           carries data that b's memory did not hold
-test_top_retrain_outside_active            STAT_RETRAIN_DROP stays 0 on both dies, while
-                                           STAT_RETRAIN rises by one per requested retrain
-                                           as it should
-test_top_lone_second_beat                  a 30-beat write from a lands at b with wrong data,
-                                           so b took a flit made of the beats of two flits
+                                           reached b's memory
+test_top_rsp_malformed[rsp_follow_long]    a 39-beat read of a ended OKAY, and its beat 32
+                                           carried data that b's memory did not hold
+test_top_retrain_outside_active            STAT_RETRAIN_DROP stayed 0 on both dies, while
+                                           STAT_RETRAIN rose by one per requested retrain
+test_top_lone_second_beat                  a 30-beat write from a landed at b with wrong
+                                           data, so b took a flit made of the beats of two
+                                           flits
 =========================================  ==================================================
 
-``test_top_remote_clear_across_sbinit`` passes. In its run a's fourth send of
-the request started 84 cycles before b entered SBINIT, b cleared its counters
-once, and the access ended with done and err 310 cycles after b's SBINIT.
+With the link taken down on a response error, ``test_top_rsp_malformed``
+also checks that both dies lose the link and train again, that both raise the
+link-lost and link-up interrupts and that the new link answers traffic both
+ways normally. ``test_top_remote_clear_across_sbinit`` passes with and
+without the session rule. In its run a's fourth send of the request started
+84 cycles before b entered SBINIT, b cleared its counters once, and the
+access ended with done and err 310 cycles after b's SBINIT.
 
 The flit monitor and the statistics registers agree on the payload to within
 30 slots in 134,000. ``test_top_stream_all`` passes: 3,000 messages a class in

@@ -235,36 +235,36 @@ because such a reply answers no request.
 Payload efficiency
 ~~~~~~~~~~~~~~~~~~
 
-These figures come from ``python3 -m pytest -n 2 top/test_top_lanes.py -k
-efficiency`` in ``dv``. Every case missed its threshold and is kept as an
+These figures come from the efficiency cases of ``make test`` on the landed
+tree (``top/test_top_lanes.py -k efficiency`` in ``dv``). Every case missed its threshold and is kept as an
 expected failure. The shares are of the sending die's cycles in the window,
 and no cycle of any case was lost to a PHY stall or a replay.
 
 ==================  =========  =======  =========  =====  ======  =====  ============
 Case                Direction  Payload  Sequenced  Time   Marker  Empty  Slots a flit
 ==================  =========  =======  =========  =====  ======  =====  ============
-``mixed``           a to b     83.8%    92.6%      0.8%   0.4%    6.2%   14.48
-``mixed``           b to a     84.1%    92.9%      0.8%   0.4%    5.9%   14.48
-``axi_256``         a to b     77.6%    91.3%      0.8%   0.4%    7.5%   13.61
-``axi_256``         b to a     80.4%    92.8%      0.8%   0.4%    6.0%   13.87
+``mixed``           a to b     83.3%    92.1%      0.8%   0.4%    6.7%   14.46
+``mixed``           b to a     83.5%    92.4%      0.8%   0.4%    6.5%   14.47
+``axi_256``         a to b     77.6%    91.4%      0.8%   0.4%    7.4%   13.59
+``axi_256``         b to a     80.4%    92.8%      0.8%   0.4%    6.0%   13.86
 ``writes_one_way``  a to b     53.1%    98.8%      0.8%   0.4%    0.0%   8.60
 ``reads_one_way``   b to a     50.0%    98.8%      0.8%   0.4%    0.0%   8.10
 ==================  =========  =======  =========  =====  ======  =====  ============
 
 STAT_PAYLOAD and STAT_FLITS agreed with the monitor in every case, within 35
-slots and 2 flits. In ``mixed`` all 618 empty flit times a to b and all 592 b
+slots and 2 flits. In ``mixed`` all 666 empty flit times a to b and all 646 b
 to a went out while all four stream classes waited with credit. In
-``axi_256``, 669 of the 755 empty flit times a to b and 530 of 604 b to a went
-out while the response source (and in a quarter to a third of them the W
-source) waited with credit, and in the rest no source offered a slot at its
-port. No empty flit time had ``rp_full`` high or a source held back by credit
-alone. Sequenced flits of the window also left slots in idle runs, on top of
-the reserved slot 14. In ``mixed`` these were 820 slots in 140 flits a to b
-and 764 in 121 flits b to a, every one of those flits handed over while all
-four stream classes waited with credit. In ``axi_256`` they were 5,096 slots
-in 809 flits a to b and 2,893 in 493 flits b to a, and 369 and 221 of those
-flits were handed over while the response source waited with credit. The
-empty flit times with sources waiting are cases for the packer, and credit
+``axi_256``, 632 of the 744 empty flit times a to b and 521 of 597 b to a went
+out while the response source (and in about a quarter of them the W source)
+waited with credit, and in the rest no source offered a slot at its port. No
+empty flit time had ``rp_full`` high or a source held back by credit alone.
+Sequenced flits of the window also left slots in idle runs, on top of the
+reserved slot 14. In ``mixed`` these were 900 slots in 146 flits a to b and
+793 in 134 flits b to a, every one of those flits handed over while all four
+stream classes waited with credit. In ``axi_256`` they were 5,324 slots in
+845 flits a to b, and 364 of those flits were handed over while the response
+source waited with credit. The empty flit times with sources waiting are
+cases for the packer, whose planner decides one run a cycle, and credit
 caused none of the loss.
 
 The one-way cases sit on the port ceiling of the section Payload ceiling, with
