@@ -264,9 +264,13 @@ weakness found by reasoning, with its reason.
 - The whole adapter has not been synthesized again (`make synth`) on this
   RTL, so its row is from the RTL before this release's unit changes, and
   no joined netlist of this RTL was timed or simulated. The gate-level AXI
-  test has not run with the netlists of the packer, the AXI master and
-  slave, the receive check, the lane receiver or the replay unit, and the
-  whole joined netlist has not been simulated in Icarus or Verilator.
+  test has passed only with the netlists of `abd_credit`, `abd_link`,
+  `abd_det_tx`, `abd_det_release`, `abd_time` and `abd_regs` from the last
+  `make synth` (the link and register netlists predate their changes in this
+  release). Its runs with the deskew and lane transmit netlists did not
+  finish their C++ compile in about an hour, the other units have not been
+  tried, and the whole joined netlist has not been simulated in Icarus or
+  Verilator.
 - The AXI master side is still 271,916 cells, most of them the 32,487 flops
   of its request, response and prefetch queues. A version with the AW and AR
   queues in register files (229,365 cells, 25,068 flops, +752 ps) passed the
