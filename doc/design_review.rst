@@ -618,7 +618,7 @@ read returns OKAY with data the far die did not send for it.
        that the link then trains again from SBINIT.
      - ``dv/unit/axi_slave/test_axi_slave.py::test_axi_slave``
        (``malformed_mid_stream``, ``malformed_held``: one ``as_rsp_err``
-       per entry into the state, branch axislave) and
+       per entry into the state) and
        ``dv/unit/regs/test_regs.py::test_regs`` (each ``ev_rsp_err`` pulse
        counts one in ``STAT_RSP_ERR``). No test reads ``STAT_RSP_ERR``
        after two malformed descriptors between two adapters.
