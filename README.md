@@ -208,14 +208,14 @@ at the WC and BC corners. Each unit was laid out whole.
 | Unit | Size | Cells after layout | Area | Utilization | WC setup, hold | BC setup, hold | Router DRC | Clock tree insertion | Run time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `abd_credit` | whole | 2,765 | 323 um2 | 44.7% | +1,177.8 ps, +80.1 ps | +1,650.1 ps, +28.0 ps | 0 | 50 to 122 ps | 17 min, 1.9 GB | pass |
+| `abd_det_tx` | whole | 5,737 | 785 um2 | 43.0% | +552.4 ps, +54.8 ps | +880.0 ps, +27.9 ps | 0 | 63 to 135 ps | 31 min, 2.7 GB | pass |
 | `abd_det_release` | whole | | | | | | | | 9 min to CTS | fails: CTS hold repair reaches the resizer's buffer limit on the 731 paths into the release RAM macro, which asks for 50 ps of hold |
 
 `abd_det_release` was laid out once before the 30 ps hold margin was added
 to `syn/config.mk`. That run routed with no DRC violation and met setup
 (+478.5 ps WC, +838.6 ps BC) but failed hold by 9.0 ps at the BC corner, on
-a flop-to-macro path. The receive check, `abd_det_tx`, `abd_link` and
-`abd_regs` were still routing when this table was written, and the other
-units have not been laid out.
+a flop-to-macro path. The receive check and `abd_link` were still routing
+when this table was written, and the other units have not been laid out.
 
 Gate-level checks (`make gatesim` targets, outside CI): every one of the
 fifteen unit netlists of the last `make synth`, each in place of its RTL in
@@ -257,7 +257,7 @@ weakness found by reasoning, with its reason.
   lanes when slots arrive late) are expected failures of the shipped planner.
   After a retrain from 16 to 8 lanes a message can wait up to 7 cycles
   (stated in the packing specification, no test).
-- Layout (`make pnr`) passes sign-off for `abd_credit` only. `abd_det_release`
+- Layout (`make pnr`) passes sign-off for `abd_credit` and `abd_det_tx` only. `abd_det_release`
   fails hold into its RAM macro in both attempts (layout table), and every
   other unit has not finished a layout run. Units past 40,000 cells have no
   reduced-size layout configuration yet.
