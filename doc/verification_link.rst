@@ -58,6 +58,13 @@ sequenced flit, a replayed one, a time flit, a marker word, a null flit or
 filler, or nothing because the PHY was not ready. A flit time is two cycles
 and a marker word one.
 
+Slot 14 is counted from the headers of the new sequenced flits of the window.
+A reserved flit is one whose sequence number is a multiple of four, and its
+reserved slot went out empty when its ``det`` bit is 0. Each such slot costs
+16 bytes of raw, so 1,000 of them in 20,000 cycles cost 0.625 points. We also
+count the deterministic messages that went into reserved flits and into other
+flits.
+
 For every empty flit time (null flit or filler) we look inside ``abd_top`` at
 the packer's source ports and the credit unit in the two cycles in which its
 flit would have been handed over. That is the PHY cycle less the hand-over
@@ -125,16 +132,22 @@ about 14.5/16 = 0.91 descriptors a read. Even with 15 entries in every B
 descriptor that gives 91.11% x 31 / 31.97 = 88.3%, so the case passes only
 when nearly every flit time carries a nearly full flit.
 
-One host port moves one 64-byte beat a cycle, half of the 128 raw bytes of a
-direction. Writes of 256 bytes from one host alone are 4 W data slots and a
-quarter of an AW slot a cycle, at most 4.25 / 8 = 53.1% of raw, and reads from
-one host alone come back as 4 R data slots a cycle from the far master port,
-at most 4 / 8 = 50.0% (an R descriptor is not payload). The one-way cases
-therefore cannot reach 88%. We keep them, with that threshold, because they
-show whether one credit class alone keeps its port rate over the credit loop.
-The data class needs 4 units a cycle and the response class 4.25 (16 R data
-slots and a descriptor a read), so their 320 units cover a credit loop of 80
-and 75 cycles.
+One host alone cannot fill a direction, because its AXI port moves one
+64-byte beat a cycle (512-bit data, AXI slave side, section Measured
+performance), which is 4 of the 8 raw slots. The one-way cases are therefore
+checked against the port ceiling and not against 88%. An aligned 256-byte
+burst has ``T = 256`` packed bytes and 16 data slots (Flit format, section
+Packed bursts), and takes 4 cycles at the port. Writes from one host carry 16
+W data slots and one AW control slot per burst and no strobe slot, because
+every strobe is set. That is 17 payload slots in 4 cycles, 4.25 of 8 slots or
+53.1% of raw. Reads from one host come back as the 16 R data slots of each
+burst from the far master port in the same 4 cycles, 4 of 8 slots or 50.0%.
+The R descriptor is not payload, and the AR travels the other way. A one-way
+case passes when its loaded direction is within one point of its ceiling,
+which shows that one credit class alone keeps its port rate over the credit
+loop. The data class needs 4 units a cycle and the response class 4.25 (16 R
+data slots and a descriptor a read), so their 320 units cover a credit loop
+of 80 and 75 cycles.
 
 Tests
 -----
@@ -191,9 +204,12 @@ to two words on every lane of both directions, except where noted.
 |                             | writes of four 64-byte beats from a random byte address     |
 |                             | (193 to 256 bytes each), half and half on 16 IDs, from both |
 |                             | hosts. ``writes_one_way`` and ``reads_one_way``: aligned    |
-|                             | 256-byte writes or reads from host a alone. Payload at      |
-|                             | least 88% of raw each way, or in the loaded direction for   |
-|                             | the one-way cases (b to a for the reads).                   |
+|                             | 256-byte writes or reads from host a alone. ``mixed`` and   |
+|                             | ``axi_256`` need payload of at least 88% of raw each way.   |
+|                             | The one-way cases need the loaded direction (b to a for the |
+|                             | reads) within one point of the port ceiling, 53.1% for      |
+|                             | writes and 50.0% for reads. Every case reports the reserved |
+|                             | slots sent empty.                                           |
 +-----------------------------+-------------------------------------------------------------+
 
 Results
@@ -235,23 +251,27 @@ because such a reply answers no request.
 Payload efficiency
 ~~~~~~~~~~~~~~~~~~
 
-These figures come from the efficiency cases of ``make test`` on the landed
-tree (``top/test_top_lanes.py -k efficiency`` in ``dv``). Every case missed its threshold and is kept as an
-expected failure. The shares are of the sending die's cycles in the window,
-and no cycle of any case was lost to a PHY stall or a replay.
+These figures come from one run of ``python3 -m pytest -n 2
+top/test_top_lanes.py -k efficiency`` in ``dv`` on the landed RTL, built
+without coverage counters, which change the run time and nothing else.
+``mixed`` and ``axi_256`` missed 88% and are kept as expected failures, and
+both one-way cases passed. The shares are of the sending die's cycles in the
+window of 20,006 cycles, and no cycle of any case was lost to a PHY stall or
+a replay. The last column gives the reserved slots sent empty out of the
+reserved flits of the window.
 
-==================  =========  =======  =========  =====  ======  =====  ============
-Case                Direction  Payload  Sequenced  Time   Marker  Empty  Slots a flit
-==================  =========  =======  =========  =====  ======  =====  ============
-``mixed``           a to b     83.3%    92.1%      0.8%   0.4%    6.7%   14.46
-``mixed``           b to a     83.5%    92.4%      0.8%   0.4%    6.5%   14.47
-``axi_256``         a to b     77.6%    91.4%      0.8%   0.4%    7.4%   13.59
-``axi_256``         b to a     80.4%    92.8%      0.8%   0.4%    6.0%   13.86
-``writes_one_way``  a to b     53.1%    98.8%      0.8%   0.4%    0.0%   8.60
-``reads_one_way``   b to a     50.0%    98.8%      0.8%   0.4%    0.0%   8.10
-==================  =========  =======  =========  =====  ======  =====  ============
+==================  =========  =======  =========  =====  ======  =====  ============  ===============
+Case                Direction  Payload  Sequenced  Time   Marker  Empty  Slots a flit  Reserved empty
+==================  =========  =======  =========  =====  ======  =====  ============  ===============
+``mixed``           a to b     83.3%    92.1%      0.8%   0.4%    6.7%   14.46         840 of 2,304
+``mixed``           b to a     83.5%    92.3%      0.8%   0.4%    6.5%   14.47         854 of 2,309
+``axi_256``         a to b     77.6%    91.4%      0.8%   0.4%    7.4%   13.59         2,285 of 2,285
+``axi_256``         b to a     80.4%    92.8%      0.8%   0.4%    6.0%   13.86         2,322 of 2,322
+``writes_one_way``  a to b     53.1%    98.8%      0.8%   0.4%    0.0%   8.60          2,471 of 2,471
+``reads_one_way``   b to a     50.0%    98.8%      0.8%   0.4%    0.0%   8.10          2,471 of 2,471
+==================  =========  =======  =========  =====  ======  =====  ============  ===============
 
-STAT_PAYLOAD and STAT_FLITS agreed with the monitor in every case, within 35
+STAT_PAYLOAD and STAT_FLITS agreed with the monitor in every case, within 17
 slots and 2 flits. In ``mixed`` all 666 empty flit times a to b and all 646 b
 to a went out while all four stream classes waited with credit. In
 ``axi_256``, 632 of the 744 empty flit times a to b and 521 of 597 b to a went
@@ -267,19 +287,29 @@ source waited with credit. The empty flit times with sources waiting are
 cases for the packer, whose planner decides one run a cycle, and credit
 caused none of the loss.
 
-The one-way cases sit on the port ceiling of the section Payload ceiling, with
-a flit in every flit time and about 8.1 to 8.6 slots in each. The credit loops
-below show that the buffers were never the limit.
+In ``mixed`` the deterministic source sent about one message every 8 cycles
+each way, roughly one for every reserved flit. Of the 2,501 messages a to b
+in the window, 1,464 went into reserved flits and 1,037 into other flits, so
+840 reserved slots went out empty, 0.52 points of raw. The figures b to a are
+1,455, 1,045 and 854 (0.53 points). The other cases carry no deterministic
+messages, so every reserved slot went out empty there, as the ceiling above
+assumes.
+
+The one-way cases sit on the port ceiling of the section Payload ceiling.
+``writes_one_way`` carried 85,026 payload slots a to b in 20,006 cycles, and
+``reads_one_way`` 80,019 b to a, with a flit in every flit time and about 8.1
+to 8.6 slots in each. The credit loops below show that the buffers were never
+the limit.
 
 =====================  =========  ==============================  ==================
 Case                   Class      Credit loop                     Far buffer at most
 =====================  =========  ==============================  ==================
 ``writes_one_way``     data       64 to 75 cycles, median 69      96 of 320
-``reads_one_way``      response   47 to 55 cycles, median 52      36 of 320
-``axi_256``, a to b    data       50 to 75 cycles, median 57      53 of 320
-``axi_256``, a to b    response   44 to 76 cycles, median 53      104 of 320
-``mixed``, a to b      data       241 to 457 cycles, median 297   241 of 320
-``mixed``, a to b      response   44 to 172 cycles, median 58     33 of 320
+``reads_one_way``      response   47 to 56 cycles, median 52      36 of 320
+``axi_256``, a to b    data       50 to 75 cycles, median 57      59 of 320
+``axi_256``, a to b    response   44 to 72 cycles, median 53      94 of 320
+``mixed``, a to b      data       245 to 467 cycles, median 295   251 of 320
+``mixed``, a to b      response   44 to 150 cycles, median 52     28 of 320
 =====================  =========  ==============================  ==================
 
 In ``mixed`` the data loop is long, because a W data unit stays in the far W
@@ -290,10 +320,10 @@ that takes about 300 cycles. The buffer never came within 8 units of full.
 Known failures
 --------------
 
-The four cases of ``test_lanes_efficiency`` miss their threshold and are kept
-as expected failures. ``mixed`` and ``axi_256`` lose 6 to 7.5% of the flit
-times to null flits while sources wait with credit, and the one-way cases are
-held at the host port rate (sections Payload ceiling and Payload efficiency).
+``test_lanes_efficiency[mixed]`` and ``test_lanes_efficiency[axi_256]`` miss
+88% and are kept as expected failures. They lose 6 to 7.5% of the cycles to
+empty flit times while sources wait with credit, and ``mixed`` also sends
+about 850 reserved slots empty each way (section Payload efficiency).
 
 Not covered
 -----------

@@ -39,6 +39,7 @@ class FlitTimeMonitor(FlitMonitor):
         self.marks = []
         self.fresh_cycles = {}
         self.idle_slots = {}
+        self.slot14 = []
         self.next_index = None
 
     def observe(self, word, cycle):
@@ -70,7 +71,8 @@ class FlitTimeMonitor(FlitMonitor):
         return word
 
     def _number(self, header, now):
-        seq = header_fields(header)["seq"]
+        fields = header_fields(header)
+        seq = fields["seq"]
         if self.next_index is None:
             self.next_index = seq
         ahead = (seq - self.next_index) & 0xFF
@@ -79,6 +81,7 @@ class FlitTimeMonitor(FlitMonitor):
         index = self.next_index + ahead
         self.fresh_cycles[index] = now
         self.idle_slots[index] = idle_run_slots(header)
+        self.slot14.append((now, seq % 4 == 0, fields["det"]))
         self.next_index = index + 1
         return "seq"
 
@@ -94,6 +97,19 @@ class FlitTimeMonitor(FlitMonitor):
 
     def empty_cycles(self, first, last):
         return [cycle for cycle, kind in self.marks if first <= cycle <= last and kind in EMPTY]
+
+    def slot14_use(self, first, last):
+        """Reserved flits, those of them sent without a message, and messages in reserved and other flits."""
+        use = Counter()
+        for cycle, reserved, det in self.slot14:
+            if not first <= cycle <= last:
+                continue
+            if reserved:
+                use["reserved"] += 1
+                use["reserved empty" if not det else "det reserved"] += 1
+            elif det:
+                use["det other"] += 1
+        return use
 
 
 def idle_run_slots(header):

@@ -270,7 +270,7 @@ def steady_rate(items, skip_first, skip_last, bytes_each=256):
 
 def efficiency_report(decoder, stats, first, last):
     """Payload share of raw from the monitor, and the same from the statistics registers."""
-    cycles = last - first
+    cycles = last - first + 1
     payload = decoder.payload_between(first, last)
     flits = decoder.flits_between(first, last)
     share = payload * SLOT_BYTES / (RAW_BYTES_PER_CYCLE * cycles)

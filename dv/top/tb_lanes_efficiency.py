@@ -7,13 +7,23 @@ import tb_classes
 from abd_tb_env import SIDES, watchdog
 from abd_tb_link_use import (BUFFER_UNITS, CLASS_DATA, CLASS_RESPONSE, SOURCES, SourceProbe, empty_causes,
                              part_filled)
-from abd_tb_rate import (AxiLoad, DetLoad, StreamLoad, efficiency_report, lock_time, pair,
-                         payload_monitors, read_payload_stats, step_loads, write_result)
+from abd_tb_rate import (PORT_BYTES_PER_CYCLE, RAW_BYTES_PER_CYCLE, AxiLoad, DetLoad, StreamLoad,
+                         efficiency_report, lock_time, pair, payload_monitors, read_payload_stats, step_loads,
+                         write_result)
+from abd_tb_slots import SLOT_BYTES
 from tb_lanes_common import LinkEnv
 
 TARGET = 0.88
 WARM_UP = 4000
 WINDOW = 20000
+
+# One host port moves 4 of the 8 raw slots a cycle, and a write adds an AW slot per 16 data slots
+PORT_SLOTS = PORT_BYTES_PER_CYCLE // SLOT_BYTES
+RAW_SLOTS = RAW_BYTES_PER_CYCLE // SLOT_BYTES
+BURST_SLOTS = 256 // SLOT_BYTES
+WRITE_CEILING = (PORT_SLOTS + PORT_SLOTS / BURST_SLOTS) / RAW_SLOTS
+READ_CEILING = PORT_SLOTS / RAW_SLOTS
+CEILING_TOLERANCE = 0.01
 
 # The monitor counts at the PHY and the registers at the packer, a few flits apart at the edges
 STAT_TOLERANCE = 0.005
@@ -38,6 +48,11 @@ def flit_time_lines(side, monitor, probe, first, last):
     words, cycles = monitor.shares(first, last)
     shares = ", ".join(f"{kind} {percent(words[kind], cycles)}" for kind in SHARE_ORDER if words[kind])
     lines = [f"{direction(side)} cycles: {shares} of {cycles}"]
+    use = monitor.slot14_use(first, last)
+    lost = use["reserved empty"] * SLOT_BYTES / (RAW_BYTES_PER_CYCLE * cycles)
+    lines.append(f"{direction(side)} reserved slots sent empty: {use['reserved empty']} of {use['reserved']} "
+                 f"reserved flits ({lost:.2%} of raw), deterministic messages {use['det reserved']} in "
+                 f"reserved flits and {use['det other']} in others")
     causes, sources, cases = empty_causes(monitor, probe, first, last)
     empty = sum(causes.values())
     lines.append(f"{direction(side)} empty flit times: {empty}"
@@ -71,8 +86,12 @@ def credit_lines(side, probes, first, last):
     return lines
 
 
-async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES):
-    """Saturate the link from ``hosts`` (side to AXI kind and read share) and measure each direction."""
+async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES, ceiling=None):
+    """Saturate the link from ``hosts`` (side to AXI kind and read share) and measure each direction.
+
+    The ``checked`` directions must reach the target, or come within one point of
+    ``ceiling`` when one is given.
+    """
     if classes:
         tb_classes.quiet_except("m_stream_valid", "m_det_valid")
     env = LinkEnv(dut, seed=seed, max_latency=30000)
@@ -165,8 +184,10 @@ async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES):
                             f"{report['reg_flits']}")
         if report["cycles"] < WINDOW:
             problems.append(f"{side}: window of {report['cycles']} cycles, shorter than {WINDOW}")
-        if side in checked and report["share"] < TARGET:
-            short.append(f"{direction(side)} {report['share']:.1%}")
+        share = report["share"]
+        missed = share < TARGET if ceiling is None else abs(share - ceiling) > CEILING_TOLERANCE
+        if side in checked and missed:
+            short.append(f"{direction(side)} {share:.1%}")
     for side, (cycle, decided, delay, names) in packer_cases:
         lines.append(f"{direction(side)} empty flit time at cycle {cycle}, hand-over due near {decided} "
                      f"({delay} cycles earlier), waiting with credit: {', '.join(names)}")
@@ -175,8 +196,11 @@ async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES):
     write_result(f"efficiency_{name}", result)
     if problems:
         env._fail("; ".join(problems))
-    if short:
+    if short and ceiling is None:
         env._fail(f"payload below {TARGET:.0%} of raw: {', '.join(short)}")
+    if short:
+        env._fail(f"payload not within one point of the one-port ceiling of {ceiling:.1%}: "
+                  f"{', '.join(short)}")
 
 
 @cocotb.test()
@@ -194,10 +218,12 @@ async def axi_256(dut):
 @cocotb.test()
 async def writes_one_way(dut):
     """Aligned 256-byte writes from host a alone, measured a to b."""
-    await efficiency(dut, "writes_one_way", 365, {"a": ("aligned", 0.0)}, checked=("a",))
+    await efficiency(dut, "writes_one_way", 365, {"a": ("aligned", 0.0)},
+                     checked=("a",), ceiling=WRITE_CEILING)
 
 
 @cocotb.test()
 async def reads_one_way(dut):
     """Aligned 256-byte reads from host a alone, measured b to a where the data goes."""
-    await efficiency(dut, "reads_one_way", 367, {"a": ("aligned", 1.0)}, checked=("b",))
+    await efficiency(dut, "reads_one_way", 367, {"a": ("aligned", 1.0)},
+                     checked=("b",), ceiling=READ_CEILING)

@@ -81,19 +81,16 @@ def test_lanes_retrain():
     run_lanes("tb_lanes_retrain")
 
 
-EFFICIENCY_SHORT = pytest.mark.xfail(
-    reason="payload below the 88% target, measured 83.8% and 84.1% of raw for the mixed traffic and "
-           "77.6% and 80.4% for 256-byte AXI bursts alone, with 6 to 7.5% of the flit times empty while "
-           "sources waited with credit", strict=False)
-# One host port moves 64 bytes a cycle, half of the 128 raw bytes of a direction
-ONE_PORT = pytest.mark.xfail(
-    reason="one host port carries at most 64 of the 128 raw bytes a cycle, so one way alone stays near "
-           "53% (writes) and 50% (reads) of raw", strict=False)
+MIXED_SHORT = pytest.mark.xfail(
+    reason="payload 83.3% and 83.5% of raw against 88%, with 6.7% and 6.5% of the cycles in empty flit "
+           "times while sources waited with credit and 840 and 854 reserved slots sent empty", strict=False)
+AXI_256_SHORT = pytest.mark.xfail(
+    reason="payload 77.6% and 80.4% of raw against 88%, with 7.4% and 6.0% of the cycles in empty flit "
+           "times, most of them while the response source waited with credit", strict=False)
 
 
-@pytest.mark.parametrize("case", [pytest.param("mixed", marks=EFFICIENCY_SHORT),
-                                  pytest.param("axi_256", marks=EFFICIENCY_SHORT),
-                                  pytest.param("writes_one_way", marks=ONE_PORT),
-                                  pytest.param("reads_one_way", marks=ONE_PORT)])
+@pytest.mark.parametrize("case", [pytest.param("mixed", marks=MIXED_SHORT),
+                                  pytest.param("axi_256", marks=AXI_256_SHORT),
+                                  "writes_one_way", "reads_one_way"])
 def test_lanes_efficiency(case):
     run_lanes("tb_lanes_efficiency", testcase=case)
