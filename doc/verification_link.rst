@@ -258,7 +258,9 @@ without coverage counters, which change the run time and nothing else.
 both one-way cases passed. The shares are of the sending die's cycles in the
 window of 20,006 cycles, and no cycle of any case was lost to a PHY stall or
 a replay. The last column gives the reserved slots sent empty out of the
-reserved flits of the window.
+reserved flits of the window. With two workers on a shared and busy machine,
+``mixed`` and ``axi_256`` took about 140 s each and the one-way cases 90 to
+120 s.
 
 ==================  =========  =======  =========  =====  ======  =====  ============  ===============
 Case                Direction  Payload  Sequenced  Time   Marker  Empty  Slots a flit  Reserved empty
