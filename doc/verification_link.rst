@@ -65,6 +65,16 @@ reserved slot went out empty when its ``det`` bit is 0. Each such slot costs
 count the deterministic messages that went into reserved flits and into other
 flits.
 
+A reserved slot may only go out empty when no deterministic message waits in
+the packer, because a waiting message takes slot 14 of the oldest flit not yet
+handed over that has it free (Flit packing and credits, section Slot 14). The
+testbench records every cycle in which ``dt_valid`` and ``pk_dt_ready`` are
+both high. Messages are carried in the order they were accepted, so a reserved
+flit that went out empty breaks the rule when more messages were accepted
+before its hand-over cycle than the flits up to it carry. Any such flit fails
+the test. So that the count cannot slip, the messages accepted over the whole
+run must also equal the sequenced flits with ``det`` set.
+
 For every empty flit time (null flit or filler) we look inside ``abd_top`` at
 the packer's source ports and the credit unit in the two cycles in which its
 flit would have been handed over. That is the PHY cycle less the hand-over
@@ -209,7 +219,8 @@ to two words on every lane of both directions, except where noted.
 |                             | The one-way cases need the loaded direction (b to a for the |
 |                             | reads) within one point of the port ceiling, 53.1% for      |
 |                             | writes and 50.0% for reads. Every case reports the reserved |
-|                             | slots sent empty.                                           |
+|                             | slots sent empty and fails on one sent empty while a        |
+|                             | deterministic message waited.                               |
 +-----------------------------+-------------------------------------------------------------+
 
 Results
@@ -258,9 +269,9 @@ without coverage counters, which change the run time and nothing else.
 both one-way cases passed. The shares are of the sending die's cycles in the
 window of 20,006 cycles, and no cycle of any case was lost to a PHY stall or
 a replay. The last column gives the reserved slots sent empty out of the
-reserved flits of the window. With two workers on a shared and busy machine,
-``mixed`` and ``axi_256`` took about 140 s each and the one-way cases 90 to
-120 s.
+reserved flits of the window. With two workers on a shared machine a case
+took 1.5 to 4 minutes, depending on the load. In one run ``mixed`` and
+``axi_256`` took about 140 s each and the one-way cases about 95 s.
 
 ==================  =========  =======  =========  =====  ======  =====  ============  ===============
 Case                Direction  Payload  Sequenced  Time   Marker  Empty  Slots a flit  Reserved empty
@@ -293,7 +304,10 @@ In ``mixed`` the deterministic source sent about one message every 8 cycles
 each way, roughly one for every reserved flit. Of the 2,501 messages a to b
 in the window, 1,464 went into reserved flits and 1,037 into other flits, so
 840 reserved slots went out empty, 0.52 points of raw. The figures b to a are
-1,455, 1,045 and 854 (0.53 points). The other cases carry no deterministic
+1,455, 1,045 and 854 (0.53 points). None of these went out while a message
+waited in the packer. The messages were accepted after the reserved flit had
+left, and the planner of today puts such a message into the next flit it
+opens, which is seldom a reserved one. The other cases carry no deterministic
 messages, so every reserved slot went out empty there, as the ceiling above
 assumes.
 

@@ -1,5 +1,5 @@
 """Use of the flit times at a transmitter, and what the packer's sources and credits offered meanwhile."""
-from bisect import bisect_right
+from bisect import bisect_left, bisect_right
 from collections import Counter
 
 from cocotb.triggers import RisingEdge
@@ -81,7 +81,7 @@ class FlitTimeMonitor(FlitMonitor):
         index = self.next_index + ahead
         self.fresh_cycles[index] = now
         self.idle_slots[index] = idle_run_slots(header)
-        self.slot14.append((now, seq % 4 == 0, fields["det"]))
+        self.slot14.append((now, index, seq % 4 == 0, fields["det"]))
         self.next_index = index + 1
         return "seq"
 
@@ -101,7 +101,7 @@ class FlitTimeMonitor(FlitMonitor):
     def slot14_use(self, first, last):
         """Reserved flits, those of them sent without a message, and messages in reserved and other flits."""
         use = Counter()
-        for cycle, reserved, det in self.slot14:
+        for cycle, _, reserved, det in self.slot14:
             if not first <= cycle <= last:
                 continue
             if reserved:
@@ -140,12 +140,13 @@ class SourceProbe:
         names = ("as_aw_valid", "as_ar_valid", "as_w_count", "am_rsp_count", "st_tx_count", "dt_valid",
                  "cr_avail", "rp_full", "pk_flit_valid", "pk_flit_kind", "rp_flit_ready",
                  "pk_cr_use_valid", "pk_cr_use", "rx_cr_ret_valid", "rx_cr_ret_class", "rx_cr_ret_count",
-                 "rcv_used", "ls_active")
+                 "rcv_used", "ls_active", "pk_dt_ready")
         self.sig = {name: Sig(getattr(top, name)) for name in names}
         self.waiting = {}
         self.blocked = {}
         self.full = {}
         self.handovers = []
+        self.det_accepts = []
         self.used = [0] * CLASSES
         self.returned = [0] * CLASSES
         self.use_events = {c: [] for c in BUFFER_UNITS}
@@ -186,6 +187,8 @@ class SourceProbe:
                 self.full[cycle] = s["rp_full"].get()
             if s["pk_flit_valid"].get() and s["rp_flit_ready"].get() and s["pk_flit_kind"].get() == KIND_SEQ:
                 self.handovers.append(cycle)
+            if s["dt_valid"].get() and s["pk_dt_ready"].get():
+                self.det_accepts.append(cycle)
 
             # Credit loop of the data and response classes
             if s["pk_cr_use_valid"].get():
@@ -276,6 +279,27 @@ def empty_causes(monitor, probe, first, last):
         else:
             causes["no source offered"] += 1
     return causes, waiting_sources, cases
+
+
+def reserved_missed(monitor, probe, first, last):
+    """Reserved flits of the window sent empty although a deterministic message waited before their hand-over.
+
+    Messages go into slot 14 in the order they were accepted, so the message
+    still waiting when reserved flit ``i`` is handed over is the one after the
+    messages carried by flits up to ``i``. Returns its wait up to that hand-over
+    for every such flit.
+    """
+    carried = sorted(index for _, index, _, det in monitor.slot14 if det)
+    accepts = probe.det_accepts
+    waits = []
+    for cycle, index, reserved, det in monitor.slot14:
+        if not reserved or det or not first <= cycle <= last or index >= len(probe.handovers):
+            continue
+        handover = probe.handovers[index]
+        placed = bisect_right(carried, index)
+        if bisect_left(accepts, handover) > placed:
+            waits.append(handover - accepts[placed])
+    return waits
 
 
 def part_filled(monitor, probe, first, last, cycles=3):

@@ -6,7 +6,7 @@ import cocotb
 import tb_classes
 from abd_tb_env import SIDES, watchdog
 from abd_tb_link_use import (BUFFER_UNITS, CLASS_DATA, CLASS_RESPONSE, SOURCES, SourceProbe, empty_causes,
-                             part_filled)
+                             part_filled, reserved_missed)
 from abd_tb_rate import (PORT_BYTES_PER_CYCLE, RAW_BYTES_PER_CYCLE, AxiLoad, DetLoad, StreamLoad,
                          efficiency_report, lock_time, pair, payload_monitors, read_payload_stats, step_loads,
                          write_result)
@@ -168,12 +168,22 @@ async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES, ceili
         lines.append(f"{side} slots: {decoder.summary()}")
         use, causes, cases = flit_time_lines(side, monitors[side], probes[side], first, last)
         lines += use
+        waits = reserved_missed(monitors[side], probes[side], first, last)
+        lines.append(f"{direction(side)} reserved slots sent empty while a deterministic message waited: "
+                     f"{len(waits)}" + (f", accepted {min(waits)} to {max(waits)} cycles before the hand-over"
+                                        if waits else ""))
         lines += credit_lines(side, probes, first, last)
         packer_cases += [(side, case) for case in cases]
         if classes:
             stream = streams[side]
             lines.append(f"{side} sent {stream.sent} stream messages, {dets[side].sent} deterministic, "
                          f"{dets[other_side(side)].late} released late")
+        accepted = len(probes[side].det_accepts)
+        carried = sum(det for _, _, _, det in monitors[side].slot14)
+        if accepted != carried:
+            problems.append(f"{side}: {accepted} deterministic messages accepted by the packer, {carried} carried")
+        if waits:
+            problems.append(f"{side}: {len(waits)} reserved slots sent empty while a deterministic message waited")
         if decoder.errors:
             problems.append(f"{side}: flit decode: {'; '.join(decoder.errors[:4])}")
         if abs(report["payload"] - report["reg_payload"]) > STAT_TOLERANCE * report["payload"] + 30:
