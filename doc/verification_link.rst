@@ -262,9 +262,10 @@ because such a reply answers no request.
 Payload efficiency
 ~~~~~~~~~~~~~~~~~~
 
-These figures come from one run of ``python3 -m pytest -n 2
+These figures come from runs of ``python3 -m pytest -n 2
 top/test_top_lanes.py -k efficiency`` in ``dv`` on the landed RTL, built
-without coverage counters, which change the run time and nothing else.
+without coverage counters, which change the run time and nothing else. Every
+run of a case gave the same figures.
 ``mixed`` and ``axi_256`` missed 88% and are kept as expected failures, and
 both one-way cases passed. The shares are of the sending die's cycles in the
 window of 20,006 cycles, and no cycle of any case was lost to a PHY stall or
@@ -305,9 +306,10 @@ each way, roughly one for every reserved flit. Of the 2,501 messages a to b
 in the window, 1,464 went into reserved flits and 1,037 into other flits, so
 840 reserved slots went out empty, 0.52 points of raw. The figures b to a are
 1,455, 1,045 and 854 (0.53 points). None of these went out while a message
-waited in the packer. The messages were accepted after the reserved flit had
-left, and the planner of today puts such a message into the next flit it
-opens, which is seldom a reserved one. The other cases carry no deterministic
+waited in the packer. A message that finds no flit with slot 14 free takes
+the flit being built, and the next message is accepted only once it has been
+placed, so the reserved flit behind it can leave before another message
+comes. The other cases carry no deterministic
 messages, so every reserved slot went out empty there, as the ceiling above
 assumes.
 
