@@ -89,24 +89,50 @@ Slot 14
 -------
 
 The packer counts the sequenced flits it builds, from 0 after every
-``ls_link_init``, and the replay unit numbers them in the same way. Slot 14
-is reserved in every flit whose count is a multiple of four. ``pk_dt_ready``
-is high while no deterministic message waits in the packer, so at most one
-message waits at a time. An accepted message goes into slot 14 of the oldest
-flit not yet handed over whose slot 14 is free, in the cycle it is accepted
-if there is one, and otherwise the packer opens a flit with slot 14 left free
-or gives it the flit being built. The planner counts a message as waiting from
-the cycle after it is accepted, so the flit that a decision in the acceptance
-cycle builds takes it only if that flit already has slot 14 free. A flit that
-is already offered may take the
-message, and then its det, release, ``b0`` and ``b1`` fields and slot 14
-change while it is offered (``b0`` or ``b1`` of 15 becomes 14).
+``ls_link_init``, and the replay unit numbers them in the same way. A flit
+whose count is a multiple of four is a reserved flit, and its slot 14 is
+always left free. ``pk_dt_ready`` is high while no deterministic message
+waits in the packer, so at most one message waits at a time. A message is
+waiting from the cycle in which it is accepted until the cycle in which it is
+placed. It goes into slot 14 of the oldest flit not yet handed over whose
+slot 14 is free, in the cycle it is accepted if there is one, and that may be
+a flit already offered. Its det, release, ``b0`` and ``b1`` fields and slot 14
+then change while it is offered (``b0`` or ``b1`` of 15 becomes 14).
 
-At 8 lanes the last slot of a full flit is held back until the flit is handed
-over, so a message that comes in the meantime takes its place. The slot then
-stays with its source and is the first one of that source in a later flit.
-When that slot was a run of its own, the run is left empty (its start is 14)
-and keeps its type, and a receiver takes no slot from it.
+Whether a flit leaves slot 14 free is settled when the flit opens and does
+not change afterwards. Apart from reserved flits, a flit leaves slot 14 free
+when a message was waiting at the end of the cycle before it opened, no flit
+already opened and not handed over had slot 14 free for it, and one of these
+holds:
+
+* the link runs on 8 lanes,
+* no other flit is on its way (opened and not handed over),
+* the next reserved flit would be handed over more than 8 cycles after the
+  message was accepted.
+
+At 16 lanes the packer reckons the third condition for a flit that would
+open ``t`` cycles after the acceptance as ``t + 2k + 3 > 8``, where ``k`` is
+the number of flits that open after this one up to and including the next
+reserved flit. That is one flit opening every two cycles and a hand-over
+three cycles after a flit opens, which is the schedule with the replay unit
+taking a flit every second cycle. So at full rate a message goes into the
+next reserved flit whenever that flit leaves within 8 cycles, and otherwise
+into a flit opened for it.
+
+For example, with a message accepted in cycle ``a`` and the flit of count 6
+opening in ``a+2``, the reserved flit of count 8 would open in ``a+6`` and
+leave in ``a+9``, so flit 6 leaves slot 14 free and takes the message. Had
+flit 7 opened in ``a+2`` instead, flit 8 would leave in ``a+7`` and the
+message would wait for it.
+
+At 16 lanes a flit that does not leave slot 14 free places a slot there like
+any other, and a message never displaces it. At 8 lanes the last slot of a
+full flit is tentative: it is held back until the flit is handed over, so a
+message that comes in the meantime takes its place. The slot then stays with
+its source and is the first one of that source in a later flit. When that
+slot was a run of its own, the run is left empty (its start is 14) and keeps
+its type, and a receiver takes no slot from it. A control run never ends at a
+tentative slot 14.
 
 The flit that carries a message carries ``dt_deadline`` on
 ``pk_flit_deadline``, which is zero for every other flit. With the replay
@@ -121,14 +147,16 @@ they leave can wait up to 7 cycles.
 Arbitration
 -----------
 
-The packer makes one decision per cycle for the flit being built. A decision
-places one run, and the first decision of a flit can also place a control run
-ahead of it, so a flit whose three runs include a control run takes two
-decisions. Runs go to sources by deficit round robin. A source is eligible
-when it has a slot it may place, that is a buffered slot with the credit it
-needs and, for source 0, no control run in the flit yet. A new grant gives a source ``4 * w`` slots of
-deficit, ``w`` being its weight, plus what it carries from earlier grants.
-The grants go round in source order (ascending, wrapping from 6 to 0).
+The packer makes at most one decision per cycle for the flit being built. A
+decision places a first run and, when another source can go right behind
+it, a second run of a different source. The first decision of a flit can also
+place a control run ahead of its first run. So two decisions can place any
+flit the format allows. Runs go to sources by deficit round robin. A source
+is eligible when it has a slot it may place, that is a buffered slot with the
+credit it needs and, for source 0, no control run in the flit yet. A new
+grant gives a source ``4 * w`` slots of deficit, ``w`` being its weight, plus
+what it carries from earlier grants. The grants go round in source order
+(ascending, wrapping from 6 to 0).
 
 * The first run of a flit belongs to the source whose grant carries on from
   the last flit, if it still has deficit and slots, and otherwise to the next
@@ -151,32 +179,55 @@ The grants go round in source order (ascending, wrapping from 6 to 0).
 * A source of weight 0 is eligible only while no source of nonzero weight is,
   and then gets four slots a grant.
 
-A control run goes ahead of the first run of a flit when the first run goes to
-another source and source 0 has messages it may place and would be eligible
-for a turn in that round (weighted, and not in debt unless every weighted
-source with slots is, outside a round that they all sit out). It holds as many
-messages as source 0 may place, at most 2 AW and 2 AR, leaves at least one
-slot for the first run and is charged to source 0 like a run that does not end
-the flit. The first run then starts behind it and keeps its own bound.
+The second run of a decision is chosen from the state at the start of the
+cycle, as the next later run would be, with these differences:
 
-For example, with every weight 1, source 0 holding an AW and an AR, W holding
-6 slots and stream 1 twelve, and W next in round-robin order, the first
-decision places the AW and AR in slots 0 and 1 and W in slots 2 to 7. The
-second decision gives stream 1 a run that fills slots 8 to 14.
+* It is added only when the first run leaves room in the flit and the flit
+  then has at most three runs. Its source differs from the first run's, and
+  source 0 is excluded when the flit already has a control run.
+* Sources go in round-robin order from the pointer as it stood at the start
+  of the cycle. Among eligible sources those that can fill the rest go first,
+  and among them those whose deficit covers the rest. When the second run
+  would be the flit's third run, only sources that can fill the rest and
+  source 0 are eligible.
+* Its deficit is its new grant, plus one quantum when the first run's round
+  passed it over. A source passed over in both rounds of a decision is
+  credited one quantum.
+* It fills the flit as far as its source can, and when it ends at the end of
+  the flit its grant goes on into the next flit like any other.
+
+A control run goes ahead of the first run of a flit when the first run goes
+to another source and source 0 has messages it may place and would be
+eligible for a turn in that round (weighted, and not in debt unless every
+weighted source with slots is, outside a round that they all sit out). It
+holds as many messages as source 0 may place, at most 2 AW and 2 AR, leaves
+at least one slot for the first run and is charged to source 0 like a run
+that does not end the flit. The first run then starts behind it and keeps its
+own bound.
+
+For example, with every weight 1, W holding 6 slots with credit, the
+response source 6 and stream 1 eight, W next in round-robin order and slot 14
+not free, the first decision gives W a first run of 6 (no other source could
+fill the 11 slots its deficit of 4 would leave, so it places all it has) and
+the response source a second run of 6. Nobody can fill the 3 slots left, so
+the second decision gives stream 1 a third run of 3 that fills the flit. Had
+source 0 also held an AW and an AR, the first decision would have placed them
+in slots 0 and 1, W in slots 2 to 7 and stream 1 in slots 8 to 14, because
+stream 1 can fill the seven slots left and the response source cannot.
 
 The exact interleaving of sources is not specified. While every source has
 slots and credit, each source of nonzero weight gets a share of the placed
 slots within 20% of its weight divided by the sum of the weights.
 
-A flit is closed when it is full, when it has three runs, after its third
-decision, or when nothing more can be placed and no other flit waits ahead of
-it. At 8 lanes it is also closed by a decision made two or more cycles after
-the last sequenced hand-over, because a later decision would miss the next
-hand-over. At 16 lanes the packer builds a flit while one other waits for
-hand-over, and at 8 lanes only when none does. So flits are full whenever two
-sources offer slots at their port rate with credit, and a flit whose runs
-need three decisions at 16 lanes is ready one cycle after the replay unit's
-next slot.
+A flit is closed when it is full, when it has three runs, or when nothing
+more can be placed and no other flit waits ahead of it. At 16 lanes it is
+also closed by its second decision, and at 8 lanes by a decision made two or
+more cycles after the last sequenced hand-over, because a later decision
+would miss the next hand-over. At 16 lanes the packer builds a flit while
+one other waits for hand-over, and at 8 lanes only when none does. So, while
+sources hold slots with credit, a flit is ready for every second cycle at 16
+lanes and every fourth cycle at 8 lanes however many runs it needs, and flits
+are full whenever two sources offer slots at their port rate with credit.
 
 Credits
 -------
@@ -279,49 +330,44 @@ Measured results
 
 The figures below come from the packer unit testbench (``test_packer.py``) on
 Verilator, with the replay unit model ready every second cycle (16 lanes) or
-every fourth cycle (8 lanes), and from an ORFS synthesis of the unit.
+every fourth cycle (8 lanes), from the two-adapter testbench and from an ORFS
+synthesis of the unit. A row marked "not yet measured" has not been run on
+the planner described above.
 
-===================================================  ============  ==============  =================================
-Measure                                              Target        Result          Test or target
-===================================================  ============  ==============  =================================
-one W slot, offer to hand-over, idle packer          none          3 cycles        ``latency``
-``dt_valid`` to hand-over, idle packer               none          3 cycles        ``latency``
-``dt_valid`` to hand-over, full load, 16 lanes       8 cycles      7 cycles        ``slot14_reserved_and_taken``
-``dt_valid`` to hand-over, full load, 8 lanes        4 cycles      3 cycles        ``eight_lanes``
-``dt_valid`` to hand-over, bursty sources, 8 lanes   4 cycles      6 cycles        ``eight_lanes_bursty``
-``dt_valid`` to hand-over, short of credit, 8 lanes  4 cycles      5 cycles        ``eight_lanes_late_slots``
-flit times used, every flit needing three runs       all           1,000 of 1,000  ``three_runs_every_flit``
-flits with three runs, same test                     all           250 of 1,000    ``three_runs_every_flit``
-flits with three runs, same mix, 8 lanes             all           125 of 500      ``three_runs_eight_lanes``
-flits full, two saturated sources, 16 lanes          all           723 of 723      ``full_flits``
-flits handed over in 1,500 cycles, same test         750           748             ``full_flits``
-slots filled, all seven sources saturated            over 97%      100.0%          ``weights_honoured``
-share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.016           ``weights_honoured``
-worst setup slack at 3.0 ns, slow corner             positive      +165 ps         ``synth-unit UNIT=abd_packer``
-cells after mapping                                  none          146,387         ``synth-unit UNIT=abd_packer``
-===================================================  ============  ==============  =================================
+===================================================  ============  ==================  =========================================
+Measure                                              Target        Result              Test or target
+===================================================  ============  ==================  =========================================
+one W slot, offer to hand-over, idle packer          none          not yet measured    ``latency``
+``dt_valid`` to hand-over, idle packer               3 cycles      not yet measured    ``latency``
+``dt_valid`` to hand-over, full load, 16 lanes       8 cycles      not yet measured    ``slot14_reserved_and_taken``
+``dt_valid`` to hand-over, full load, 8 lanes        4 cycles      not yet measured    ``eight_lanes``
+``dt_valid`` to hand-over, bursty sources, 8 lanes   4 cycles      not yet measured    ``eight_lanes_bursty``
+``dt_valid`` to hand-over, short of credit, 8 lanes  4 cycles      not yet measured    ``eight_lanes_late_slots``
+flit times used, every flit needing three runs       all           not yet measured    ``three_runs_every_flit``
+flits with three runs, same test                     all           not yet measured    ``three_runs_every_flit``
+flit times used and flits of three runs, 8 lanes     all           not yet measured    ``three_runs_eight_lanes``
+flits full, two saturated sources, 16 lanes          all           not yet measured    ``full_flits``
+slots filled, all seven sources saturated            over 97%      not yet measured    ``weights_honoured``
+share error, weights 1,3,2,1,2,4,3, largest          20% of share  not yet measured    ``weights_honoured``
+payload of raw, mixed traffic, each way              88%           not yet measured    ``test_lanes_efficiency[mixed]``
+``dt_valid`` to hand-over, two adapters, 16 lanes    8 cycles      not yet measured    ``test_top_det_load_16``
+worst setup slack at 3.0 ns, slow corner             positive      not yet measured    ``synth-unit UNIT=abd_packer``
+cells after mapping                                  200,000       not yet measured    ``synth-unit UNIT=abd_packer``
+===================================================  ============  ==================  =========================================
 
 The synthesis rows come from ``make -C syn synth-unit UNIT=abd_packer
-CORES=2``. The worst path of that run goes from ``ls_active`` to
-``pk_rsp_take[3]``, and the packer design page gives the other paths. The
-bursty and short-of-credit rows include messages that came while no flit was
-on its way, which the bound does not cover (see Known limits), and those two
-tests check 6 cycles and 4 cycles, the second as an expected failure. The two
-three-run tests are expected failures.
+CORES=2``. The bursty and short-of-credit rows include messages that came
+while no flit was on its way, which the bound does not cover (see Known
+limits).
 
 Known limits
 ------------
 
-A flit whose runs need three decisions is ready one cycle after the replay
-unit's next slot at 16 lanes, so it costs one flit time. A control run ahead
-of the first run saves that decision for flits with control messages, but a
-flit of three runs of other sources still needs three. In
-``three_runs_every_flit``, where no two sources can fill a flit, the third run
-is never ready in time: a flit leaves in every flit time, but only 250 of
-1,000 carry three runs and 65.5% of the slots are filled. At 8 lanes such a
-flit leaves with two runs, to keep its hand-over.
-
 While no flit is on its way, a message at 8 lanes waits the 3 cycles of an
 idle packer plus up to 3 cycles to the lane's next flit slot, so the 4-cycle
-bound holds only under load (``eight_lanes_late_slots``, 5 cycles measured).
+bound holds only under load (``eight_lanes_late_slots``).
 
+At 16 lanes a reserved flit whose slot 14 no message takes goes out with it
+empty. With messages at the full rate of one per four flits this happens
+only when a message goes into a flit opened for it, because the next
+reserved flit would leave more than 8 cycles after the acceptance.
