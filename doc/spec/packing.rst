@@ -111,19 +111,19 @@ holds:
   message was accepted.
 
 At 16 lanes the packer reckons the third condition for a flit that would
-open ``t`` cycles after the acceptance as ``t + 2k + 3 > 8``, where ``k`` is
+open ``t`` cycles after the acceptance as ``t + 2k + 4 > 8``, where ``k`` is
 the number of flits that open after this one up to and including the next
-reserved flit. That is one flit opening every two cycles and a hand-over
-three cycles after a flit opens, which is the schedule with the replay unit
-taking a flit every second cycle. So at full rate a message goes into the
-next reserved flit whenever that flit leaves within 8 cycles, and otherwise
-into a flit opened for it.
+reserved flit. With the replay unit taking a flit every second cycle, a flit
+is handed over at most four cycles after it opens and each later flit two
+cycles after the one before it. So at full rate a message goes into the next
+reserved flit whenever that flit leaves within 8 cycles, and otherwise into a
+flit opened for it.
 
 For example, with a message accepted in cycle ``a`` and the flit of count 6
-opening in ``a+2``, the reserved flit of count 8 would open in ``a+6`` and
-leave in ``a+9``, so flit 6 leaves slot 14 free and takes the message. Had
-flit 7 opened in ``a+2`` instead, flit 8 would leave in ``a+7`` and the
-message would wait for it.
+opening in ``a+2``, the reserved flit of count 8 could leave as late as
+``a+10``, so flit 6 leaves slot 14 free and takes the message. Had flit 7
+opened in ``a+2`` instead, flit 8 would leave by ``a+8`` and the message
+would wait for it.
 
 At 16 lanes a flit that does not leave slot 14 free places a slot there like
 any other, and a message never displaces it. At 8 lanes the last slot of a
@@ -219,15 +219,17 @@ The exact interleaving of sources is not specified. While every source has
 slots and credit, each source of nonzero weight gets a share of the placed
 slots within 20% of its weight divided by the sum of the weights.
 
-A flit is closed when it is full, when it has three runs, or when nothing
-more can be placed and no other flit waits ahead of it. At 16 lanes it is
-also closed by its second decision, and at 8 lanes by a decision made two or
-more cycles after the last sequenced hand-over, because a later decision
-would miss the next hand-over. At 16 lanes the packer builds a flit while
-one other waits for hand-over, and at 8 lanes only when none does. So, while
-sources hold slots with credit, a flit is ready for every second cycle at 16
-lanes and every fourth cycle at 8 lanes however many runs it needs, and flits
-are full whenever two sources offer slots at their port rate with credit.
+A flit is closed when it is full, when it has three runs, after its third
+decision, or when nothing more can be placed and no other flit waits ahead of
+it. It is also closed by the decision in the cycle that the flit ahead of it
+is handed over (16 lanes), or by a decision made two or more cycles after the
+last sequenced hand-over (8 lanes), because a later decision would miss the
+next hand-over. At full rate a 16-lane flit therefore closes at its second
+decision. At 16 lanes the packer builds a flit while one other waits for
+hand-over, and at 8 lanes only when none does. So, while sources hold slots
+with credit, a flit is ready for every second cycle at 16 lanes and every
+fourth cycle at 8 lanes however many runs it needs, and flits are full
+whenever two sources offer slots at their port rate with credit.
 
 Credits
 -------
