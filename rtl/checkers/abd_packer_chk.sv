@@ -5,6 +5,7 @@ module abd_packer_chk (
     input logic                                 rst_n,
     input logic                                 ls_active,
     input logic                                 ls_flush,
+    input logic                                 ls_link_init,
     input logic                                 as_aw_valid,
     input logic                                 pk_aw_ready,
     input logic                                 as_ar_valid,
@@ -42,6 +43,19 @@ module abd_packer_chk (
     input logic                                 close,
     input logic                                 control_ahead,
     input logic [                          2:0] ahead_length,
+    input logic                                 second,
+    input logic [                          2:0] source_b,
+    input logic [                          3:0] length_b,
+    input logic [                          1:0] aw_count_b,
+    input logic [                          2:0] ar_count_b,
+    input logic [                          3:0] pos_final,
+    input logic [                          1:0] runs_final,
+    input logic                                 open_now,
+    input logic                                 room14_now,
+    input logic                                 spare14_now,
+    input logic [                          1:0] seq_reg,
+    input logic                                 det_open_reg,
+    input logic [                      8*5-1:0] rec_use_reg,
     input logic                                 width8,
     input logic [                          1:0] since_handover_reg,
     input logic                                 det_wait_reg,
@@ -57,6 +71,71 @@ module abd_packer_chk (
   localparam int UW = `ABD_CR_USE_W;
 
   wire handover = pk_flit_valid && rp_flit_ready;
+  wire seq_handover = handover && pk_flit_kind == `ABD_KIND_SEQ;
+
+  // Sequenced flits handed over since the count restarted
+  logic [15:0] seq_count;
+  always_ff @(posedge clk) begin
+    if (!rst_n || ls_flush || ls_link_init) begin
+      seq_count <= '0;
+    end else if (seq_handover) begin
+      seq_count <= seq_count + 16'd1;
+    end
+  end
+
+  // Hand-over bound at 16 lanes. It is checked only for messages accepted
+  // after 8 calm cycles and with every cycle up to the hand-over calm: link
+  // active, one replay slot in every two cycles, no rp_full, no time flit.
+  logic [15:0] now;
+  logic [4:0] calm;
+  logic ready_last;
+  logic [15:0] stamp[4];
+  logic [3:0] stamp_calm;
+  logic [2:0] stamp_count;
+  wire unsettled = !ls_active || ls_flush || ls_link_init || rp_full || width8 ||
+      (pk_flit_valid && pk_flit_kind == `ABD_KIND_TIME) || (!rp_flit_ready && !ready_last);
+  wire det_accept = dt_valid && pk_dt_ready;
+  wire det_out = seq_handover && pk_flit_data[`ABD_H_DETP];
+  // A message can be handed over in the cycle it is accepted, in the flit
+  // offered then, and is never stamped
+  wire stamp_pop = det_out && stamp_count != 3'd0;
+  wire stamp_push = det_accept && !(det_out && stamp_count == 3'd0);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now         <= '0;
+      calm        <= '0;
+      ready_last  <= 1'b0;
+      stamp_count <= '0;
+      stamp_calm  <= '0;
+    end else begin
+      now        <= now + 16'd1;
+      ready_last <= rp_flit_ready;
+      calm       <= unsettled ? 5'd0 : (calm == 5'd31) ? calm : calm + 5'd1;
+      if (ls_flush) begin
+        stamp_count <= '0;
+      end else begin
+        if (unsettled) begin
+          stamp_calm <= '0;
+        end
+        if (stamp_pop) begin
+          for (int e = 0; e < 3; e++) begin
+            stamp[e] <= stamp[e+1];
+            stamp_calm[e] <= stamp_calm[e+1] && !unsettled;
+          end
+        end
+        if (stamp_push) begin
+          stamp[2'(stamp_count-3'(stamp_pop))] <= now;
+          stamp_calm[2'(stamp_count-3'(stamp_pop))] <= (calm >= 5'd8) && !unsettled;
+        end
+        stamp_count <= stamp_count + 3'(stamp_push) - 3'(stamp_pop);
+      end
+    end
+  end
+  a_det_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || ls_flush) stamp_pop && stamp_calm[0] &&
+                   !unsettled |-> now - stamp[0] <= 16'd8);
+  a_det_count :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_count <= 3'd4);
 
   // Quiet in reset and while the link is not active
   a_reset_quiet :
@@ -100,10 +179,20 @@ module abd_packer_chk (
 
   // Plan rules
   a_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> pos_next <= room_now);
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> pos_next <= pos_final &&
+                   pos_final <= room_now && runs_final != 2'd0);
   a_ctrl_limit :
   assert property (@(posedge clk) disable iff (!rst_n) decide && source == 3'd0 |->
                    aw_count <= 2'd2 && ar_count <= 3'd2);
+  a_ctrl_limit_second :
+  assert property (@(posedge clk) disable iff (!rst_n) second && source_b == 3'd0 |->
+                   aw_count_b <= 2'd2 && ar_count_b <= 3'd2 && 4'(aw_count_b + ar_count_b) == length_b);
+  // The second run of a decision is of another source than the runs ahead of
+  // it, so each source's slots stay in one run and in buffer order
+  a_second :
+  assert property (@(posedge clk) disable iff (!rst_n) second |-> decide && length_b != 4'd0 &&
+                   source_b != source && !(control_ahead && source_b == 3'd0) &&
+                   pos_final == pos_next + length_b);
   // A control run ahead of the first run takes positions 0 to 3, before a run of
   // another source, and leaves room for it
   a_control_ahead :
@@ -115,6 +204,17 @@ module abd_packer_chk (
   a_eight_lane_deadline :
   assert property (@(posedge clk) disable iff (!rst_n) width8 && decide &&
                    since_handover_reg >= 2'd2 |-> close);
+  // Slot 14 is settled when a flit opens, there is no tentative slot at 16
+  // lanes, and a reserved flit never carries a slot of a source
+  a_slot14_open :
+  assert property (@(posedge clk) disable iff (!rst_n) open_now |->
+                   room14_now == (seq_reg == 2'd0 || det_open_reg));
+  a_slot14_no_tentative :
+  assert property (@(posedge clk) disable iff (!rst_n) !width8 |-> !spare14_now);
+  a_slot14_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || ls_flush) handover &&
+                   pk_flit_kind == `ABD_KIND_SEQ && seq_count[1:0] == 2'd0 |->
+                   pk_flit_data[`ABD_H_DETP] || (pk_flit_data[`ABD_HDR_W+14*`ABD_SLOT_W+:`ABD_SLOT_W] == '0));
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pending_reg <= 2'd2);
   a_det_ready :
@@ -140,6 +240,11 @@ module abd_packer_chk (
       a_held :
       assert property (@(posedge clk) disable iff (!rst_n || ls_flush)
                        RW'(held_reg[7*c+:7]) <= credit_reg[RW*c+:RW]);
+      // No placement without credit: what the run record adds to held_reg next
+      // is covered as well
+      a_held_record :
+      assert property (@(posedge clk) disable iff (!rst_n || ls_flush)
+                       RW'(held_reg[7*c+:7]) + RW'(rec_use_reg[UW*c+:UW]) <= credit_reg[RW*c+:RW]);
       a_use :
       assert property (@(posedge clk) disable iff (!rst_n) pk_cr_use_valid |->
                        RW'(pk_cr_use[UW*c+:UW]) <= cr_avail[RW*c+:RW]);
@@ -174,6 +279,7 @@ bind abd_packer abd_packer_chk u_abd_packer_chk (
     .rst_n             (rst_n),
     .ls_active         (ls_active),
     .ls_flush          (ls_flush),
+    .ls_link_init      (ls_link_init),
     .as_aw_valid       (as_aw_valid),
     .pk_aw_ready       (pk_aw_ready),
     .as_ar_valid       (as_ar_valid),
@@ -210,6 +316,19 @@ bind abd_packer abd_packer_chk u_abd_packer_chk (
     .close             (u_plan.close),
     .control_ahead     (u_plan.control_ahead),
     .ahead_length      (u_plan.ahead_length),
+    .second            (u_plan.second),
+    .source_b          (u_plan.source_b),
+    .length_b          (u_plan.length_b),
+    .aw_count_b        (u_plan.aw_count_b),
+    .ar_count_b        (u_plan.ar_count_b),
+    .pos_final         (u_plan.pos_final),
+    .runs_final        (u_plan.runs_final),
+    .open_now          (u_plan.open_now),
+    .room14_now        (u_plan.room14_now),
+    .spare14_now       (u_plan.spare14_now),
+    .seq_reg           (u_plan.seq_reg),
+    .det_open_reg      (u_plan.det_open_reg),
+    .rec_use_reg       (u_plan.rec_use_reg),
     .width8            (u_plan.width8),
     .since_handover_reg(u_plan.since_handover_reg),
     .det_wait_reg      (det_wait_reg),

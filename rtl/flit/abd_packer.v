@@ -1,10 +1,10 @@
 // Packer: weighted arbitration and slot packing into flits
 //
-// Every slot source feeds a small input buffer. The planner grants one run of
-// a flit per cycle from what is buffered and has credit, the copy stage moves
-// that run's slots into a flit register in the next cycle, and a flit is
-// offered to the replay unit once its last run is in. A deterministic message
-// waits in a register until it finds a free slot 14.
+// Every slot source feeds a small input buffer. The planner grants up to two
+// runs of a flit per cycle from what is buffered and has credit, two copy
+// stages move those runs' slots into a flit register in the next cycle, and a
+// flit is offered to the replay unit once its last run is in. A deterministic
+// message waits in a register until it finds a free slot 14.
 `include "abd_defines.vh"
 module abd_packer (
     input  wire                                 clk,
@@ -264,6 +264,7 @@ module abd_packer (
   wire                       det_accept = dt_valid && pk_dt_ready;
   wire                       det_placed;
   wire                       det_home;
+  wire                       det_pending = (det_wait_reg || det_accept) && !det_placed;
 
   assign pk_dt_ready = enable && !det_wait_reg;
 
@@ -301,6 +302,12 @@ module abd_packer (
   wire                  rec_spare14;
   wire                  rec_tent;
   wire [           2:0] rec_ahead;
+  wire                  rec_second;
+  wire [           2:0] rec_second_source;
+  wire [           3:0] rec_second_start;
+  wire [           3:0] rec_second_length;
+  wire [           3:0] rec_second_rd_ptr;
+  wire [           2:0] rec_second_aw_count;
   wire                  tent_take;
   wire                  tent_done;
   wire [           2:0] tent_class;
@@ -313,53 +320,67 @@ module abd_packer (
   wire [BUFFERS*UW-1:0] rec_use;
 
   abd_packer_plan u_plan (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .flush            (ls_flush),
-      .link_init        (ls_link_init),
-      .active           (active_reg),
-      .width8           (width8_reg),
-      .quantum          (quantum_reg),
-      .weighted         (weighted_reg),
-      .credit           (credit_reg),
-      .handed_use       (handed_use_reg),
-      .count            (data_count),
-      .rd_ptr           (rd_ptr),
-      .consume          (consume),
-      .det_wait         (det_wait_reg),
-      .det_home         (det_home),
-      .credit_wait      (credit_wait_reg),
-      .seq_handover     (seq_handover),
-      .tent_take        (tent_take),
-      .tent_done        (tent_done),
-      .tent_class       (tent_class),
-      .tent_unit        (tent_unit),
-      .rec_valid_reg    (rec_valid),
-      .rec_first_reg    (rec_first),
-      .rec_last_reg     (rec_last),
-      .rec_source_reg   (rec_source),
-      .rec_start_reg    (rec_start),
-      .rec_length_reg   (rec_length),
-      .rec_rd_ptr_reg   (rec_rd_ptr),
-      .rec_aw_count_reg (rec_aw_count),
-      .rec_aw_rd_ptr_reg(rec_aw_rd_ptr),
-      .rec_ar_rd_ptr_reg(rec_ar_rd_ptr),
-      .rec_room14_reg   (rec_room14),
-      .rec_spare14_reg  (rec_spare14),
-      .rec_tent_reg     (rec_tent),
-      .rec_ahead_reg    (rec_ahead),
-      .rec_fill_reg     (rec_fill),
-      .rec_runs_reg     (rec_runs),
-      .rec_run_start_reg(rec_run_start),
-      .rec_run_type_reg (rec_run_type),
-      .rec_use_reg      (rec_use)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .flush                  (ls_flush),
+      .link_init              (ls_link_init),
+      .active                 (active_reg),
+      .width8                 (width8_reg),
+      .quantum                (quantum_reg),
+      .weighted               (weighted_reg),
+      .credit                 (credit_reg),
+      .handed_use             (handed_use_reg),
+      .count                  (data_count),
+      .rd_ptr                 (rd_ptr),
+      .consume                (consume),
+      .det_accept             (det_accept),
+      .det_pending            (det_pending),
+      .det_home               (det_home),
+      .credit_wait            (credit_wait_reg),
+      .seq_handover           (seq_handover),
+      .tent_take              (tent_take),
+      .tent_done              (tent_done),
+      .tent_class             (tent_class),
+      .tent_unit              (tent_unit),
+      .rec_valid_reg          (rec_valid),
+      .rec_first_reg          (rec_first),
+      .rec_last_reg           (rec_last),
+      .rec_source_reg         (rec_source),
+      .rec_start_reg          (rec_start),
+      .rec_length_reg         (rec_length),
+      .rec_rd_ptr_reg         (rec_rd_ptr),
+      .rec_aw_count_reg       (rec_aw_count),
+      .rec_aw_rd_ptr_reg      (rec_aw_rd_ptr),
+      .rec_ar_rd_ptr_reg      (rec_ar_rd_ptr),
+      .rec_room14_reg         (rec_room14),
+      .rec_spare14_reg        (rec_spare14),
+      .rec_tent_reg           (rec_tent),
+      .rec_ahead_reg          (rec_ahead),
+      .rec_second_reg         (rec_second),
+      .rec_second_source_reg  (rec_second_source),
+      .rec_second_start_reg   (rec_second_start),
+      .rec_second_length_reg  (rec_second_length),
+      .rec_second_rd_ptr_reg  (rec_second_rd_ptr),
+      .rec_second_aw_count_reg(rec_second_aw_count),
+      .rec_fill_reg           (rec_fill),
+      .rec_runs_reg           (rec_runs),
+      .rec_run_start_reg      (rec_run_start),
+      .rec_run_type_reg       (rec_run_type),
+      .rec_use_reg            (rec_use)
   );
 
-  // Copy stage; the run's buffer entries are released as they are copied
+  // Copy stages, one per run of a decision; the runs' buffer entries are
+  // released as they are copied
   wire [`ABD_SLOTS_W-1:0] run_slots;
   wire [  `ABD_SLOTS-1:0] run_mask;
   wire [             3:0] run_payload;
+  wire                    run_last_payload;
   wire [        4*SW-1:0] control_window;
+  wire [`ABD_SLOTS_W-1:0] second_slots;
+  wire [  `ABD_SLOTS-1:0] second_mask;
+  wire [             3:0] second_payload;
+  wire                    second_last_payload;
+  wire [        4*SW-1:0] second_window_unused;
 
   abd_packer_copy u_copy (
       .source       (rec_source),
@@ -379,31 +400,53 @@ module abd_packer (
       .slots        (run_slots),
       .mask         (run_mask),
       .payload_count(run_payload),
-      .last_payload (copy_last_payload),
+      .last_payload (run_last_payload),
       .window       (control_window)
   );
 
-  // A control run ahead of the run fills positions 0 up to the run's start
-  // straight from the control window, every slot of it payload
-  wire [`ABD_SLOTS_W-1:0] copy_slots;
-  reg  [  `ABD_SLOTS-1:0] copy_mask;
-  wire [             3:0] copy_payload = run_payload + {1'b0, rec_ahead};
-  genvar p;
-  generate
-    for (p = 0; p < `ABD_SLOTS; p = p + 1) begin : g_ahead
-      if (p < 4) begin : g_window
-        assign copy_slots[SW*p+:SW] = (p < rec_ahead) ? control_window[SW*p+:SW] : run_slots[SW*p+:SW];
-      end else begin : g_run
-        assign copy_slots[SW*p+:SW] = run_slots[SW*p+:SW];
-      end
-    end
-  endgenerate
+  abd_packer_copy u_copy_second (
+      .source       (rec_second_source),
+      .start        (rec_second_start),
+      .length       (rec_second_length),
+      .rd_ptr       (rec_second_rd_ptr),
+      .aw_count     (rec_second_aw_count),
+      .aw_rd_ptr    (rec_aw_rd_ptr),
+      .ar_rd_ptr    (rec_ar_rd_ptr),
+      .aw_entries   (aw_entries),
+      .ar_entries   (ar_entries),
+      .w_entries    (w_entries),
+      .w_strobe     (w_flags),
+      .rsp_entries  (rsp_entries),
+      .rsp_rdata    (rsp_flags),
+      .st_entries   (st_entries),
+      .slots        (second_slots),
+      .mask         (second_mask),
+      .payload_count(second_payload),
+      .last_payload (second_last_payload),
+      .window       (second_window_unused)
+  );
+
+  // The control run ahead, the first run and the second run never share a
+  // position. The control run comes straight from the control window, every
+  // slot of it payload.
+  wire second_in = rec_second;
+  reg [`ABD_SLOTS_W-1:0] copy_slots;
+  reg [`ABD_SLOTS-1:0] copy_mask;
+  wire [3:0] copy_payload = run_payload + {1'b0, rec_ahead} + (second_in ? second_payload : 4'd0);
+  assign copy_last_payload = (second_in && second_mask[`ABD_SLOTS-1]) ? second_last_payload :
+      run_last_payload;
 
   integer m;
   always @* begin
-    copy_mask = run_mask;
-    for (m = 0; m < 4; m = m + 1) begin
-      if (m < rec_ahead) begin
+    copy_slots = run_slots;
+    copy_mask  = run_mask;
+    for (m = 0; m < `ABD_SLOTS; m = m + 1) begin
+      if (second_in && second_mask[m]) begin
+        copy_slots[SW*m+:SW] = second_slots[SW*m+:SW];
+        copy_mask[m] = 1'b1;
+      end
+      if (m < 4 && m < rec_ahead) begin
+        copy_slots[SW*m+:SW] = control_window[SW*m+:SW];
         copy_mask[m] = 1'b1;
       end
     end
@@ -422,7 +465,19 @@ module abd_packer (
         release_next[5*BUF_AR+:5] = {2'b00, rec_ahead} - {2'b00, rec_aw_count};
         for (r = BUF_W; r < BUFFERS; r = r + 1) begin
           if (r[2:0] == rec_source + 3'd1) begin
-            release_next[5*r+:5] = {1'b0, rec_length} - {4'd0, rec_tent};
+            release_next[5*r+:5] = {1'b0, rec_length} - {4'd0, rec_tent && !rec_second};
+          end
+        end
+      end
+    end
+    if (rec_valid && rec_second) begin
+      if (rec_second_source == 3'd0) begin
+        release_next[5*BUF_AW+:5] = {2'b00, rec_second_aw_count};
+        release_next[5*BUF_AR+:5] = {1'b0, rec_second_length} - {2'b00, rec_second_aw_count};
+      end else begin
+        for (r = BUF_W; r < BUFFERS; r = r + 1) begin
+          if (r[2:0] == rec_second_source + 3'd1) begin
+            release_next[5*r+:5] = {1'b0, rec_second_length} - {4'd0, rec_tent};
           end
         end
       end
@@ -434,7 +489,7 @@ module abd_packer (
 
   wire unused_takes = &{1'b0, aw_take[3:1], ar_take[3:1], st_take_wide[15], st_take_wide[11],
                         st_take_wide[7], st_take_wide[3], aw_flags_unused, ar_flags_unused,
-                        st_flags_unused};
+                        st_flags_unused, second_window_unused};
 
   // Flit registers and hand-over
   abd_packer_out u_out (

@@ -1,12 +1,11 @@
-// Packer planner: decides one run of the flit being built per cycle
+// Packer planner: one decision a cycle, each placing up to two runs
 //
 // A flit is opened when there is something to send and the flit registers have
-// room for it, and each cycle after that one source is granted a run of
-// consecutive slots by deficit round robin until the flit is full, three runs
-// are used or nothing more can be placed. The first decision of a flit can
-// also put a control run ahead of its run, so a flit of three runs takes two
-// cycles when one of them is control. At 8 lanes a flit closes at the last
-// decision that still meets the next hand-over.
+// room for it. Each decision grants a first run by deficit round robin and a
+// second run of another source right behind it, chosen in parallel for every
+// possible first source, and the first decision of a flit can put a control
+// run ahead of both. Two decisions place any flit, and the loop from the
+// arbitration state back to itself starts from registers only.
 `include "abd_defines.vh"
 module abd_packer_plan (
     input  wire                                 clk,
@@ -26,7 +25,8 @@ module abd_packer_plan (
     input  wire [            `ABD_CC_NUM*4-1:0] rd_ptr,
     output reg  [            `ABD_CC_NUM*5-1:0] consume,
     // flit pipeline
-    input  wire                                 det_wait,
+    input  wire                                 det_accept,
+    input  wire                                 det_pending,
     input  wire                                 det_home,
     input  wire                                 credit_wait,
     input  wire                                 seq_handover,
@@ -50,6 +50,12 @@ module abd_packer_plan (
     output reg                                  rec_spare14_reg,
     output reg                                  rec_tent_reg,
     output reg  [                          2:0] rec_ahead_reg,
+    output reg                                  rec_second_reg,
+    output reg  [                          2:0] rec_second_source_reg,
+    output reg  [                          3:0] rec_second_start_reg,
+    output reg  [                          3:0] rec_second_length_reg,
+    output reg  [                          3:0] rec_second_rd_ptr_reg,
+    output reg  [                          2:0] rec_second_aw_count_reg,
     output reg  [                          3:0] rec_fill_reg,
     output reg  [                          1:0] rec_runs_reg,
     output reg  [                      2*4-1:0] rec_run_start_reg,
@@ -85,6 +91,8 @@ module abd_packer_plan (
   reg        [       3*3-1:0] run_type_reg;
   reg        [           1:0] seq_reg;
   reg        [           1:0] pending_reg;
+  reg                         det_open_reg;
+  reg        [           2:0] det_age_reg;
 
   // Arbitration state
   reg                         grant_valid_reg;
@@ -106,13 +114,16 @@ module abd_packer_plan (
   reg        [ SOURCES*4-1:0] correction_reg;
   reg        [           1:0] aw_correction_reg;
 
-  // Credit headroom, saturated at one flit
+  // Credit headroom, saturated at one flit. The run record holds the units of
+  // last cycle's decision, which held_reg takes only at the end of this cycle.
   reg        [ CLASSES*4-1:0] headroom;
+  reg        [        RW-1:0] spent;
   reg        [        RW-1:0] room_wide;
   integer                     c;
   always @* begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      room_wide = credit[RW*c+:RW] - {{(RW - HW) {1'b0}}, held_reg[HW*c+:HW]};
+      spent = {{(RW - HW) {1'b0}}, held_reg[HW*c+:HW]} + {{(RW - UW) {1'b0}}, rec_use_reg[UW*c+:UW]};
+      room_wide = (credit[RW*c+:RW] > spent) ? credit[RW*c+:RW] - spent : {RW{1'b0}};
       headroom[4*c+:4] = (room_wide > 10'd15) ? 4'd15 : room_wide[3:0];
     end
   end
@@ -173,13 +184,11 @@ module abd_packer_plan (
     aw_avail = aw_avail_reg - aw_correction_reg;
   end
 
-  // Flit context of this cycle; a new flit opens with the cycle's first run
+  // Flit context of this cycle; a new flit opens with the cycle's first run.
+  // Slot 14 of a flit is settled when it opens, from registers.
   wire reserved = (seq_reg == 2'd0);
   wire first = !open_reg;
-  // A waiting message takes slot 14 of the flit being built or opens one with
-  // it left out, unless a flit that will take it is already on its way
-  wire det_claim = det_wait && !det_home && !(rec_valid_reg && (rec_room14_reg || rec_spare14_reg));
-  wire room14_now = open_reg ? (room14_reg || det_claim) : (reserved || det_claim);
+  wire room14_now = open_reg ? room14_reg : (reserved || det_open_reg);
 
   // At 8 lanes the slot at position 14 of a full flit is tentative. Its source
   // keeps it until the flit is handed over, so that a message that comes
@@ -308,7 +317,7 @@ module abd_packer_plan (
   reg tent_wait_reg;
   reg [2:0] tent_source_reg;
   wire               can_open = active && !link_init && (pending_reg <= pending_limit) && !tent_wait_reg &&
-      (any_candidate || det_claim || (credit_wait && pending_reg == 2'd0));
+      (any_candidate || det_open_reg || (credit_wait && pending_reg == 2'd0));
   wire open_now = !open_reg && can_open;
   wire decide = active && !link_init && (open_reg || can_open) && any_candidate;
 
@@ -352,22 +361,129 @@ module abd_packer_plan (
     end
   end
 
-  // Control ahead of the first run. A new flit whose first run goes to another
-  // source starts with the control messages when control could go this round,
-  // so that control does not need a decision of its own. The control run
-  // always sits at positions 0 to 3, which keeps its copy to a fixed window.
+  // Control ahead of the first run. A grant that carries on into a new flit
+  // takes the control messages ahead of it when control could go this round,
+  // so that control does not wait behind a long grant. The control run always
+  // sits at positions 0 to 3, which keeps its copy to a fixed window. Any other
+  // first run meets control in its round-robin turn instead, which leaves the
+  // flit's two later runs free to be of other sources.
   wire [3:0] control_avail = avail[4*SRC_CTRL+:4];
   wire [3:0] control_room = room_now - 4'd1;
   wire [2:0] control_length = (control_avail < control_room) ? control_avail[2:0] : control_room[2:0];
   wire control_turn = (set_clear != 7'd0) ? set_clear[SRC_CTRL] : set_debt[SRC_CTRL];
-  wire control_ahead = decide && first && control_turn && (trial_length[4*SRC_CTRL+:4] != 4'd0) &&
-      (source != SRC_CTRL) && !skip_round;
+  wire ahead_possible = continuing && control_turn && (trial_length[4*SRC_CTRL+:4] != 4'd0) &&
+      !skip_round;
+
+  // Second run of the decision, for every source as the first. It goes right
+  // behind the first run and is chosen as a later run would be in the next
+  // cycle, from the state at the start of this one. The thresholds compare
+  // what the first run and a control run ahead take rather than the rest, so
+  // that the first run's length feeds one compare per pair.
+  reg [SOURCES*4-1:0] need_fill;
+  reg [SOURCES*4-1:0] need_within;
+  reg [SOURCES-1:0] has_slots;
+  always @* begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      has_slots[s] = (avail[4*s+:4] != 4'd0);
+      need_fill[4*s+:4] = (avail[4*s+:4] >= room_left) ? 4'd0 : room_left - avail[4*s+:4];
+      need_within[4*s+:4] = (start_value[s] >= $signed({5'd0, room_left})) ?
+          4'd0 : (start_value[s] < 9'sd1) ? room_left : room_left - start_value[s][3:0];
+    end
+  end
+  wire weighted_slots = ((has_slots & weighted_now_reg) != 7'd0);
+
+  reg [3:0] trial_ahead;
+  reg [3:0] trial_lead;
+  reg [3:0] taken;
+  reg [3:0] rest;
+  reg [1:0] lead_runs;
+  reg third;
+  reg [SOURCES-1:0] second_fill;
+  reg [SOURCES-1:0] second_within;
+  reg [SOURCES-1:0] second_eligible;
+  reg [SOURCES-1:0] second_clear;
+  reg [SOURCES-1:0] second_debt;
+  reg [SOURCES-1:0] second_zero;
+  reg [SOURCES-1:0] second_turn;
+  reg [SOURCES-1:0] second_turn_fill;
+  reg [SOURCES-1:0] second_turn_within;
+  reg [SOURCES-1:0] second_candidates;
+  reg [2:0] second_pick;
+  reg [2:0] second_distance;
+  reg second_found;
+  reg [3:0] second_room;
+  reg [3:0] second_avail;
+  reg [SOURCES-1:0] trial_second;
+  reg [SOURCES*3-1:0] trial_second_source;
+  reg [SOURCES*4-1:0] trial_second_length;
+  reg [SOURCES*SOURCES-1:0] trial_second_passed;
+  integer y;
+  always @* begin
+    for (x = 0; x < SOURCES; x = x + 1) begin
+      trial_ahead = (ahead_possible && x[2:0] != SRC_CTRL) ? {1'b0, control_length} : 4'd0;
+      trial_lead = (trial_length[4*x+:4] < room_left - trial_ahead) ? trial_length[4*x+:4] :
+          room_left - trial_ahead;
+      taken = trial_ahead + trial_lead;
+      rest = room_left - taken;
+      lead_runs = runs_now + {1'b0, (first || x[2:0] != last_run_source_reg)} +
+          {1'b0, (trial_ahead != 4'd0)};
+      third = (lead_runs == 2'd2);
+
+      for (y = 0; y < SOURCES; y = y + 1) begin
+        second_fill[y] = (taken >= need_fill[4*y+:4]);
+        second_within[y] = second_fill[y] && (taken >= need_within[4*y+:4]);
+        second_eligible[y] = has_slots[y] && (y != x) &&
+            (!third || second_fill[y] || y[2:0] == SRC_CTRL);
+      end
+      if (ctrl_done_now || x[2:0] == SRC_CTRL || trial_ahead != 4'd0 || (spare14_now && rest == 4'd1)) begin
+        second_eligible[SRC_CTRL] = 1'b0;
+      end
+
+      // The same candidate sets as for the first run, without its source
+      second_clear = second_eligible & weighted_now_reg & ~in_debt;
+      second_debt = second_eligible & weighted_now_reg;
+      second_zero = weighted_slots ? 7'd0 : (second_eligible & ~weighted_now_reg);
+      second_turn = (second_clear != 7'd0) ? second_clear : (second_debt != 7'd0) ? second_debt :
+          second_zero;
+      second_turn_fill = second_turn & second_fill;
+      second_turn_within = second_turn_fill & second_within;
+      second_candidates = (second_turn_within != 7'd0) ? second_turn_within :
+          (second_turn_fill != 7'd0) ? second_turn_fill : second_turn;
+
+      second_pick = 3'd0;
+      second_distance = 3'd7;
+      second_found = 1'b0;
+      for (k = 0; k < SOURCES; k = k + 1) begin
+        for (y = 0; y < SOURCES; y = y + 1) begin
+          if (!second_found && distance[y] == k[2:0] && second_candidates[y]) begin
+            second_pick = y[2:0];
+            second_distance = k[2:0];
+            second_found = 1'b1;
+          end
+        end
+      end
+      for (y = 0; y < SOURCES; y = y + 1) begin
+        trial_second_passed[SOURCES*x+y] = (((second_clear != 7'd0) && second_debt[y] && in_debt[y]) ||
+            ((second_turn_within != 7'd0) && second_turn_fill[y] && !second_within[y])) &&
+            (distance[y] < second_distance);
+      end
+
+      second_room = (second_pick == SRC_CTRL && spare14_now) ? rest - 4'd1 : rest;
+      second_avail = avail[4*second_pick+:4];
+      trial_second[x] = second_found && (rest != 4'd0) && (lead_runs != 2'd3);
+      trial_second_source[3*x+:3] = second_pick;
+      trial_second_length[4*x+:4] = (second_avail < second_room) ? second_avail : second_room;
+    end
+  end
+
+  // First run and the control run ahead of it
+  wire control_ahead = decide && ahead_possible && (source != SRC_CTRL);
   wire [2:0] ahead_length = control_ahead ? control_length : 3'd0;
 
   wire [3:0] source_avail = avail[4*source+:4];
   wire [3:0] lead_room = room_left - {1'b0, ahead_length};
-  wire [3:0] trial_lead = trial_length[4*source+:4];
-  wire [3:0] length = (trial_lead < lead_room) ? trial_lead : lead_room;
+  wire [3:0] lead_length = trial_length[4*source+:4];
+  wire [3:0] length = (lead_length < lead_room) ? lead_length : lead_room;
   wire others = trial_others[source];
   wire [3:0] lead_start = pos_now + {1'b0, ahead_length};
 
@@ -380,15 +496,28 @@ module abd_packer_plan (
   wire [2:0] ar_count = control_count[2:0] - {1'b0, aw_count};
   wire new_run = first || (source != last_run_source_reg);
   wire [1:0] runs_next = runs_now + {1'b0, new_run} + {1'b0, control_ahead};
-  wire [1:0] decisions_next = (open_reg ? decisions_reg : 2'd0) + 2'd1;
-  wire flit_end = (pos_next == room_now);
   wire [1:0] ahead = pending_reg - {1'b0, open_reg};
 
-  // At 8 lanes a flit opens after its predecessor left, and a decision two
-  // cycles after that hand-over is the last one that meets the next. Closing
-  // there sends a flit short rather than a flit time empty, and keeps a
-  // waiting deterministic message within its 4 cycles. At 16 lanes a flit
-  // keeps collecting until nothing more fits, which measured better.
+  // Second run, selected by the first run's source
+  wire second = decide && trial_second[source];
+  wire [2:0] source_b = trial_second_source[3*source+:3];
+  wire [3:0] length_b = second ? trial_second_length[4*source+:4] : 4'd0;
+  wire [SOURCES-1:0] passed_b = second ? trial_second_passed[SOURCES*source+:SOURCES] : 7'd0;
+  wire [1:0] stream_b = source_b[1:0] + 2'd1;
+
+  // Flit after both runs of the decision
+  wire [3:0] pos_final = pos_next + length_b;
+  wire [1:0] runs_final = runs_next + {1'b0, second};
+  wire flit_end = (pos_final == room_now);
+  wire tent_b = second && spare14_now && (source_b != SRC_CTRL) && (pos_final == 4'd15);
+  wire [3:0] used_b = length_b - {3'd0, tent_b};
+  wire [1:0] aw_count_b = ({2'b00, aw_avail} < length_b) ? aw_avail : length_b[1:0];
+  wire [2:0] ar_count_b = length_b[2:0] - {1'b0, aw_count_b};
+
+  // The decision in the cycle that the flit ahead leaves is the last one that
+  // meets the next hand-over at 16 lanes, and at 8 lanes the one two cycles
+  // after a hand-over. Closing there sends a flit short rather than a flit
+  // time empty, and keeps a waiting deterministic message within its bound.
   reg [1:0] since_handover_reg;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -399,10 +528,11 @@ module abd_packer_plan (
       since_handover_reg <= since_handover_reg + 2'd1;
     end
   end
-  wire deadline = width8 && (since_handover_reg >= 2'd2);
+  wire deadline = width8 ? (since_handover_reg >= 2'd2) : (seq_handover && ahead != 2'd0);
+  wire [1:0] decisions_next = (open_reg ? decisions_reg : 2'd0) + 2'd1;
 
-  wire lone = !others && (source_avail == length) && (ahead == 2'd0 || seq_handover);
-  wire close_after = flit_end || (decisions_next == 2'd3) || (runs_next == 2'd3) || lone ||
+  wire lone = !second && !others && (source_avail == length) && (ahead == 2'd0 || seq_handover);
+  wire close_after = flit_end || (decisions_next == 2'd3) || (runs_final == 2'd3) || lone ||
       deadline;
 
   // An open flit with nothing to place closes once it is the only one pending
@@ -412,21 +542,41 @@ module abd_packer_plan (
   wire empty_flit = open_now && !any_candidate;
   wire close = (decide && close_after) || idle_close || empty_flit;
 
-  // Credit units of this run. A stream message is charged at its first slot,
+  // Credit units of both runs. A stream message is charged at its first slot,
   // and with the phase one less than the message index the starts are the
   // carries of a single add.
   reg [CLASSES*UW-1:0] use_now;
   reg [1:0] phase;
   reg [4:0] starts;
+  reg [1:0] phase_b;
+  reg [4:0] starts_b;
   integer source_class;
+  integer source_class_b;
   integer tent_buffer;
   always @* begin
     source_class = {29'd0, source} + 1;
+    source_class_b = {29'd0, source_b} + 1;
     tent_buffer = {29'd0, tent_source_reg} + 1;
     phase = st_index_reg[2*stream+:2] - 2'd1;
     starts = ({1'b0, used} + {3'b000, phase}) >> 2;
+    phase_b = st_index_reg[2*stream_b+:2] - 2'd1;
+    starts_b = ({1'b0, used_b} + {3'b000, phase_b}) >> 2;
     use_now = {(CLASSES * UW) {1'b0}};
     consume = {(CLASSES * 5) {1'b0}};
+    if (second) begin
+      if (source_b == SRC_CTRL) begin
+        use_now[UW*BUF_AW+:UW] = {3'b000, aw_count_b};
+        use_now[UW*BUF_AR+:UW] = {2'b00, ar_count_b};
+        consume[5*BUF_AW+:5]   = {3'b000, aw_count_b};
+        consume[5*BUF_AR+:5]   = {2'b00, ar_count_b};
+      end else if (source_b == SRC_W || source_b == SRC_RSP) begin
+        use_now[UW*source_class_b+:UW] = {1'b0, used_b};
+        consume[5*source_class_b+:5]   = {1'b0, used_b};
+      end else begin
+        use_now[UW*source_class_b+:UW] = starts_b;
+        consume[5*source_class_b+:5]   = {1'b0, used_b};
+      end
+    end
     if (decide && (source == SRC_CTRL || control_ahead)) begin
       use_now[UW*BUF_AW+:UW] = {3'b000, aw_count};
       use_now[UW*BUF_AR+:UW] = {2'b00, ar_count};
@@ -463,9 +613,9 @@ module abd_packer_plan (
     if (!rst_n || flush) begin
       tent_wait_reg   <= 1'b0;
       tent_source_reg <= 3'd0;
-    end else if (tent_now) begin
+    end else if (tent_now || tent_b) begin
       tent_wait_reg   <= 1'b1;
-      tent_source_reg <= source;
+      tent_source_reg <= tent_b ? source_b : source;
     end else if (tent_done) begin
       tent_wait_reg <= 1'b0;
     end
@@ -473,6 +623,37 @@ module abd_packer_plan (
 
   wire [2:0] run_type = (source == SRC_CTRL) ? `ABD_RUN_CTRL : (source == SRC_W) ? `ABD_RUN_WRITE :
       (source == SRC_RSP) ? `ABD_RUN_RSP : (`ABD_RUN_ST0 + source - 3'd3);
+  wire [2:0] run_type_b = (source_b == SRC_CTRL) ? `ABD_RUN_CTRL : (source_b == SRC_W) ? `ABD_RUN_WRITE :
+      (source_b == SRC_RSP) ? `ABD_RUN_RSP : (`ABD_RUN_ST0 + source_b - 3'd3);
+
+  // Run starts and types after the decision
+  reg [2*4-1:0] run_start_next;
+  reg [3*3-1:0] run_type_next;
+  always @* begin
+    run_start_next = first ? 8'd0 : run_start_reg;
+    run_type_next  = first ? 9'd0 : run_type_reg;
+    if (decide && control_ahead) begin
+      run_start_next[0+:4] = lead_start;
+      run_type_next = {`ABD_RUN_IDLE, run_type, `ABD_RUN_CTRL};
+    end else if (decide && new_run) begin
+      if (runs_now == 2'd1) begin
+        run_start_next[0+:4] = pos_now;
+      end
+      if (runs_now == 2'd2) begin
+        run_start_next[4+:4] = pos_now;
+      end
+      run_type_next[3*runs_now+:3] = run_type;
+    end
+    if (second) begin
+      if (runs_next == 2'd1) begin
+        run_start_next[0+:4] = pos_next;
+      end
+      if (runs_next == 2'd2) begin
+        run_start_next[4+:4] = pos_next;
+      end
+      run_type_next[3*runs_next+:3] = run_type_b;
+    end
+  end
 
   // Flit state
   always @(posedge clk) begin
@@ -489,41 +670,32 @@ module abd_packer_plan (
     end else if (decide || open_now || idle_close) begin
       open_reg      <= !close;
       room14_reg    <= room14_now;
-      pos_reg       <= decide ? pos_next : pos_now;
-      runs_reg      <= decide ? runs_next : runs_now;
+      pos_reg       <= decide ? pos_final : pos_now;
+      runs_reg      <= decide ? runs_final : runs_now;
       decisions_reg <= decide ? decisions_next : (open_reg ? decisions_reg : 2'd0);
+      run_start_reg <= run_start_next;
+      run_type_reg  <= run_type_next;
       if (first) begin
         ctrl_done_reg <= 1'b0;
-        run_start_reg <= 8'd0;
-        run_type_reg  <= 9'd0;
       end
       if (decide) begin
-        last_run_source_reg <= source;
-        if (source == SRC_CTRL || control_ahead) begin
+        last_run_source_reg <= second ? source_b : source;
+        if (source == SRC_CTRL || control_ahead || (second && source_b == SRC_CTRL)) begin
           ctrl_done_reg <= 1'b1;
-        end
-        if (control_ahead) begin
-          run_start_reg[0+:4] <= lead_start;
-          run_type_reg <= {`ABD_RUN_IDLE, run_type, `ABD_RUN_CTRL};
-        end else if (new_run) begin
-          if (runs_now == 2'd1) begin
-            run_start_reg[0+:4] <= pos_now;
-          end
-          if (runs_now == 2'd2) begin
-            run_start_reg[4+:4] <= pos_now;
-          end
-          run_type_reg[3*runs_now+:3] <= run_type;
         end
       end
     end
   end
 
   // Flit count for the reserved slot, and flits opened and not handed over
+  wire [1:0] seq_next = seq_reg + {1'b0, open_now};
+  wire [1:0] pending_next = pending_reg + {1'b0, open_now} - {1'b0, seq_handover};
+
   always @(posedge clk) begin
     if (!rst_n || flush || link_init) begin
       seq_reg <= 2'd0;
-    end else if (open_now) begin
-      seq_reg <= seq_reg + 2'd1;
+    end else begin
+      seq_reg <= seq_next;
     end
   end
 
@@ -531,14 +703,46 @@ module abd_packer_plan (
     if (!rst_n || flush) begin
       pending_reg <= 2'd0;
     end else begin
-      pending_reg <= pending_reg + {1'b0, open_now} - {1'b0, seq_handover};
+      pending_reg <= pending_next;
+    end
+  end
+
+  // Slot 14 of the next flit to open. A waiting message opens a flit with slot
+  // 14 free unless a flit on its way has it free, and at 16 lanes also unless
+  // the next reserved flit leaves within 8 cycles of the acceptance. That flit
+  // is reckoned to leave at the latest four cycles after the flit opening now,
+  // plus two cycles for each flit between them.
+  wire [2:0] det_age_next = det_accept ? 3'd1 : (det_age_reg == 3'd7) ? 3'd7 : det_age_reg + 3'd1;
+  wire [1:0] to_reserved = 2'd0 - seq_next;
+  wire reserved_late = (to_reserved[1] || det_age_next >= 3'd3);
+  wire det_home_next = det_home || (rec_valid_reg && (rec_room14_reg || rec_spare14_reg)) ||
+      ((open_reg || open_now) && (room14_now || spare14_now));
+  wire det_open_next = det_pending && !det_home_next && (width8 || pending_next == 2'd0 ||
+      to_reserved == 2'd0 || reserved_late);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || link_init) begin
+      det_open_reg <= 1'b0;
+      det_age_reg  <= 3'd0;
+    end else begin
+      det_open_reg <= det_open_next;
+      det_age_reg  <= det_age_next;
     end
   end
 
   // Arbitration state
+  wire arbitrate = decide && !(tent_take && tent_source_reg >= 3'd3);
+  wire new_round = arbitrate && !continuing && !extending;
   wire signed [8:0] length_signed = $signed({5'd0, length});
   wire signed [8:0] deficit_left = deficit - length_signed;
   wire signed [8:0] debt_kept = (deficit_left < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left;
+  wire signed [8:0] deficit_b = (new_round && passed[source_b]) ? skip_value[source_b] :
+      start_value[source_b];
+  wire signed [8:0] length_b_signed = $signed({5'd0, length_b});
+  wire signed [8:0] deficit_left_b = deficit_b - length_b_signed;
+  wire signed [8:0] debt_kept_b = (deficit_left_b < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left_b;
+  // A source passed over in both rounds of a decision is credited once
+  wire [SOURCES-1:0] credited = (new_round ? passed : 7'd0) | passed_b;
 
   // A control run ahead is charged like any run that does not end the flit
   wire signed [8:0] control_left = start_value[SRC_CTRL] - $signed({6'd0, ahead_length});
@@ -556,15 +760,19 @@ module abd_packer_plan (
     end else if (tent_take && tent_source_reg >= 3'd3) begin
       st_index_reg[2*tent_stream+:2] <= st_index_reg[2*tent_stream+:2] + 2'd1;
     end else if (decide) begin
-      if (!continuing && !extending) begin
+      if (second) begin
+        pointer_reg <= source_b;
+      end else if (!continuing && !extending) begin
         pointer_reg <= pick;
-        for (t = 0; t < SOURCES; t = t + 1) begin
-          if (passed[t]) begin
-            carry_reg[9*t+:9] <= carry_reg[9*t+:9] + {1'b0, quantum_now_reg[8*t+:8]};
-          end
+      end
+      for (t = 0; t < SOURCES; t = t + 1) begin
+        if (credited[t]) begin
+          carry_reg[9*t+:9] <= carry_reg[9*t+:9] + {1'b0, quantum_now_reg[8*t+:8]};
         end
       end
-      if (flit_end && deficit_left > 9'sd0) begin
+
+      // First run
+      if (!second && flit_end && deficit_left > 9'sd0) begin
         grant_valid_reg        <= 1'b1;
         grant_source_reg       <= source;
         deficit_reg            <= deficit_left;
@@ -579,19 +787,35 @@ module abd_packer_plan (
       if (control_ahead) begin
         carry_reg[9*SRC_CTRL+:9] <= control_carry;
       end
+
+      // Second run
+      if (second) begin
+        if (flit_end && deficit_left_b > 9'sd0) begin
+          grant_valid_reg          <= 1'b1;
+          grant_source_reg         <= source_b;
+          deficit_reg              <= deficit_left_b;
+          carry_reg[9*source_b+:9] <= 9'd0;
+        end else begin
+          carry_reg[9*source_b+:9] <= (deficit_left_b < 9'sd0) ? debt_kept_b : 9'sd0;
+        end
+        if (source_b >= 3'd3) begin
+          st_index_reg[2*stream_b+:2] <= st_index_reg[2*stream_b+:2] + used_b[1:0];
+        end
+      end
     end
   end
 
   // Start values of the next cycle, from the quantum that applies then. The
-  // source of this run restarts from its quantum plus its debt. We add the
+  // source of a run restarts from its quantum plus its debt. We add the
   // quantum to the deficit while the length is still being decided, so that
   // only one subtract follows the length.
   wire signed [8:0] source_quantum = $signed({1'b0, quantum[8*source+:8]});
   wire signed [8:0] source_base = source_quantum + deficit;
   wire signed [8:0] source_start = (deficit_left >= 9'sd0) ? source_quantum :
       (deficit_left < DEBT_FLOOR) ? source_quantum + DEBT_FLOOR : source_base - length_signed;
-  wire arbitrate = decide && !(tent_take && tent_source_reg >= 3'd3);
-  wire new_round = arbitrate && !continuing && !extending;
+  wire signed [8:0] quantum_b = $signed({1'b0, quantum[8*source_b+:8]});
+  wire signed [8:0] source_start_b = (deficit_left_b >= 9'sd0) ? quantum_b :
+      (deficit_left_b < DEBT_FLOOR) ? quantum_b + DEBT_FLOOR : quantum_b + deficit_b - length_b_signed;
   reg [SOURCES*9-1:0] start_next;
   reg [8:0] start_kept;
   reg [8:0] start_passed;
@@ -600,12 +824,15 @@ module abd_packer_plan (
     for (i = 0; i < SOURCES; i = i + 1) begin
       start_kept = {1'b0, quantum[8*i+:8]} + carry_reg[9*i+:9];
       start_passed = start_kept + {1'b0, quantum_now_reg[8*i+:8]};
-      start_next[9*i+:9] = (new_round && passed[i]) ? start_passed : start_kept;
+      start_next[9*i+:9] = (arbitrate && credited[i]) ? start_passed : start_kept;
       if (arbitrate && source == i[2:0]) begin
         start_next[9*i+:9] = source_start;
       end
       if (arbitrate && control_ahead && i[2:0] == SRC_CTRL) begin
         start_next[9*i+:9] = {1'b0, quantum[8*i+:8]} + control_carry;
+      end
+      if (arbitrate && second && source_b == i[2:0]) begin
+        start_next[9*i+:9] = source_start_b;
       end
     end
   end
@@ -628,7 +855,8 @@ module abd_packer_plan (
     end
   end
 
-  // Credits held, with the hand-over of last cycle, which is when cr_avail drops
+  // Credits held, updated from the run record a cycle after the decision, and
+  // with the hand-over of last cycle, which is when cr_avail drops
   integer h;
   reg [CLASSES*HW-1:0] held_less;
   always @* begin
@@ -642,12 +870,12 @@ module abd_packer_plan (
       held_reg <= {(CLASSES * HW) {1'b0}};
     end else begin
       for (h = 0; h < CLASSES; h = h + 1) begin
-        held_reg[HW*h+:HW] <= held_less[HW*h+:HW] + {2'b00, use_now[UW*h+:UW]};
+        held_reg[HW*h+:HW] <= held_less[HW*h+:HW] + {2'b00, rec_use_reg[UW*h+:UW]};
       end
     end
   end
 
-  // Availability register and its correction
+  // Availability register and its correction by the runs of this decision
   always @(posedge clk) begin
     if (!rst_n || flush || link_init) begin
       avail_reg         <= {(SOURCES * 4) {1'b0}};
@@ -659,6 +887,7 @@ module abd_packer_plan (
       aw_avail_reg <= aw_avail_next;
       for (t = 0; t < SOURCES; t = t + 1) begin
         correction_reg[4*t+:4] <= (decide && source == t[2:0]) ? used :
+            (second && source_b == t[2:0]) ? used_b :
             (decide && control_ahead && t[2:0] == SRC_CTRL) ? {1'b0, ahead_length} :
             (tent_take && tent_source_reg == t[2:0]) ? 4'd1 : 4'd0;
       end
@@ -669,48 +898,45 @@ module abd_packer_plan (
   // Run record
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      rec_valid_reg <= 1'b0;
+      rec_valid_reg  <= 1'b0;
+      rec_second_reg <= 1'b0;
     end else begin
-      rec_valid_reg <= decide || close;
+      rec_valid_reg  <= decide || close;
+      rec_second_reg <= second;
     end
   end
 
   always @(posedge clk) begin
-    rec_first_reg     <= first;
-    rec_last_reg      <= close;
-    rec_source_reg    <= source;
-    rec_start_reg     <= lead_start;
-    rec_ahead_reg     <= decide ? ahead_length : 3'd0;
-    rec_length_reg    <= decide ? length : 4'd0;
-    rec_rd_ptr_reg    <= rd_ptr[4*source_class+:4];
-    rec_aw_count_reg  <= decide ? {1'b0, aw_count} : 3'd0;
-    rec_aw_rd_ptr_reg <= rd_ptr[4*BUF_AW+:2];
-    rec_ar_rd_ptr_reg <= rd_ptr[4*BUF_AR+:2];
-    rec_room14_reg    <= room14_now;
-    rec_spare14_reg   <= spare14_now;
-    rec_tent_reg      <= tent_now;
-    rec_fill_reg      <= decide ? pos_next : pos_now;
-    rec_runs_reg      <= decide ? runs_next : runs_now;
-    rec_use_reg       <= use_now;
-    rec_run_start_reg <= run_start_reg;
-    rec_run_type_reg  <= run_type_reg;
-    if (first) begin
-      rec_run_start_reg <= 8'd0;
-      rec_run_type_reg  <= 9'd0;
-    end
-    if (decide && control_ahead) begin
-      rec_run_start_reg[0+:4] <= lead_start;
-      rec_run_type_reg <= {`ABD_RUN_IDLE, run_type, `ABD_RUN_CTRL};
-    end else if (decide && new_run) begin
-      if (runs_now == 2'd1) begin
-        rec_run_start_reg[0+:4] <= pos_now;
-      end
-      if (runs_now == 2'd2) begin
-        rec_run_start_reg[4+:4] <= pos_now;
-      end
-      rec_run_type_reg[3*runs_now+:3] <= run_type;
+    if (!rst_n || flush || link_init) begin
+      rec_use_reg <= {(CLASSES * UW) {1'b0}};
+    end else begin
+      rec_use_reg <= use_now;
     end
   end
 
+  always @(posedge clk) begin
+    rec_first_reg           <= first;
+    rec_last_reg            <= close;
+    rec_source_reg          <= source;
+    rec_start_reg           <= lead_start;
+    rec_ahead_reg           <= decide ? ahead_length : 3'd0;
+    rec_length_reg          <= decide ? length : 4'd0;
+    rec_rd_ptr_reg          <= rd_ptr[4*source_class+:4];
+    rec_aw_count_reg        <= decide ? {1'b0, aw_count} : 3'd0;
+    rec_aw_rd_ptr_reg       <= rd_ptr[4*BUF_AW+:2];
+    rec_ar_rd_ptr_reg       <= rd_ptr[4*BUF_AR+:2];
+    rec_room14_reg          <= room14_now;
+    rec_spare14_reg         <= spare14_now;
+    rec_tent_reg            <= tent_now || tent_b;
+    rec_fill_reg            <= decide ? pos_final : pos_now;
+    rec_runs_reg            <= decide ? runs_final : runs_now;
+    rec_run_start_reg       <= run_start_next;
+    rec_run_type_reg        <= run_type_next;
+    rec_second_source_reg   <= source_b;
+    rec_second_start_reg    <= pos_next;
+    rec_second_length_reg   <= length_b;
+    rec_second_rd_ptr_reg   <= rd_ptr[4*source_class_b+:4];
+    rec_second_aw_count_reg <= second ? {1'b0, aw_count_b} : 3'd0;
+  end
 
 endmodule

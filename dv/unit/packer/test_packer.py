@@ -754,15 +754,15 @@ def three_run_report(dut, label, steady, slots):
 @cocotb.test(expect_fail=True)
 async def three_runs_every_flit(dut):
     """Flits that all need three runs still leave in every flit time at 16 lanes.
-    Expected to fail: a decision places two runs only when one is control, so a flit whose second
-    and third runs are of other sources leaves after two runs to keep its hand-over slot."""
+    Expected to fail: every flit time is used, but 166 of 1,000 flits leave with a control run and one
+    stream run, because no source can fill the rest as a third run must (834 with three runs)."""
     steady, slots = await three_run_mix(dut, False, 29)
     three_run_report(dut, "three runs, 16 lanes", steady, slots)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def three_runs_eight_lanes(dut):
-    """The same mix at 8 lanes: a flit every four cycles. Expected to fail for the same reason."""
+    """The same mix at 8 lanes: a flit every four cycles, each with three runs."""
     steady, slots = await three_run_mix(dut, True, 30)
     three_run_report(dut, "three runs, 8 lanes", steady, slots)
 
