@@ -574,15 +574,17 @@ and the target reports them without failing.
 Status
 ------
 
-Every top-level test passes on the landed tree except ``mixed`` and
-``axi_256`` of ``test_lanes_efficiency``, which are kept as expected failures
-with their figures (README known issues). The one-way cases pass.
+Every top-level test passed on the tree with the one-run packer except the
+efficiency cases. With the two-run packer of this tree only the efficiency
+cases below have been run. ``mixed`` and the one-way cases pass, and
+``axi_256`` is kept as an expected failure with its figures (README known
+issues).
 
 =====================================  ==================  ==============================
 Test                                   Target              Measured
 =====================================  ==================  ==============================
-test_lanes_efficiency[mixed]           88% of raw          83.3% (a to b), 83.5% (b to a)
-test_lanes_efficiency[axi_256]         88% of raw          77.6% (a to b), 80.4% (b to a)
+test_lanes_efficiency[mixed]           88% of raw          90.6% (a to b), 90.6% (b to a)
+test_lanes_efficiency[axi_256]         88% of raw          81.9% (a to b), 84.2% (b to a)
 test_lanes_efficiency[writes_one_way]  53.1% of raw,       53.1% (a to b)
                                        within one point
 test_lanes_efficiency[reads_one_way]   50.0% of raw,       50.0% (b to a)

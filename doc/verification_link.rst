@@ -263,55 +263,47 @@ Payload efficiency
 ~~~~~~~~~~~~~~~~~~
 
 These figures come from runs of ``python3 -m pytest -n 2
-top/test_top_lanes.py -k efficiency`` in ``dv`` on the landed RTL, built
-without coverage counters, which change the run time and nothing else. Every
-run of a case gave the same figures.
-``mixed`` and ``axi_256`` missed 88% and are kept as expected failures, and
-both one-way cases passed. The shares are of the sending die's cycles in the
-window of 20,006 cycles, and no cycle of any case was lost to a PHY stall or
-a replay. The last column gives the reserved slots sent empty out of the
-reserved flits of the window. With two workers on a shared machine a case
-took 1.5 to 4 minutes, depending on the load. In one run ``mixed`` and
-``axi_256`` took about 140 s each and the one-way cases about 95 s.
+top/test_top_lanes.py -k efficiency`` in ``dv``, built without coverage
+counters, which change the run time and nothing else. The packer of this tree
+places up to two runs a decision (Flit packing and credits, section
+Arbitration). ``mixed`` and both one-way cases passed, and ``axi_256`` missed
+88% and is kept as an expected failure. The shares are of the sending die's
+cycles in the window of 20,006 cycles, and no cycle of any case was lost to a
+PHY stall or a replay. The last column gives the reserved slots sent empty out
+of the reserved flits of the window. With two workers on a shared machine a
+case took 1.5 to 4 minutes, depending on the load, and the first case after
+an RTL change waits 5 to 8 minutes more for the Verilator build.
 
 ==================  =========  =======  =========  =====  ======  =====  ============  ===============
 Case                Direction  Payload  Sequenced  Time   Marker  Empty  Slots a flit  Reserved empty
 ==================  =========  =======  =========  =====  ======  =====  ============  ===============
-``mixed``           a to b     83.3%    92.1%      0.8%   0.4%    6.7%   14.46         840 of 2,304
-``mixed``           b to a     83.5%    92.3%      0.8%   0.4%    6.5%   14.47         854 of 2,309
-``axi_256``         a to b     77.6%    91.4%      0.8%   0.4%    7.4%   13.59         2,285 of 2,285
-``axi_256``         b to a     80.4%    92.8%      0.8%   0.4%    6.0%   13.86         2,322 of 2,322
+``mixed``           a to b     90.6%    98.8%      0.8%   0.4%    0.0%   14.68         3 of 2,470
+``mixed``           b to a     90.6%    98.8%      0.8%   0.4%    0.0%   14.67         0 of 2,471
+``axi_256``         a to b     81.9%    98.7%      0.8%   0.4%    0.1%   13.28         2,469 of 2,469
+``axi_256``         b to a     84.2%    98.7%      0.8%   0.4%    0.1%   13.64         2,469 of 2,469
 ``writes_one_way``  a to b     53.1%    98.8%      0.8%   0.4%    0.0%   8.60          2,471 of 2,471
 ``reads_one_way``   b to a     50.0%    98.8%      0.8%   0.4%    0.0%   8.10          2,471 of 2,471
 ==================  =========  =======  =========  =====  ======  =====  ============  ===============
 
-STAT_PAYLOAD and STAT_FLITS agreed with the monitor in every case, within 17
-slots and 2 flits. In ``mixed`` all 666 empty flit times a to b and all 646 b
-to a went out while all four stream classes waited with credit. In
-``axi_256``, 632 of the 744 empty flit times a to b and 521 of 597 b to a went
-out while the response source (and in about a quarter of them the W source)
-waited with credit, and in the rest no source offered a slot at its port. No
-empty flit time had ``rp_full`` high or a source held back by credit alone.
-Sequenced flits of the window also left slots in idle runs, on top of the
-reserved slot 14. In ``mixed`` these were 900 slots in 146 flits a to b and
-793 in 134 flits b to a, every one of those flits handed over while all four
-stream classes waited with credit. In ``axi_256`` they were 5,324 slots in
-845 flits a to b, and 364 of those flits were handed over while the response
-source waited with credit. The empty flit times with sources waiting are
-cases for the packer, whose planner decides one run a cycle, and credit
-caused none of the loss.
+STAT_PAYLOAD and STAT_FLITS agreed with the monitor in every case, within 29
+slots and 2 flits. A flit left in nearly every flit time. ``mixed`` had no
+empty flit time, and ``axi_256`` had 7 a to b and 8 b to a, all but two of
+them while the response source waited with credit. What ``axi_256`` loses is
+idle run slots in the flits that did leave: 8,872 slots in 1,223 flits a to b
+(5.5 points of raw) and 5,470 in 774 flits b to a (3.4 points). Of those
+flits, 684 and 392 were handed over while the response source waited with
+credit. With the descriptors, which cost about 2.8 points by the arithmetic
+of the section Payload ceiling, that accounts for most of the gap to the
+91.1% of full flits. In ``mixed`` the idle run slots were 154 in 20 flits a
+to b and 143 in 17 flits b to a. Credit held back no flit in any case.
 
-In ``mixed`` the deterministic source sent about one message every 8 cycles
-each way, roughly one for every reserved flit. Of the 2,501 messages a to b
-in the window, 1,464 went into reserved flits and 1,037 into other flits, so
-840 reserved slots went out empty, 0.52 points of raw. The figures b to a are
-1,455, 1,045 and 854 (0.53 points). None of these went out while a message
-waited in the packer. A message that finds no flit with slot 14 free takes
-the flit being built, and the next message is accepted only once it has been
-placed, so the reserved flit behind it can leave before another message
-comes. The other cases carry no deterministic
-messages, so every reserved slot went out empty there, as the ceiling above
-assumes.
+In ``mixed`` the deterministic source sent a message about every 8 cycles each
+way, close to one for each reserved flit. Of the 2,500 messages a to b in the
+window, 2,467 went into reserved flits and 33 into other flits, and 3 of the
+2,470 reserved slots went out empty. The figures b to a are 2,471, 30 and
+none. No reserved slot went out empty while a message waited in the packer.
+The other cases carry no deterministic messages, so every reserved slot went
+out empty there, as the ceiling above assumes.
 
 The one-way cases sit on the port ceiling of the section Payload ceiling.
 ``writes_one_way`` carried 85,026 payload slots a to b in 20,006 cycles, and
@@ -322,12 +314,12 @@ the limit.
 =====================  =========  ==============================  ==================
 Case                   Class      Credit loop                     Far buffer at most
 =====================  =========  ==============================  ==================
-``writes_one_way``     data       64 to 75 cycles, median 69      96 of 320
+``writes_one_way``     data       63 to 75 cycles, median 69      96 of 320
 ``reads_one_way``      response   47 to 56 cycles, median 52      36 of 320
-``axi_256``, a to b    data       50 to 75 cycles, median 57      59 of 320
-``axi_256``, a to b    response   44 to 72 cycles, median 53      94 of 320
-``mixed``, a to b      data       245 to 467 cycles, median 295   251 of 320
-``mixed``, a to b      response   44 to 150 cycles, median 52     28 of 320
+``axi_256``, a to b    data       51 to 73 cycles, median 56      53 of 320
+``axi_256``, a to b    response   47 to 97 cycles, median 81      165 of 320
+``mixed``, a to b      data       230 to 447 cycles, median 298   249 of 320
+``mixed``, a to b      response   45 to 118 cycles, median 55     32 of 320
 =====================  =========  ==============================  ==================
 
 In ``mixed`` the data loop is long, because a W data unit stays in the far W
@@ -335,13 +327,22 @@ buffer until its whole burst has arrived and its beats have gone out on the
 far AXI port (AXI master side, section Write beats). We have not traced why
 that takes about 300 cycles. The buffer never came within 8 units of full.
 
+The packer before this one placed one run a decision. On it the same runs
+gave ``mixed`` 83.3% and 83.5% and ``axi_256`` 77.6% and 80.4%, with 6.0 to
+7.4% of the cycles in empty flit times while sources waited with credit. In
+``mixed`` 840 of the 2,304 reserved slots a to b and 854 of 2,309 b to a went
+out empty, none while a message waited, because a message that found no flit
+with slot 14 free took the flit being built and the reserved flit behind it
+then left before the next message came. The one-way cases gave the same
+figures on both packers.
+
 Known failures
 --------------
 
-``test_lanes_efficiency[mixed]`` and ``test_lanes_efficiency[axi_256]`` miss
-88% and are kept as expected failures. They lose 6 to 7.5% of the cycles to
-empty flit times while sources wait with credit, and ``mixed`` also sends
-about 850 reserved slots empty each way (section Payload efficiency).
+``test_lanes_efficiency[axi_256]`` reaches 81.9% and 84.2% of raw against
+88% and is kept as an expected failure. Its flits leave in nearly every flit
+time but carry 3.4 to 5.5 points of raw in idle run slots (section Payload
+efficiency).
 
 Not covered
 -----------

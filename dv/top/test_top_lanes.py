@@ -81,16 +81,13 @@ def test_lanes_retrain():
     run_lanes("tb_lanes_retrain")
 
 
-MIXED_SHORT = pytest.mark.xfail(
-    reason="payload 83.3% and 83.5% of raw against 88%, with 6.7% and 6.5% of the cycles in empty flit "
-           "times while sources waited with credit and 840 and 854 reserved slots sent empty", strict=False)
 AXI_256_SHORT = pytest.mark.xfail(
-    reason="payload 77.6% and 80.4% of raw against 88%, with 7.4% and 6.0% of the cycles in empty flit "
-           "times, most of them while the response source waited with credit", strict=False)
+    reason="payload 81.9% and 84.2% of raw against 88%, with a flit in nearly every flit time but 5.5 and 3.4 "
+           "points of raw in idle run slots, about half of them in flits handed over while the response source "
+           "waited with credit", strict=False)
 
 
-@pytest.mark.parametrize("case", [pytest.param("mixed", marks=MIXED_SHORT),
-                                  pytest.param("axi_256", marks=AXI_256_SHORT),
+@pytest.mark.parametrize("case", ["mixed", pytest.param("axi_256", marks=AXI_256_SHORT),
                                   "writes_one_way", "reads_one_way"])
 def test_lanes_efficiency(case):
     run_lanes("tb_lanes_efficiency", testcase=case)
