@@ -336,7 +336,8 @@ module abd_axi_master (
       .WIDTH(ARQ_W),
       .DEPTH(`ABD_ARQ_DEPTH),
       .AW   (5),
-      .CNT_W(CNT_W)
+      .CNT_W(CNT_W),
+      .ENDS (0)
   ) u_arq (
       .clk           (clk),
       .rst_n         (rst_n),

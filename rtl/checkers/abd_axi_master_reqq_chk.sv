@@ -10,7 +10,11 @@ module abd_axi_master_reqq_chk #(
     input logic [5:0] count_reg,
     input logic [5:0] complete_count,
     input logic       truncate,
-    input logic [5:0] truncate_keep
+    input logic [5:0] truncate_keep,
+    input logic       head_valid,
+    input logic [1:0] held_count_reg,
+    input logic       landing_reg,
+    input logic [1:0] bypass
 );
 
   a_push_order :
@@ -19,12 +23,33 @@ module abd_axi_master_reqq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !truncate |-> 32'(count_reg) + 32'(push0) + 32'(push1) - 32'(pop && count_reg != 0) <= DEPTH);
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_reg != 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_reg != 6'd0 && head_valid);
   a_complete_bound :
   assert property (@(posedge clk) disable iff (!rst_n) complete_count <= count_reg);
   a_truncate_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     truncate |-> !push0 && !pop && truncate_keep <= count_reg);
+
+  // Read ahead holds at most two entries, all of them queued
+  a_ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(held_count_reg) + 32'(landing_reg) <= 2 &&
+    32'(held_count_reg) + 32'(landing_reg) <= 32'(count_reg));
+  a_head_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_reg != 6'd0 && !truncate && !head_valid |=> head_valid);
+  a_bypass_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bypass != 2'd0 |-> 32'(held_count_reg) + 32'(landing_reg) == 32'(count_reg));
+  c_bypass_two :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass == 2'd2);
+  c_bypass_behind_landing :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass != 2'd0 && landing_reg);
+  c_two_held :
+  cover property (@(posedge clk) disable iff (!rst_n) held_count_reg == 2'd2);
+  c_refetch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    truncate && 32'(held_count_reg) + 32'(landing_reg) > 32'(truncate_keep));
 
 endmodule
 
@@ -39,5 +64,9 @@ bind abd_axi_master_reqq abd_axi_master_reqq_chk #(
     .count_reg     (count_reg),
     .complete_count(complete_count),
     .truncate      (truncate),
-    .truncate_keep (truncate_keep)
+    .truncate_keep (truncate_keep),
+    .head_valid    (head_valid),
+    .held_count_reg(held_count_reg),
+    .landing_reg   (landing_reg),
+    .bypass        (bypass)
 );

@@ -954,6 +954,40 @@ async def flush_mid_burst(dut):
 
 
 @cocotb.test()
+async def request_latency(dut):
+    """Cycles from a request's flit to AWVALID and ARVALID on an idle bridge.
+
+    Cycle 0 is the cycle with rx_flit_valid high. A write counts from the
+    flit that brings its last data slot, because its AW waits for the data.
+    """
+    bench = await start(dut, 23)
+    bench.ready_prob = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    bench.resp_prob = 1.0
+    bench.take_policy = "all"
+    bench.ctrl_first = 1.0
+    seen = {}
+    for write, name in ((0, "ar"), (1, "aw"), (0, "ar"), (1, "aw")):
+        await drain(bench)
+        bench.new_txn(write, 0x3000, 0, 6, INCR, 1, strobe="all")
+        cycle = 0
+        flit_cycle = None
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            assert cycle < 100, f"no {name}valid"
+            if int(dut.rx_flit_valid.value):
+                flit_cycle = cycle
+            if int(getattr(dut, f"m_axi_{name}valid").value):
+                seen.setdefault(name, set()).add(cycle - flit_cycle)
+                break
+    dut._log.info("request to valid: AR %s, AW %s cycles", sorted(seen["ar"]), sorted(seen["aw"]))
+    # the figures of the request queues in flops
+    assert seen == {"ar": {3}, "aw": {4}}, seen
+    await drain(bench)
+
+
+@cocotb.test()
 async def throughput(dut):
     """Sustained 256-byte writes, then reads, with no backpressure: one beat a cycle."""
     bench = await start(dut, 10)
