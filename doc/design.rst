@@ -128,12 +128,12 @@ Memory                                  Size per adapter           Kind
 ======================================  =========================  ==============
 replay RAM                              64 flits of 2,048 bits     single-port RAM
 read reorder RAM                        64 tags of 256 bytes       two-port register files
-W store-and-forward buffer              4 bursts of 256 bytes      two single-port banks
+W store-and-forward buffer              4 bursts of 256 bytes      register file
 master-side W buffer                    320 slots                  16 single-port banks
 stream receive buffers                  4 classes of 128 messages  two-port register files
-response staging                        320 slots                  single-port RAM
+response staging                        320 slots                  8 register-file banks
 R partial slots (master side)           64 x 128 bits              register file
-AW and AR queues                        32 messages each           flops
+AW and AR queues (master side)          32 messages each           register files
 replay deadlines                        64 x 32 bits               flops
 ======================================  =========================  ==============
 

@@ -61,14 +61,36 @@ where a free selection would need a 15-way one for every bank.
 Request queues
 --------------
 
-``abd_axi_master_reqq`` is a 32-entry flop queue that takes two entries a
-cycle. Entries alternate between an even and an odd bank, so the two pushes
-of one cycle always go to different banks. An AW entry holds the slot bits
-127:4 and the data slot count (129 bits), an AR entry the slot bits 110:4 (107
-bits). Each entry also has its end count and an *old* bit that the flush
-sequence sets. Because the two pushes of a cycle always go to different
-banks, each bank has a single write port that takes whichever push falls in
-it.
+``abd_axi_master_reqq`` is a 32-entry queue that takes two entries a cycle.
+Entries alternate between an even and an odd bank, so the two pushes of one
+cycle always go to different banks. Each bank is a 16-entry ``abd_ram_1r1w``
+register file, which has one write port, and that port takes whichever push
+falls in its bank. An AW entry holds the slot bits 127:4 and the data slot
+count (129 bits), an AR entry the slot bits 110:4 (107 bits). Each entry also
+has its end count and an *old* bit that the flush sequence sets. These two
+stay in flops, because the flush compares all 32 end counts at once.
+
+The issue logic needs the head entry in the same cycle as it decides, but a
+register file only gives its data in the cycle after the read. So we read
+ahead: the oldest entries are read in queue order, at most one a cycle, and
+up to two of them are held in flops. The head is the first held entry or,
+when none is held, the read landing in this cycle. A new read starts whenever
+fewer than two entries are held or landing and the queue has an entry that
+has not been read. Two is enough for one pop a cycle, because with pops every
+cycle the landing read is the head and is popped as it lands.
+
+A read does not see a write of the same cycle, so an entry pushed into an
+empty queue could only be read in the cycle after its push and would be the
+head one cycle later than in a flop array. To avoid that, a push that finds
+every queued entry already read goes straight into the free held places as
+well as into its register file, and the file read address moves past it. Up to two
+pushes a cycle take this bypass, as far as two held places allow. The bypass
+never counts on a pop of the same cycle, so the held pair never has to take
+an entry from three places back. Pushes that do not fit are read from the
+files in their turn, and by then the read-ahead is ahead of the pops again.
+For example, two ARs in the flit of an empty queue are both held after stage
+2, the first is issued in the next cycle, and the second in the cycle after
+that.
 
 An AW is issued when it is at the head, its end count has been reached, the
 AW output register is free, the W job FIFO has room and the write ID lists
@@ -76,6 +98,15 @@ have a free entry. Issue loads the AW output register, pushes a job for the W
 side and allocates an ID list entry, all in one cycle, so AWVALID rises in the
 next cycle. ARs are issued the same way without the data condition. Both
 issue paths sustain one request a cycle.
+
+With the bypass, requests leave at the same time as from the earlier flop
+queues. Counting the ``rx_flit_valid`` cycle of the flit as cycle 0, an AR
+on an idle bridge raises ARVALID in cycle 3, and an AW whose last data slot
+comes in that flit raises AWVALID in cycle 4 (``request_latency`` in the unit
+test, which checks both). Without the bypass the AR took one cycle more, and
+so did every read. The register files therefore add nothing to the credit
+round trip or to the read round trip that the design's buffers are sized
+for (Credit round trip, and the 540 ns of the bandwidth tests below).
 
 W buffer and write beats
 ------------------------
@@ -221,27 +252,75 @@ AW when none is kept. Slots that the prefetch queue has already read past that
 point are dropped with them (fetched and landed move back). Issue resumes 6
 cycles after the pulse.
 
+The truncation also reaches the read-ahead of the AW queue. When it keeps
+fewer entries than are held or landing, we empty the read-ahead and read the
+kept entries again. With AWs kept, that only happens with exactly one kept
+and two read ahead, and then the kept AW is issued 7 cycles after the pulse.
+In every other case with AWs kept, the held entries are all kept and stay
+where they are.
+
 Memories
 --------
 
-==========================  ===============  ==========  =========================
-Memory                      Shape            Bits        Wrapper
-==========================  ===============  ==========  =========================
-W buffer                    16 x 20 x 128    40,960      ``abd_ram_sp``, per bank
-R partial slots             64 x 128         8,192       ``abd_ram_1r1w``
-AW queue                    2 x 16 x 129     4,128       flops, two banks
-AR queue                    2 x 16 x 107     3,424       flops, two banks
-W prefetch queue            16 x 2 x 128     4,096       flops, 16 lanes
-R data queue                8 x 4 x 128      4,096       flops, eight lanes
-Descriptor queue            8 x 128          1,024       flops
-R beat state                64 x 34          2,176       flops
-ID lists                    2 x 64 x 24      3,072       flops
-==========================  ===============  ==========  =========================
+====================  ===============  ======  ==========================
+Memory                Shape            Bits    Wrapper
+====================  ===============  ======  ==========================
+W buffer              16 x 20 x 128    40,960  ``abd_ram_sp``, per bank
+R partial slots       64 x 128         8,192   ``abd_ram_1r1w``
+AW queue              2 x 16 x 129     4,128   ``abd_ram_1r1w``, per bank
+AR queue              2 x 16 x 107     3,424   ``abd_ram_1r1w``, per bank
+AW and AR read-ahead  2 x (129 + 107)  472     flops
+W prefetch queue      16 x 2 x 128     4,096   flops, 16 lanes
+R data queue          8 x 4 x 128      4,096   flops, eight lanes
+Descriptor queue      8 x 128          1,024   flops
+R beat state          64 x 34          2,176   flops
+ID lists              2 x 64 x 24      3,072   flops
+W output FIFO         4 x 577          2,308   flops
+R input FIFO          2 x 523          1,046   flops
+====================  ===============  ======  ==========================
 
 The W buffer banks are single-port RAMs, so a bank is either written or read
-in a cycle, which the write-wins schedule above guarantees. No RAM is read
-and written in one cycle except the R partial slots, which sit behind the
-1R1W wrapper.
+in a cycle, which the write-wins schedule above guarantees. The R partial
+slots and the request queue banks sit behind the 1R1W wrapper and can be
+read and written in one cycle. A request queue bank is never read at the row
+being written, because only entries pushed in earlier cycles are read, and an
+entry that is needed at once takes the bypass into the held flops.
+
+The arrays that stay in flops are kept there for these reasons:
+
+* The W prefetch queue is read at five entries from any lane in every cycle,
+  so each of its 16 lanes gives up to one slot a cycle. As 16 register files
+  each lane would need a read-ahead of two slots to keep that rate, as the
+  request queues do, which is all of its two rows. The flops would stay and
+  32 macros would be added. It is also already the read-ahead of the W
+  buffer, which is in RAM.
+* The R data queue has the same problem. The offer reads every one of its
+  eight lanes in a cycle, and a read-ahead of two slots per lane would keep
+  half of its 4,096 bits in flops and put the other half in 16 macros with
+  4 of their 64 rows used.
+* The descriptor queue has only eight entries. A read-ahead of two would
+  leave six in a register file of two macros.
+* The R beat state is not a queue. A beat looks up its transaction and steps
+  its state in stage 0, and the next beat of the same transaction uses the
+  new state in the next cycle. An AR issue and a beat can also write it in
+  the same cycle, and a register file has one write port. Moving it would
+  need the lookup a cycle earlier, before the beat is at the head of the R
+  FIFO.
+* The ID lists are searched in parallel every cycle (the tail of an ID at
+  allocation, the head of an ID at lookup), so they cannot be in RAM.
+* The W output FIFO and the R input FIFO are four and two entries deep, and
+  their width (a 64-byte beat with its strobes or response fields) would take
+  ten or nine macros for a few rows each.
+* The flit and W slot registers of ingest stages 1 and 3 (about 4,000 bits)
+  are pipeline stages, not queues. Each holds one flit for one cycle.
+
+The response and prefetch queues hold most of the remaining queue flops.
+Both are 32 slots, but they are
+built as lanes of two or four slots, because they move several slots a cycle
+(up to 16 in and 5 out for the prefetch queue, 5 in and 8 out for the R data
+queue) and every lane is read in every cycle. A register file per lane would
+be used at 2 or 4 of its 32 to 64 rows and would still need the held flops.
+Fewer, deeper lanes would not keep one beat a cycle, so both stay in flops.
 
 Size and timing
 ---------------
@@ -249,62 +328,72 @@ Size and timing
 ``make -C syn synth-unit UNIT=abd_axi_master CORES=2`` synthesizes the unit on
 its own with the ORFS synthesis step (``SYNTH_HIERARCHICAL=1``) and times it
 in OpenSTA at the slow corner, 3.0 ns, before placement, with ``rst_n``
-untimed and the port budgets of ``syn/abd.sdc``. It maps to 271,916 cells,
-32,487 of them flops, plus 32 ``fakeram7_128x64`` macros (the W buffer banks,
-two per bank) and 2 ``fakeregfile_64x64`` (the R partial slots). No path
-fails.
+untimed and the port budgets of ``syn/abd.sdc``. It maps to 231,618 cells,
+25,068 of them flops, plus 44 macros: 32 ``fakeram7_128x64`` (the W buffer
+banks, two per bank), 6 ``fakeregfile_32x46`` (the AW queue, three per bank)
+and 6 ``fakeregfile_64x64`` (the AR queue, two per bank, and the R partial
+slots). No path fails. The run took 67 minutes on a loaded machine.
 
-===============================================  ==========
-Path                                             Slack
-===============================================  ==========
-``ls_flush`` to ``am_rcv_free`` (port to port)   +728 ps
-input port to register (``ls_flush`` to the      +951 ps
-stale-beat counter)
-register to register, flit types to AW end       +995 ps
-counts (ingest stage 2 into the AW queue)
-===============================================  ==========
+================================================  ==========
+Path                                              Slack
+================================================  ==========
+``ls_flush`` to ``am_rcv_free[0]`` (port to       +753 ps
+port, 8 cells)
+worst path into a register, ``ls_flush`` to the   +964 ps
+stale-beat counter of ``u_w``
+worst path into the AW queue, ingest stage 1      +992 ps
+types to its end counts
+worst path into the AR queue flops, ``ls_flush``  +1,313 ps
+to its held entries through the bypass
+================================================  ==========
 
-The netlist has no buffer trees yet, so nets with thousands of sinks (the
-stage enables of the 640-bit W window and of the response queues) will cost
-some of this margin after placement. Placement and routing have not been run.
+The first three rows end where they did before the bypass (+752, +963 and
++1,003 ps then). The two request queue rows were taken from the same netlist
+with ``find_timing_paths`` in OpenSTA, limited to the queue's flops. The
+netlist has no buffer trees yet, so nets with thousands of sinks (the stage
+enables of the 640-bit W window and of the response queues) will cost some of
+this margin after placement. Placement and routing have not been run.
 
-The table below splits the cells by submodule. The ORFS column comes from the
-run above. The generic column is a quick Yosys count (``read_slang`` with
-``--keep-hierarchy``, ``synth -run :fine``, ``memory_map`` and ``techmap``,
-the RAM wrappers as black boxes, no ABC), which we use while designing
-because it takes minutes rather than most of an hour. The earlier version,
-before the changes to the response path, W window and ingest described on
-this page, mapped to 335,519 ORFS cells and 31,992 flops.
+The table below splits the cells by submodule. The first column is an
+earlier run of the same target with the request queues in flops (271,916
+cells, 32,487 flops, 34 macros, +728 ps from ``ls_flush`` to
+``am_rcv_free[0]``). The second is the first register-file version, which
+had no bypass (229,365 cells, 25,068 flops, 44 macros, +752 ps). The third
+is the run above. The AR queue of both register-file versions also drops
+the end counts that only the AW queue uses. ABC gives a few hundred cells
+more or less in the submodules that did not change.
 
 =============================  ============  ============  ============
-Submodule                      Generic       Generic       ORFS cells
-                               before        now           now
+Submodule                      Flop queues   Register      With bypass
+                                             files
 =============================  ============  ============  ============
-``abd_axi_master`` (ingest,    54,303        36,675        51,510
+``abd_axi_master`` (ingest,    51,510        51,510        51,510
 issue, credits)
-``abd_axi_master_r``           210,132       12,724        22,934
-``abd_axi_master_rsp``         30,301        26,399        42,573
-``abd_axi_master_w``           40,557        36,021        67,789
-W output FIFO (``u_w.u_out``)  4,092         4,092         11,988
-``abd_axi_master_reqq`` (AW)   13,857        13,855        27,915
-``abd_axi_master_reqq`` (AR)   12,427        12,425        23,891
-``abd_axi_master_idq`` (two)   16,716        16,716        17,838
-other FIFOs and W buffer       3,100         3,100         5,478
-total                          385,485       162,007       271,916
+``abd_axi_master_r``           22,934        22,617        22,611
+``abd_axi_master_rsp``         42,573        42,731        42,731
+``abd_axi_master_w``           67,789        67,826        67,826
+W output FIFO (``u_w.u_out``)  11,988        11,988        11,988
+``abd_axi_master_reqq`` (AW)   27,915        7,186         8,586
+``abd_axi_master_reqq`` (AR)   23,891        2,284         3,192
+``abd_axi_master_idq`` (two)   17,838        17,765        17,697
+other FIFOs and W buffer       5,478         5,458         5,477
+total                          271,916       229,365       231,618
 =============================  ============  ============  ============
 
-The small FIFOs of W jobs and B responses are counted with their parents in
-the ORFS column and under other FIFOs in the generic one.
+The small FIFOs of W jobs and B responses are counted with their parents.
+The two request queues went from 51,806 cells to 11,778, and the unit from
+32,487 flops to 25,068. The 7,552 payload bits of the queues are now in the
+register files. The bypass costs 2,308 cells of multiplexers in front of the
+held entries and no flop. The AW queue keeps 672 flops (its read-ahead of two
+entries, its 32 end counts of 11 bits, old marks and pointers) and the AR
+queue 271. The other flops are mostly the ingest stages (flit and W slot
+registers), the W prefetch queue, the W output FIFO and its two stages, the
+R data and descriptor queues, the R beat state and the ID lists. The memory
+section above gives the reasons for each array that stays in flops.
 
-The R packing loop was nearly all of the old size. It placed each of the 64
-beat bytes at a variable position with a compare per byte and position,
-which the shifter pair replaces. The ORFS count falls by less than the
-generic one because every flop with an enable maps to the flop and three or
-four gates in ASAP7, and the unit still keeps about 32,000 flops, most of
-them in the AW and AR queues, the W prefetch queue, the response queues and
-the ingest stages. Moving the AW and AR queues into 1R1W register files with
-a registered head would be the next step. It would cost one cycle from a
-request's arrival to its issue.
+Earlier, the R packing loop was nearly all of a 335,519-cell version. It
+placed each of the 64 beat bytes at a variable position with a compare per
+byte and position, which the shifter pair replaced.
 
 Measured results
 ----------------
@@ -380,13 +469,43 @@ flush_between_descriptor_and_data  the packer holds an R descriptor without its
                                    descriptor
 flush_mid_burst                    six flushes with a W burst and an R burst half
                                    through
+request_latency                    ARVALID and AWVALID of an idle bridge in
+                                   cycles 3 and 4 after the flit, as with flop
+                                   queues
 throughput                         the measured results above
 =================================  ================================================
 
 At the top level the unit is exercised by ``dv/top/test_top_axi.py``,
-``test_top_axi_errors.py``, ``test_top_axi_random.py`` and
-``test_top_rate.py``. On the current design all of them pass except
-``test_top_write_bandwidth``, which is an expected failure (63.9 bytes a
-cycle against the 64 of the target). ``test_top_read_bandwidth`` measures
-64.0 bytes a cycle (21.33 GB/s) with an unloaded read round trip of 180
-cycles.
+``test_top_axi_errors.py``, ``test_top_axi_random.py``, the two bandwidth
+tests of ``test_top_rate.py``, and for the flush rules by
+``test_top_link_window.py`` and ``test_top_reset_classes.py``. All 25 of
+these tests pass on this version (run with two pytest workers). The stream
+tests of ``test_top_rate.py`` were not run, because they do not use the AXI
+ports.
+
+============================  =====================  =========================
+Test                          Figure                 Result
+============================  =====================  =========================
+``test_top_read_bandwidth``   read bandwidth, 64     63.98 bytes a cycle
+                              reads outstanding      (21.33 GB/s), round trip
+                                                     71 cycles without memory
+                                                     latency
+``test_top_write_bandwidth``  write bandwidth,       63.99 bytes a cycle
+                              steady state           (21.33 GB/s), round trip
+                                                     91 cycles without memory
+                                                     latency
+============================  =====================  =========================
+
+Both round trips are set to 180 cycles (540 ns) by the far memory latency
+that the tests add. The first register-file version, without the bypass,
+failed ``test_top_window_link_kept[replay_limit_host_a]`` with 4 retrains on
+each die against the 2 the test expects. That was traced to the link and
+replay rules, not to this unit. The AR issued one cycle later moved the
+test's read window, and with it the error burst, so that one lane had three
+bad markers in a row and failed. The repair retrain then chained into two
+replay-limit retrains, because the replay count is kept through a retrain
+and the return from a retrain counts as a replay. The replay and link
+specifications allow all four. With the bypass the read window opens at cycle
+7522 instead of 7450, no lane reaches the fail limit, and the test sees 2
+retrains on each die again. The test is still sensitive to where its burst
+falls against the markers, whatever the AXI timing.

@@ -114,11 +114,13 @@ Instance                              Count  Shape    Macro               Tiling
 ``u_axi_slave.u_stage`` banks         8      40x128   fakeregfile_64x64   1x2     24 of 64 rows
 ``u_axi_master.u_r.u_partial``        1      64x128   fakeregfile_64x64   1x2     none
 ``u_axi_master.u_wbuf`` banks         16     20x128   fakeram7_128x64     1x2     108 of 128 rows
+``u_axi_master.u_awq`` banks          2      16x129   fakeregfile_32x46   1x3     16 of 32 rows, 9 bits
+``u_axi_master.u_arq`` banks          2      16x107   fakeregfile_64x64   1x2     48 of 64 rows, 21 bits
 stream receive banks (8 per class)    32     64x128   fakeregfile_64x64   1x2     none
 ``u_det_release.u_ram``               1      32x161   fakeram7_64x256     1x1     32 rows, 95 bits
 ====================================  =====  =======  ==================  ======  ==============
 
-That is 41 fakeram and 118 fakeregfile macros per adapter. Several shapes
+That is 41 fakeram and 128 fakeregfile macros per adapter. Several shapes
 fit badly. The W store-and-forward buffer of the AXI slave uses 8 of the 64
 rows of its sixteen register files, because its 1,024-bit ports set the
 macro count (AXI slave design, Memories). The 16 slot banks of 20 rows in
@@ -127,7 +129,9 @@ under a third of its macro. The master's slot banks are 2,560 bits each,
 below the limit, and could be flops instead, but as flops they would add
 about 41,000 flip-flops and their read multiplexers to the adapter. The AXI
 slave's staging buffer writes a flit over two cycles in 8 banks of 40 rows,
-which fill 40 of the 64 rows of their register files.
+which fill 40 of the 64 rows of their register files. The request queue
+banks of the AXI master hold 16 entries each in macros of 32 (AW) and 64
+rows (AR).
 
 The platform ships a Verilog view of the fakeregfile macros that has a single
 address port, so it cannot stand in for them in a netlist simulation.
@@ -151,8 +155,6 @@ Array                                       Shape   Bits     Note
 ``u_packer.u_out.slots_reg``                2x1920  3,840
 ``u_axi_master.u_w.u_out``                  4x577   2,308
 ``u_axi_slave.u_reorder.u_rq``              4x523   2,092
-``u_axi_master.u_awq`` even and odd halves  16x129  2x2,064  one 32-entry queue of 4,128 bits kept
-                                                             under the limit by its two halves
 ==========================================  ======  =======  =====================================
 
 Ten more arrays hold 2,048 bits each: the six packer slot buffers, the replay
@@ -319,9 +321,13 @@ units, for example ``GATESIM_EACH="abd_credit abd_link"``.
 Results
 -------
 
-Every figure below comes from one ``make synth`` run on the shipped RTL. The
-unit rows are the unit runs inside it (``make -C syn synth-unit``), before
-layout, at the slow corner with a 3,000 ps clock and data pins only. Cell
+Every figure below comes from one ``make synth`` run on the shipped RTL,
+except the ``abd_axi_master`` rows, which come from a later
+``make -C syn synth-unit UNIT=abd_axi_master CORES=2`` run after its request
+queues moved into register files with a bypass into their read-ahead. The whole-adapter figures have not been
+measured again since. The unit rows are the unit runs inside it
+(``make -C syn synth-unit``), before layout, at the slow corner with a
+3,000 ps clock and data pins only. Cell
 counts include macros and tie cells, and the macros are fakeram7 (``ram``)
 and fakeregfile (``regfile``) shapes.
 
@@ -336,7 +342,8 @@ Unit                 Cells    Flops   Macros                               Setup
 ``abd_packer``       147,298  18,675  none                                 +88.4
 ``abd_replay``       58,675   7,600   8 ram 64x256                         +417.8
 ``abd_rxcheck``      25,317   4,417   none                                 +1,498.8
-``abd_axi_master``   271,916  32,487  32 ram 128x64, 2 regfile 64x64       +728.4
+``abd_axi_master``   231,618  25,068  32 ram 128x64, 6 regfile 32x46,      +752.8
+                                      6 regfile 64x64
 ``abd_axi_slave``    240,283  23,230  20 regfile 128x64, 48 regfile 64x64  +243.7
 ``abd_stream``       84,830   6,208   64 regfile 64x64                     +1,027.1
 ``abd_det_tx``       5,146    988     none                                 +654.8
@@ -392,8 +399,9 @@ Unit                    Before        After     Change
 ``abd_packer``          about         147,298   one-run planner, later with the grant start
                         170,000                 values registered (4.57 ns before, now
                                                 +88.4 ps at 3.0 ns)
-``abd_axi_master``      335,519       271,916   response queue in rotated lanes, R packing
-                                                by shifters, W compaction
+``abd_axi_master``      335,519       231,618   response queue in rotated lanes, R packing
+                                                by shifters, W compaction (271,916), then
+                                                request queues in register files
 ``abd_axi_slave``       240,283       225,898   8 staging banks of 40 rows instead of 16 of
                                                 20 (48 to 32 ``fakeregfile_64x64``), area
                                                 down from 45,042 to 40,074 um2, unit run
@@ -402,8 +410,9 @@ Unit                    Before        After     Change
 
 The AXI master and slave counts are dominated by flops with an enable, each
 of which maps to about four to five cells. Moving the master's request queues
-into register files would cut about 8,300 flops at the cost of a cycle from a
-request's arrival to its issue.
+into register files cut 7,419 flops and 40,298 cells. A push into a queue
+with nothing left to read goes straight into the read-ahead flops, so a
+request issues in the same cycle as from the flop queues.
 
 Whole-adapter run
 -----------------
@@ -433,7 +442,9 @@ The reset column was measured by ``make -C syn gatesim-reset-units`` and the
 AXI column by ``make -C syn gatesim-axi-units``. A pass in the reset column
 means every control output was known in every one of the 200 cycles after
 reset. The runs marked (1) used a netlist of the same RTL from an earlier
-``synth-unit`` run.
+``synth-unit`` run. The ``abd_axi_master`` reset check was run again, with
+``make -C syn gatesim-reset GATESIM_UNITS=abd_axi_master``, on the netlist
+with the request queues in register files and their bypass, and passed.
 
 ===================  ===========  ==========
 Unit as gates        Reset check  AXI check
@@ -488,9 +499,10 @@ Runs not made
 The RAM mapping was checked against the behavioural wrappers once, in Icarus
 with random traffic, on the eight shapes of an earlier memory table plus a
 600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch was
-found. Five shapes of the current table have not been checked that way:
+found. Seven shapes of the current table have not been checked that way:
 128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 and 40x128 on
-``fakeregfile_64x64`` (all in the AXI slave) and 20x128 on
-``fakeram7_128x64`` (in the AXI master). Their netlists passed the reset
+``fakeregfile_64x64`` (all in the AXI slave), and 20x128 on
+``fakeram7_128x64``, 16x129 on ``fakeregfile_32x46`` and 16x107 on
+``fakeregfile_64x64`` (in the AXI master). Their netlists passed the reset
 check only, which exercises the macros lightly, and the 40x128 staging
 banks have not had a gate-level run at all.
