@@ -220,6 +220,17 @@ and ``cfg_replay_limit`` replays have already started since ``A`` last moved,
 ``rp_retrain_req`` pulses for one cycle and the count starts again from zero.
 With the default limit a single error never asks for a retrain.
 
+The count also starts again from zero in every cycle in which ``ls_retrain``
+is high, whatever caused the retrain, because the retrain is already the
+remedy that the limit asks for. No replay starts while ``ls_retrain`` is
+high, and the replay that the return from the retrain starts is the first one
+counted. Without this a die whose count had reached the limit when a lane
+failure retrained the link would ask for a second retrain in its first cycle
+back in ACTIVE, and the far die, whose acks stopped during that retrain, could
+ask for a third. The replay started by the return never pulses
+``rp_retrain_req`` itself, so a limit of 0 asks for a retrain at every nak or
+timer replay but never straight after a retrain.
+
 ``rst_n``, ``ls_flush`` and ``ls_link_init`` clear all replay and receive
 state, the response count included. The numbers start at 0, nothing is
 outstanding, both hand-over slots are empty, the remembered and the sent nak

@@ -190,7 +190,8 @@ module abd_replay #(
   wire timer_expire = timer_on && !ack_move && (timer_reg >= cfg_replay_timeout - 16'd1);
   wire nak_replay = running && nak_new && unacked;
   wire replay_start = unacked && (nak_replay || timer_expire || back_from_retrain);
-  wire give_up = replay_start && !ack_move && (no_progress_reg >= cfg_replay_limit);
+  wire give_up = replay_start && !ack_move && !back_from_retrain &&
+      (no_progress_reg >= cfg_replay_limit);
 
   // Send pointer, never behind the oldest unacknowledged flit
   wire [SEQ_W-1:0] rd_offset = rd_seq_reg - ack_seq_reg;
@@ -431,8 +432,10 @@ module abd_replay #(
         timer_reg <= timer_reg + 16'd1;
       end
 
-      // Replays without progress
-      if (ack_move) begin
+      // Replays without progress, restarted by any retrain
+      if (ls_retrain) begin
+        no_progress_reg <= 8'd0;
+      end else if (ack_move) begin
         no_progress_reg <= {7'd0, replay_start};
       end else if (give_up) begin
         no_progress_reg <= 8'd0;

@@ -257,6 +257,28 @@ async def retrain_request(dut):
 
 
 @cocotb.test()
+async def retrain_restarts_count(dut):
+    """A retrain for another cause restarts the count of replays without progress, so the
+    return from it never asks for a second retrain."""
+    env = await setup(dut, 15, 9000, timeout=100, limit=3)
+    damage = {"on": False}
+    env.a2b.rules.append(Rule(lambda i: damage["on"], 10**6))
+    for _ in range(300):
+        await env.step()
+    damage["on"] = True
+    for _ in range(2000):
+        await env.step()
+        if env.a.counts["replay"] >= 3:
+            break
+    assert env.a.counts["replay"] == 3 and env.a.counts["retrain"] == 0, env.a.counts
+    await env.retrain(60)
+    damage["on"] = False
+    await env.step(600)
+    no_retrain(env)
+    await env.drain()
+
+
+@cocotb.test()
 async def budgets(dut):
     """Bad CRC to nak on the wire, and nak in to first replayed beat, at 16 lanes."""
     env = await setup(dut, 15, 8000)
