@@ -859,6 +859,77 @@ was adopted (rows C4 to C8). A lone second beat behind a filler first beat
        with a filler and with a real first beat), and ``a_drop_exact`` in
        ``abd_lane_rx_chk`` in every lane test.
 
+Review of the replay count through a retrain
+--------------------------------------------
+
+A top-level link test saw one burst of bit errors cost three retrains on each
+die. The burst failed a lane on one die, which retrained to repair it, and
+the other die came back from that retrain with its count of replays without
+progress already at the limit, so its first replay asked for a second
+retrain and the first die then asked for a third. The new rule restarts the
+count whenever ``ls_retrain`` is high and never lets the replay that a
+return starts ask for a retrain. It was reviewed against the requirements
+and the changed rules alone, before its RTL. The reviewer worked persistent
+errors, a replay-limit retrain, a software retrain with replays pending, a
+nak and a lost ack across a retrain, both dies retraining at once, a refused
+and a timed-out retrain and a sequence-number wrap, and found them sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The rule did not say what happens when a replay starts in the first
+       cycle of RETRAIN with the count at the limit, so a model could pulse
+       ``rp_retrain_req`` outside ACTIVE and count a refused retrain.
+     - minor
+     - The replay specification states that no replay starts while
+       ``ls_retrain`` is high, which the design already did (a replay needs
+       ``ls_active`` high and ``ls_retrain`` low).
+     - ``dv/unit/replay/test_replay.py::test_replay``
+       (``retrain_restarts_count``, ``nak_during_retrain``).
+   * - D2
+     - With ``REPLAY_LIMIT`` at 0 every replay asks for a retrain, including
+       the replay that the return from a retrain starts, so the link retrains
+       again in its first ACTIVE cycle and no flit gets through.
+     - minor
+     - The replay started by a return never pulses ``rp_retrain_req``, so a
+       limit of 0 retrains at every nak or timer replay but leaves a
+       replay timeout of traffic after each retrain.
+     - Argued from the rule, no test with a limit of 0.
+   * - D3
+     - Errors that a retrain does not cure (a lane whose markers and lane
+       test pass but whose data fails) retrain the link every replay limit
+       times the timeout plus one retrain, for ever, with only
+       ``STAT_RETRAIN`` to show it. This was so before the change too.
+     - minor
+     - None yet. Software sees the rising retrain count and the replay
+       statistics. Listed in the README known issues.
+     - None.
+   * - D4
+     - A retrain that times out fails training and flushes the flit layer,
+       losing the flits in flight.
+     - minor
+     - None. This is the link loss of the link specification, handled as
+       specified for every class (outstanding slave-side requests end with
+       SLVERR).
+     - ``dv/top/test_top_link_window.py::test_top_window_link_lost``.
+   * - D5
+     - The case itself: a repair retrain during an error burst chained into
+       two replay-limit retrains on each die.
+     - serious
+     - The count restarts while ``ls_retrain`` is high.
+     - ``retrain_restarts_count`` (a retrain with the count at the limit,
+       no retrain request after the return), and at the top level
+       ``dv/top/test_top_link_window.py::test_top_window_link_kept``
+       (``replay_limit_host_a``, ``replay_limit_host_b``), which expect
+       exactly two retrains on each die.
+
 The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
 rules of the architecture once its open points were settled, and the four RTL
