@@ -859,6 +859,93 @@ was adopted (rows C4 to C8). A lone second beat behind a filler first beat
        with a filler and with a real first beat), and ``a_drop_exact`` in
        ``abd_lane_rx_chk`` in every lane test.
 
+Review of the packing-rate revision
+-----------------------------------
+
+The packer revision that plans every flit of up to three runs within one flit
+time (architecture, section Packing rate) was reviewed against the packing
+specification and the packer design page before its RTL. The reviewer worked
+a deterministic message arriving while the flit ahead waits for hand-over,
+credit held and returned a unit at a time, the 8-lane schedule and the
+payload budget at the full deterministic rate. Rows 14 to 17 continue the
+numbering of the first review, and the plan was changed as given in each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - At 16 lanes the next flit is planned while a flit waits for hand-over.
+       When the waiting flit ends with the first slot of a stream 1 message
+       and slots 1 to 3 of that message are already planned into the next
+       flit, a deterministic message that takes slot 14 pushes slot 0 into a
+       later flit, behind its own successors. The receiver assembles the
+       message from the wrong slots, every later stream 1 message is shifted
+       and the message is never charged. An R descriptor or an AW in slot 14
+       sends its R data or W data to the wrong request in the same way.
+     - serious
+     - No tentative slot at 16 lanes. Whether a flit leaves slot 14 free is
+       settled when it opens: every reserved flit does, and so does a flit
+       opened while a message waits (packing specification, Slot 14). The
+       tentative slot stays at 8 lanes, where the next flit opens only after
+       the hand-over.
+     - ``dv/unit/packer/test_packer_review.py::test_packer_review``
+       (``slot14_message_behind_waiting_flit``, messages accepted in both
+       cycles of a flit time while slot 14 of the waiting flit is a stream
+       message start, an R descriptor, an AW or a run of its own, with the
+       far side assembling every message and an offered flit never giving up
+       its slot 14 at 16 lanes), and at the top level
+       ``dv/top/test_top_det.py::test_top_det_load_16`` with the 8-cycle
+       hand-over bound.
+   * - 15
+     - The placeable count was loaded from the held credit units, which take
+       the units of a decision only at the end of the cycle after it. With 2
+       AW units and nothing held, the decision at h-1 places two AW, the
+       count loaded for h+1 still shows two, and the decision at h+1 places
+       two more on no credit. The far AW queue overflows.
+     - serious
+     - The count is loaded from the held units plus the units of the
+       registered run record, and the previous decision is then subtracted.
+       ``ls_flush`` and ``ls_link_init`` clear the run record.
+     - ``test_packer_review`` (``credit_zero_one_two_units``, every class at
+       zero, one and two units with returns held back and then given one
+       unit at a time, and ``credit_all_classes_one_unit``). Its credit check
+       fails any flit charged beyond the units that a decision before the
+       hand-over could see.
+   * - 16
+     - At 8 lanes a flit opens after the flit ahead is handed over in h. With
+       four decisions a flit, the decisions in h+3 and h+4 are offered from
+       h+5 or later, so the flit misses h+4 and a message accepted in h+1
+       waits 7 cycles against 4. Opening the flit earlier brings finding 14
+       back at 8 lanes.
+     - serious
+     - The 8-lane schedule stays as it was, with two decisions of two runs
+       each and the tentative slot 14.
+     - ``test_packer_review`` (``handover_bound_8_lanes``,
+       ``three_runs_every_flit_time_8_lanes``), and
+       ``dv/unit/packer/test_packer.py::test_packer``
+       (``three_runs_eight_lanes``, ``eight_lanes``).
+   * - 17
+     - With deterministic messages at the full rate, each message accepted
+       while a flit without a reservation is the oldest not handed over takes
+       that flit's slot 14. The messages land in flits 5, 9 and 13, and the
+       reserved slots of flits 8, 12 and 16 go out empty, 1.5 points of raw.
+       Markers, time flits and PHY gaps take another 1.1 points, which
+       leaves 3 to 4.5 points for descriptors, strobes and gaps, not 6.
+     - serious
+     - A waiting message goes into the next reserved flit whenever that flit
+       is handed over within 8 cycles of acceptance, and otherwise into a
+       flit opened for it. The architecture restates the payload budget.
+     - ``test_packer_review`` (``reserved_slots_at_full_rate``, every message
+       checked against that rule, reserved slots sent empty counted), and
+       ``dv/top/test_top_lanes.py::test_lanes_efficiency[mixed]``, which
+       reports the reserved slots sent empty.
+
 The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
 rules of the architecture once its open points were settled, and the four RTL
