@@ -625,10 +625,13 @@ async def reserved_slots_at_full_rate(dut):
     elsewhere = [p for p in env.placed_in if p[1] % 4 and 100 <= p[0] <= env.cycle - 60]
     missed = []
     for accepted_at, count in env.placed_in:
-        if count % 4 == 0 or not 100 <= accepted_at <= env.cycle - 60:
+        if not 100 <= accepted_at <= env.cycle - 60:
+            continue
+        # Taken by the reserved flit offered in the acceptance cycle
+        if count % 4 == 0 and handed[count] == accepted_at:
             continue
         reach = [c for c, cycle, _ in env.handovers if c % 4 == 0 and accepted_at < cycle <= accepted_at + BOUND_16]
-        if reach:
+        if reach and count != reach[0]:
             missed.append((accepted_at, count, reach[0], handed[reach[0]]))
     dut._log.info("full rate: %d messages, %d reserved flits, %d sent with slot 14 empty, %d messages in "
                   "other flits, %d that passed over a reserved flit in reach, wait max %d", len(env.waits),
