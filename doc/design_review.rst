@@ -914,9 +914,10 @@ numbering of the first review, and the plan was changed as given in each.
        ``ls_flush`` and ``ls_link_init`` clear the run record.
      - ``test_packer_review`` (``credit_zero_one_two_units``, every class at
        zero, one and two units with returns held back and then given one
-       unit at a time, and ``credit_all_classes_one_unit``). Its credit check
-       fails any flit charged beyond the units that a decision before the
-       hand-over could see.
+       unit at a time, ``credit_all_classes_one_unit``, and
+       ``credit_after_flush``, flushes while the source places its last
+       units). Its credit check fails any flit charged beyond the units that
+       a decision before the hand-over could see.
    * - 16
      - At 8 lanes a flit opens after the flit ahead is handed over in h. With
        four decisions a flit, the decisions in h+3 and h+4 are offered from

@@ -227,17 +227,20 @@ class ReviewEnv(PackerEnv):
             self._check_offer(data, deadline)
             if self.cfg.width8:
                 self._check_tentative(data)
+        # Phase 0 is the cycle in which the waiting flit leaves, phase 1 any cycle before it
         if accepted:
             self.accepts.append(self.cycle)
             self.det_next = self.cycle + self.rng.choice(self.cfg.det_gap)
-            phase = self.cycle % self._period()
-            if seq_offer and not handover:
-                self._classify(data, phase)
+            if seq_offer:
+                self._classify(data, 0 if handover else 1)
             else:
-                self.classify_phase = phase
+                self.classify_phase = 1
         elif seq_offer and self.classify_phase is not None:
             self._classify(data, self.classify_phase)
             self.classify_phase = None
+        elif seq_offer and not handover and self.cfg.det_aim and not self.q_det \
+                and self.cycle + 1 - self.last_det_accept >= 8:
+            self._aim(data)
 
         count = len(self.flits)
         super()._sample(active, full, ready, flush)
@@ -273,6 +276,17 @@ class ReviewEnv(PackerEnv):
             self.phase_waits[(accepted_at % self._period(), wait)] += 1
             self.placed_in.append((accepted_at, index))
 
+    def _aim(self, data):
+        """Send a message in the next cycle at a waiting flit whose slot 14 is of a kind asked for, in
+        whichever phase has had fewer so far."""
+        kind = self._slot14_kind(data)[0]
+        if kind not in self.cfg.det_aim:
+            return
+        pattern = self.cfg.ready_pattern
+        leaves = pattern[(self.cycle + 1) % len(pattern)]
+        if leaves == (self.cases[(kind, 0)] <= self.cases[(kind, 1)]):
+            self.det_next = self.cycle + 1
+
     def _check_offer(self, data, deadline):
         """An offered flit keeps its content, apart from the credit return and a message that takes an
         empty slot 14 (or, at 8 lanes, the tentative one)."""
@@ -304,28 +318,29 @@ class ReviewEnv(PackerEnv):
         assert not (last == [RUN_CTRL] and slot_of(data, DET_SLOT)), "8 lanes: control run ends at a tentative slot 14"
 
     def _classify(self, data, phase):
-        """What slot 14 holds in the flit waiting for hand-over when a message is accepted."""
-        hdr = Header(data & HEADER_MASK)
-        reserved = self.seq_index % 4 == 0
         self.cases[("any", phase)] += 1
-        if reserved or hdr.det:
-            self.cases[("free", phase)] += 1
-            return
+        name, own = self._slot14_kind(data)
+        self.cases[(name, phase)] += 1
+        if own:
+            self.cases[("own", phase)] += 1
+
+    def _slot14_kind(self, data):
+        """What slot 14 of the oldest flit not handed over holds, and whether it is a run of its own."""
+        hdr = Header(data & HEADER_MASK)
+        if self.seq_index % 4 == 0 or hdr.det:
+            return "free", False
         covering = [(lo, hi, t) for lo, hi, t in runs_of(hdr, False) if lo <= DET_SLOT < hi]
         if not covering:
-            self.cases[("empty", phase)] += 1
-            return
+            return "empty", False
         lo, hi, rtype = covering[0]
         slot = slot_of(data, DET_SLOT)
-        if lo == DET_SLOT:
-            self.cases[("own", phase)] += 1
+        own = lo == DET_SLOT
         if rtype == RUN_CTRL:
-            name = {CT_AW: "aw", CT_AR: "ar"}.get(slot & 0xF, "empty")
-        elif rtype == RUN_WRITE:
-            name = "w"
-        elif rtype == RUN_RSP:
+            return {CT_AW: "aw", CT_AR: "ar"}.get(slot & 0xF, "empty"), own
+        if rtype == RUN_WRITE:
+            return "w", own
+        if rtype == RUN_RSP:
             left = self.exp.rem
-            name = None
             for rlo, rhi, t in runs_of(hdr, False):
                 if t != RUN_RSP:
                     continue
@@ -336,14 +351,10 @@ class ReviewEnv(PackerEnv):
                     else:
                         kind = "rdata"
                         left -= 1
-                    if s == DET_SLOT:
-                        name = kind
-        else:
-            k = rtype - RUN_ST0
-            before = sum(min(rhi, DET_SLOT) - rlo for rlo, rhi, t in runs_of(hdr, False)
-                         if t == rtype and rlo < DET_SLOT)
-            name = "st_start" if (self.exp.st_delivered[k] + before) % 4 == 0 else "st_middle"
-        self.cases[(name, phase)] += 1
+            return kind, own
+        k = rtype - RUN_ST0
+        before = sum(min(rhi, DET_SLOT) - rlo for rlo, rhi, t in runs_of(hdr, False) if t == rtype and rlo < DET_SLOT)
+        return ("st_start" if (self.exp.st_delivered[k] + before) % 4 == 0 else "st_middle"), own
 
     def check_charges(self):
         """Units charged per class against what the far side received."""
@@ -352,12 +363,12 @@ class ReviewEnv(PackerEnv):
     def log_cases(self, label):
         names = sorted({n for n, _ in self.cases})
         text = ", ".join(f"{n} {self.cases[(n, 0)]}/{self.cases[(n, 1)]}" for n in names)
-        self.dut._log.info("%s: slot 14 of the waiting flit at acceptance (phase 0/1): %s", label, text)
+        self.dut._log.info("%s: slot 14 of the waiting flit at acceptance (hand-over cycle/earlier): %s", label, text)
 
 
 def review_config(**kw):
     base = dict(rate=[0.0] * SOURCES, offer=[1.0] * SOURCES, credits=[1000] * CLASSES, return_rate=1.0,
-                ready_pattern=[1, 0], det_gap=None, det_start=30, burst=(1, 16), reads=True)
+                ready_pattern=[1, 0], det_gap=None, det_start=30, burst=(1, 16), reads=True, det_aim=())
     base.update(kw)
     return Config(**base)
 
@@ -415,9 +426,10 @@ SLOT14_KINDS = ("st_start", "rdesc", "aw", "own")
 
 @cocotb.test()
 async def slot14_message_behind_waiting_flit(dut):
-    """16 lanes: messages accepted in both cycles of a flit time while slot 14 of the flit waiting for
-    hand-over is a stream message start, an R descriptor, an AW or a run of its own. Every source keeps
-    its order, the far side assembles every message, burst and read, and charges match deliveries."""
+    """16 lanes: messages accepted in the hand-over cycle and in an earlier cycle of a flit whose slot 14
+    is a stream message start, an R descriptor, an AW or a run of its own. Every source keeps its order,
+    the far side assembles every message, burst and read, and charges match deliveries. The wait bound
+    is left to the bound tests, because the replay unit here also skips slots."""
     cfg = review_config(det_gap=[8, 9, 10, 11])
     env = await review_start(dut, cfg, 41)
 
@@ -429,15 +441,19 @@ async def slot14_message_behind_waiting_flit(dut):
     await run_phase(env, 2500, saturate=sat(2, 5), weights=[1, 1, 1, 1, 1, 2, 1], rsp_data=(0, 3),
                     rate=[0.05, 0.0, 0.0, 0.1, 0.0, 0.0, 0.1])
 
-    # AW credit coming back a unit or two at a time, so that AW reach late runs
+    # AW credit coming back a unit or two at a time, so that AW reach late runs. Such flits are rare, so
+    # messages are sent only at them, and the replay unit skips some slots so that they wait long enough.
     await settle(env, [2, 1000, 13, 13, 2, 2, 2, 2])
-    await run_phase(env, 6000, saturate=sat(0, 2, 3, 4, 5, 6), reads=False, burst=(1, 1), return_rate=0.3,
-                    rsp_data=(0, 12), weights=[1] * SOURCES)
+    await run_phase(env, 12000, saturate=sat(0, 2, 3, 4, 5, 6), reads=False, burst=(1, 1), return_rate=0.3,
+                    rsp_data=(0, 12), weights=[1] * SOURCES, det_aim=("aw",), det_gap=[1 << 30],
+                    ready_pattern=[1, 0, 0, 1, 0, 0, 0])
+    env.det_next = env.cycle
 
     # Runs cut short by credit
     await settle(env, [3, 3, 13, 13, 2, 2, 2, 2])
     await run_phase(env, 6000, saturate=sat(1, 2, 3, 4, 5, 6), reads=False, burst=(1, 16), return_rate=0.5,
-                    rate=[0.3] + [0.0] * 6, rsp_data=(0, 12), weights=[1, 2, 3, 1, 2, 1, 4])
+                    rate=[0.3] + [0.0] * 6, rsp_data=(0, 12), weights=[1, 2, 3, 1, 2, 1, 4], det_aim=(),
+                    ready_pattern=[1, 0], det_gap=[8, 9, 10, 11])
 
     env.cfg.saturate = [False] * SOURCES
     env.cfg.det_gap = None
@@ -449,7 +465,6 @@ async def slot14_message_behind_waiting_flit(dut):
     dut._log.info("slot 14: %d messages, wait max %d cycles", len(env.waits), max(env.waits))
     missing = [(n, p) for n in SLOT14_KINDS for p in (0, 1) if not env.cases[(n, p)]]
     assert not missing, f"cases not reached: {missing}"
-    assert max(env.waits) <= BOUND_16
 
 
 # Finding 15: credit at zero, one and two units under back-to-back decisions
@@ -683,6 +698,7 @@ def test_packer_review():
         build_name="packer_review",
         extra_sources=[os.path.join(ROOT, "rtl", "checkers", "abd_packer_chk.sv")],
     )
+
 
 
 
