@@ -332,7 +332,7 @@ module abd_packer (
       .handed_use             (handed_use_reg),
       .count                  (data_count),
       .rd_ptr                 (rd_ptr),
-      .consume                (consume),
+      .consume_reg            (consume),
       .det_accept             (det_accept),
       .det_pending            (det_pending),
       .det_home               (det_home),

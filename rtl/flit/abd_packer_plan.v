@@ -23,7 +23,7 @@ module abd_packer_plan (
     // buffers, in credit class order
     input  wire [            `ABD_CC_NUM*5-1:0] count,
     input  wire [            `ABD_CC_NUM*4-1:0] rd_ptr,
-    output reg  [            `ABD_CC_NUM*5-1:0] consume,
+    output reg  [            `ABD_CC_NUM*5-1:0] consume_reg,
     // flit pipeline
     input  wire                                 det_accept,
     input  wire                                 det_pending,
@@ -128,6 +128,19 @@ module abd_packer_plan (
     end
   end
 
+  // The buffers take each decision's slots off their counts and read pointers
+  // a cycle late, from consume_reg, which keeps the decision out of the
+  // buffer counters. Here the registered decision is taken off instead.
+  reg [CLASSES*5-1:0] count_now;
+  reg [CLASSES*4-1:0] rd_ptr_now;
+  integer b;
+  always @* begin
+    for (b = 0; b < CLASSES; b = b + 1) begin
+      count_now[5*b+:5]  = count[5*b+:5] - consume_reg[5*b+:5];
+      rd_ptr_now[4*b+:4] = rd_ptr[4*b+:4] + consume_reg[5*b+:4];
+    end
+  end
+
   // Slots each source could place, from buffered slots and credit. A stream
   // message is charged at its first slot, so credit bounds message starts.
   reg     [SOURCES*4-1:0] avail_next;
@@ -139,12 +152,12 @@ module abd_packer_plan (
   reg     [          1:0] stream_head;
   integer                 s;
   always @* begin
-    count_value   = count[5*BUF_AW+:5];
+    count_value   = count_now[5*BUF_AW+:5];
     aw_avail_next = (count_value > 5'd2) ? 2'd2 : count_value[1:0];
     if (headroom[4*BUF_AW+:4] < {2'b00, aw_avail_next}) begin
       aw_avail_next = headroom[4*BUF_AW+:2];
     end
-    count_value   = count[5*BUF_AR+:5];
+    count_value   = count_now[5*BUF_AR+:5];
     ar_avail_next = (count_value > 5'd2) ? 2'd2 : count_value[1:0];
     if (headroom[4*BUF_AR+:4] < {2'b00, ar_avail_next}) begin
       ar_avail_next = headroom[4*BUF_AR+:2];
@@ -152,12 +165,12 @@ module abd_packer_plan (
     avail_next = {(SOURCES * 4) {1'b0}};
     avail_next[4*SRC_CTRL+:4] = {2'b00, aw_avail_next} + {2'b00, ar_avail_next};
 
-    count_value = count[5*BUF_W+:5];
+    count_value = count_now[5*BUF_W+:5];
     count_value = (count_value > 5'd15) ? 5'd15 : count_value;
     avail_next[4*SRC_W+:4] = (count_value[3:0] < headroom[4*BUF_W+:4]) ? count_value[3:0] :
         headroom[4*BUF_W+:4];
 
-    count_value = count[5*BUF_RSP+:5];
+    count_value = count_now[5*BUF_RSP+:5];
     count_value = (count_value > 5'd15) ? 5'd15 : count_value;
     avail_next[4*SRC_RSP+:4] = (count_value[3:0] < headroom[4*BUF_RSP+:4]) ? count_value[3:0] :
         headroom[4*BUF_RSP+:4];
@@ -166,7 +179,7 @@ module abd_packer_plan (
       stream_head = 2'd0 - st_index_reg[2*s+:2];
       credit_value = (headroom[4*(BUF_ST0+s)+:4] > 4'd3) ? 3'd4 : headroom[4*(BUF_ST0+s)+:3];
       stream_limit = {4'd0, stream_head} + {1'b0, credit_value, 2'b00};
-      count_value = count[5*(BUF_ST0+s)+:5];
+      count_value = count_now[5*(BUF_ST0+s)+:5];
       count_value = (count_value > 5'd15) ? 5'd15 : count_value;
       avail_next[4*(SRC_ST0+s)+:4] = ({1'b0, count_value} < stream_limit) ? count_value[3:0] :
           (stream_limit > 6'd15) ? 4'd15 : stream_limit[3:0];
@@ -417,6 +430,11 @@ module abd_packer_plan (
   reg [SOURCES*3-1:0] trial_second_source;
   reg [SOURCES*4-1:0] trial_second_length;
   reg [SOURCES*SOURCES-1:0] trial_second_passed;
+  reg signed [8:0] second_base;
+  reg signed [8:0] second_left;
+  reg signed [8:0] second_quantum;
+  reg [SOURCES*9-1:0] trial_second_left;
+  reg [SOURCES*9-1:0] trial_second_start;
   integer y;
   always @* begin
     for (x = 0; x < SOURCES; x = x + 1) begin
@@ -473,6 +491,16 @@ module abd_packer_plan (
       trial_second[x] = second_found && (rest != 4'd0) && (lead_runs != 2'd3);
       trial_second_source[3*x+:3] = second_pick;
       trial_second_length[4*x+:4] = (second_avail < second_room) ? second_avail : second_room;
+
+      // Deficit left and next start value of the second run's source, here
+      // rather than behind the selection
+      second_base = (!continuing && !extending && passed[second_pick]) ? skip_value[second_pick] :
+          start_value[second_pick];
+      second_left = second_base - $signed({5'd0, trial_second_length[4*x+:4]});
+      second_quantum = $signed({1'b0, quantum[8*second_pick+:8]});
+      trial_second_left[9*x+:9] = second_left;
+      trial_second_start[9*x+:9] = (second_left >= 9'sd0) ? second_quantum :
+          (second_left < DEBT_FLOOR) ? second_quantum + DEBT_FLOOR : second_quantum + second_left;
     end
   end
 
@@ -546,6 +574,7 @@ module abd_packer_plan (
   // and with the phase one less than the message index the starts are the
   // carries of a single add.
   reg [CLASSES*UW-1:0] use_now;
+  reg [CLASSES*5-1:0] consume_now;
   reg [1:0] phase;
   reg [4:0] starts;
   reg [1:0] phase_b;
@@ -562,42 +591,42 @@ module abd_packer_plan (
     phase_b = st_index_reg[2*stream_b+:2] - 2'd1;
     starts_b = ({1'b0, used_b} + {3'b000, phase_b}) >> 2;
     use_now = {(CLASSES * UW) {1'b0}};
-    consume = {(CLASSES * 5) {1'b0}};
+    consume_now = {(CLASSES * 5) {1'b0}};
     if (second) begin
       if (source_b == SRC_CTRL) begin
-        use_now[UW*BUF_AW+:UW] = {3'b000, aw_count_b};
-        use_now[UW*BUF_AR+:UW] = {2'b00, ar_count_b};
-        consume[5*BUF_AW+:5]   = {3'b000, aw_count_b};
-        consume[5*BUF_AR+:5]   = {2'b00, ar_count_b};
+        use_now[UW*BUF_AW+:UW]   = {3'b000, aw_count_b};
+        use_now[UW*BUF_AR+:UW]   = {2'b00, ar_count_b};
+        consume_now[5*BUF_AW+:5] = {3'b000, aw_count_b};
+        consume_now[5*BUF_AR+:5] = {2'b00, ar_count_b};
       end else if (source_b == SRC_W || source_b == SRC_RSP) begin
-        use_now[UW*source_class_b+:UW] = {1'b0, used_b};
-        consume[5*source_class_b+:5]   = {1'b0, used_b};
+        use_now[UW*source_class_b+:UW]   = {1'b0, used_b};
+        consume_now[5*source_class_b+:5] = {1'b0, used_b};
       end else begin
-        use_now[UW*source_class_b+:UW] = starts_b;
-        consume[5*source_class_b+:5]   = {1'b0, used_b};
+        use_now[UW*source_class_b+:UW]   = starts_b;
+        consume_now[5*source_class_b+:5] = {1'b0, used_b};
       end
     end
     if (decide && (source == SRC_CTRL || control_ahead)) begin
-      use_now[UW*BUF_AW+:UW] = {3'b000, aw_count};
-      use_now[UW*BUF_AR+:UW] = {2'b00, ar_count};
-      consume[5*BUF_AW+:5]   = {3'b000, aw_count};
-      consume[5*BUF_AR+:5]   = {2'b00, ar_count};
+      use_now[UW*BUF_AW+:UW]   = {3'b000, aw_count};
+      use_now[UW*BUF_AR+:UW]   = {2'b00, ar_count};
+      consume_now[5*BUF_AW+:5] = {3'b000, aw_count};
+      consume_now[5*BUF_AR+:5] = {2'b00, ar_count};
     end
     if (decide && source == SRC_W) begin
-      use_now[UW*BUF_W+:UW] = {1'b0, used};
-      consume[5*BUF_W+:5]   = {1'b0, used};
+      use_now[UW*BUF_W+:UW]   = {1'b0, used};
+      consume_now[5*BUF_W+:5] = {1'b0, used};
     end
     if (decide && source == SRC_RSP) begin
-      use_now[UW*BUF_RSP+:UW] = {1'b0, used};
-      consume[5*BUF_RSP+:5]   = {1'b0, used};
+      use_now[UW*BUF_RSP+:UW]   = {1'b0, used};
+      consume_now[5*BUF_RSP+:5] = {1'b0, used};
     end
     if (decide && source >= 3'd3) begin
-      use_now[UW*source_class+:UW] = starts;
-      consume[5*source_class+:5]   = {1'b0, used};
+      use_now[UW*source_class+:UW]   = starts;
+      consume_now[5*source_class+:5] = {1'b0, used};
     end
     if (tent_take) begin
-      consume[5*tent_buffer+:5]   = 5'd1;
-      use_now[UW*tent_buffer+:UW] = {4'd0, tent_unit};
+      consume_now[5*tent_buffer+:5] = 5'd1;
+      use_now[UW*tent_buffer+:UW]   = {4'd0, tent_unit};
     end
   end
 
@@ -736,10 +765,7 @@ module abd_packer_plan (
   wire signed [8:0] length_signed = $signed({5'd0, length});
   wire signed [8:0] deficit_left = deficit - length_signed;
   wire signed [8:0] debt_kept = (deficit_left < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left;
-  wire signed [8:0] deficit_b = (new_round && passed[source_b]) ? skip_value[source_b] :
-      start_value[source_b];
-  wire signed [8:0] length_b_signed = $signed({5'd0, length_b});
-  wire signed [8:0] deficit_left_b = deficit_b - length_b_signed;
+  wire signed [8:0] deficit_left_b = $signed(trial_second_left[9*source+:9]);
   wire signed [8:0] debt_kept_b = (deficit_left_b < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left_b;
   // A source passed over in both rounds of a decision is credited once
   wire [SOURCES-1:0] credited = (new_round ? passed : 7'd0) | passed_b;
@@ -813,9 +839,7 @@ module abd_packer_plan (
   wire signed [8:0] source_base = source_quantum + deficit;
   wire signed [8:0] source_start = (deficit_left >= 9'sd0) ? source_quantum :
       (deficit_left < DEBT_FLOOR) ? source_quantum + DEBT_FLOOR : source_base - length_signed;
-  wire signed [8:0] quantum_b = $signed({1'b0, quantum[8*source_b+:8]});
-  wire signed [8:0] source_start_b = (deficit_left_b >= 9'sd0) ? quantum_b :
-      (deficit_left_b < DEBT_FLOOR) ? quantum_b + DEBT_FLOOR : quantum_b + deficit_b - length_b_signed;
+  wire signed [8:0] source_start_b = $signed(trial_second_start[9*source+:9]);
   reg [SOURCES*9-1:0] start_next;
   reg [8:0] start_kept;
   reg [8:0] start_passed;
@@ -891,7 +915,7 @@ module abd_packer_plan (
             (decide && control_ahead && t[2:0] == SRC_CTRL) ? {1'b0, ahead_length} :
             (tent_take && tent_source_reg == t[2:0]) ? 4'd1 : 4'd0;
       end
-      aw_correction_reg <= consume[5*BUF_AW+:2];
+      aw_correction_reg <= consume_now[5*BUF_AW+:2];
     end
   end
 
@@ -915,16 +939,24 @@ module abd_packer_plan (
   end
 
   always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      consume_reg <= {(CLASSES * 5) {1'b0}};
+    end else begin
+      consume_reg <= consume_now;
+    end
+  end
+
+  always @(posedge clk) begin
     rec_first_reg           <= first;
     rec_last_reg            <= close;
     rec_source_reg          <= source;
     rec_start_reg           <= lead_start;
     rec_ahead_reg           <= decide ? ahead_length : 3'd0;
     rec_length_reg          <= decide ? length : 4'd0;
-    rec_rd_ptr_reg          <= rd_ptr[4*source_class+:4];
+    rec_rd_ptr_reg          <= rd_ptr_now[4*source_class+:4];
     rec_aw_count_reg        <= decide ? {1'b0, aw_count} : 3'd0;
-    rec_aw_rd_ptr_reg       <= rd_ptr[4*BUF_AW+:2];
-    rec_ar_rd_ptr_reg       <= rd_ptr[4*BUF_AR+:2];
+    rec_aw_rd_ptr_reg       <= rd_ptr_now[4*BUF_AW+:2];
+    rec_ar_rd_ptr_reg       <= rd_ptr_now[4*BUF_AR+:2];
     rec_room14_reg          <= room14_now;
     rec_spare14_reg         <= spare14_now;
     rec_tent_reg            <= tent_now || tent_b;
@@ -935,7 +967,7 @@ module abd_packer_plan (
     rec_second_source_reg   <= source_b;
     rec_second_start_reg    <= pos_next;
     rec_second_length_reg   <= length_b;
-    rec_second_rd_ptr_reg   <= rd_ptr[4*source_class_b+:4];
+    rec_second_rd_ptr_reg   <= rd_ptr_now[4*source_class_b+:4];
     rec_second_aw_count_reg <= second ? {1'b0, aw_count_b} : 3'd0;
   end
 
