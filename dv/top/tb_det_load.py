@@ -11,6 +11,7 @@ from abd_tb_det import (DET_L_DEFAULT, R_DET_COMMIT, R_DET_L, R_RX_MAP, R_STATUS
                         write_reg)
 from abd_tb_channel import MAX_SKEW
 from abd_tb_env import PERIOD_FS, SIDES, RandomTraffic, TbEnv, backpressure, soak, watchdog
+from abd_tb_handover import HandOverProbe
 from abd_tb_model import other
 from tb_classes import StreamPort
 
@@ -68,13 +69,15 @@ class Load:
             self.env.log.info("%s: stream messages received per class %s", side, self.streams[side].received)
 
 
-async def bring_up(env, model, ports, load=None, monitors=None):
+async def bring_up(env, model, ports, load=None, monitors=None, probes=None):
     """Clocks, link, lock, then the anchor of the model's time line."""
     extra = {side: [ModelStep(model.commit[side])] for side in SIDES}
     for side in SIDES:
         if load is not None:
             extra[side].append(StreamStep(load.streams[side]))
         extra[side].append(ports[side])
+        if probes:
+            extra[side].append(probes[side])
     start_die_clocks(env, extra)
     await env.start()
     await set_time_master(env, model.master)
@@ -120,7 +123,7 @@ def check_det_stats(env, model, delta, slack, level=DET_L_DEFAULT):
 
 
 async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False, level=DET_L_DEFAULT,
-                    lenient=None):
+                    lenient=None, hand_over=None):
     quiet_none()
     env = TbEnv(dut, seed=seed, ppm=ppm, max_latency=60000)
     for side in SIDES:
@@ -140,7 +143,8 @@ async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False,
         for side in SIDES:
             env.channel[side].monitor = monitors[side]
     model.context = lambda receiver, item: describe_errors(env, other(receiver))
-    await bring_up(env, model, ports, load)
+    probes = {side: HandOverProbe.on_die(env, side) for side in SIDES} if hand_over else {}
+    await bring_up(env, model, ports, load, probes=probes)
     if level != DET_L_DEFAULT:
         for side in SIDES:
             await write_reg(env, side, R_DET_L, level)
@@ -223,18 +227,28 @@ async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False,
             problems.append(f"{side} receives with latency less L from {min(excess)} to {max(excess)} cycles")
         if len(model.records[side]) != count:
             problems.append(f"{side} received {len(model.records[side])} messages, {count} sent")
+
+    for probe in probes.values():
+        probe.finish()
+        problems += probe.evaluate(env.log, count, check=hand_over == "check")
     if problems:
         env._fail("; ".join(problems))
 
 
 @cocotb.test()
 async def det_load_16(dut):
-    await full_load(dut, 401, message_count(10000))
+    await full_load(dut, 401, message_count(10000), hand_over="check")
 
 
 @cocotb.test()
 async def det_load_8(dut):
-    await full_load(dut, 411, message_count(4500), degrade=True)
+    await full_load(dut, 411, message_count(4500), degrade=True, hand_over="report")
+
+
+@cocotb.test()
+async def det_handover_8(dut):
+    """The 8-lane load with the hand-over bound checked, shorter because it fails on today's packer."""
+    await full_load(dut, 411, 1000, degrade=True, hand_over="check")
 
 
 @cocotb.test()
@@ -251,4 +265,4 @@ async def det_load_random_errors_l128(dut):
 
 @cocotb.test()
 async def det_load_ppm(dut):
-    await full_load(dut, 421, message_count(10000), ppm=True)
+    await full_load(dut, 421, message_count(10000), ppm=True, hand_over="check")
