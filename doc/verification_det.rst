@@ -119,6 +119,70 @@ load, but two replays of one window do not, and a few messages are then late
 by up to 13 cycles. With L = 128 the same random errors leave every message on
 its cycle (``test_top_det_load_clustered_l128``).
 
+Hand-over wait in the packer
+----------------------------
+
+The L = 96 budget gives a deterministic message 8 cycles at 16 lanes and 4
+cycles at 8 lanes from its acceptance at the packer to the hand-over of the
+flit that carries it to the replay unit (packing specification, section Slot
+14). The three long load tests measure this wait in both dies with a probe
+(``dv/lib/abd_tb_handover.py``) that reads the packer's ports inside
+``u_die_a`` and ``u_die_b`` by hierarchy on every edge of that die's clock.
+
+A message is accepted in a cycle with ``dt_valid`` and ``pk_dt_ready`` high,
+and the probe notes its ``dt_deadline``. It is handed over in the first cycle
+with ``pk_flit_valid`` and ``rp_flit_ready`` high, ``pk_flit_kind`` sequenced
+and that deadline on ``pk_flit_deadline``. The wait is the difference of the
+two cycle numbers, so a message that goes into a flit already offered and
+handed over in the next cycle waits 1 cycle. A replay is sent from the replay
+RAM and never passes this port again, so each message is counted at its first
+hand-over only. A deadline of 0 is legal, and then the det bit of the header
+decides. Every message must be handed over once and in order, and a flit whose
+deadline no waiting message has fails the test.
+
+The bound assumes that the replay unit takes a flit every second cycle at 16
+lanes and every fourth cycle at 8 lanes. In steady flow ``rp_flit_ready`` is
+therefore never low for more than one cycle in a row at 16 lanes, or three at
+8 lanes. The probe records the stretches in which the replay unit falls
+behind that rate, and a message whose wait overlaps one of them is logged
+under its cause but not held to the bound:
+
+* a longer run of ``rp_flit_ready`` low, which markers, PHY ready gaps,
+  replays and retrains cause,
+* ``rp_full`` high,
+* a time flit handed over, because the packer sends it ahead of every
+  sequenced flit not yet offered.
+
+After a retrain from 16 to 8 lanes, the packer may still hold two flits
+planned at 16 lanes (one offered and one being built). The 4-cycle bound
+therefore applies only to messages accepted after the third sequenced flit
+handed over at 8 lanes. In ``test_top_det_load_8`` the messages start 3,000
+cycles after the last retrain, so none is excluded for this reason.
+
+Every other message must meet the bound. ``test_top_det_load_16`` and
+``test_top_det_load_ppm`` fail on a breach. ``test_top_det_load_8`` logs its
+breaches without failing, because it passed before the probe existed and the
+shipped packer breaches at 8 lanes (see Known failures).
+``test_top_det_handover_8`` runs the same 8-lane load with 1,000 messages each
+way and fails on a breach, as an expected failure.
+
+For each die the log gives the distribution of the wait for all messages, for
+the messages held to the bound and for each excluded cause. It also gives the
+largest wait less the cycles that the replay unit lost in it (low cycles
+beyond steady flow, ``rp_full`` cycles and one flit time per time flit). No
+figure of the specification applies to that value, so it is not checked.
+A breach is logged with one letter a cycle from 8 cycles before the acceptance
+to the hand-over, with ``|`` before the acceptance cycle. ``S`` and ``T`` are
+sequenced and time flits handed over, ``o`` a flit offered while the replay
+unit is not ready, ``r`` the replay unit ready with nothing offered, ``F``
+``rp_full`` and ``.`` neither.
+
+The probe also counts the sequenced flits from ``ls_link_init``, as the packer
+does, and reports how many reserved flits (count a multiple of four) went out
+without a message between the first acceptance and the last hand-over of a
+message. ``dv/top/test_tb_handover.py`` checks the probe itself against
+scripted port values, a breach and each exclusion included.
+
 Tests
 -----
 
@@ -141,15 +205,22 @@ about the share the packer reaches under saturated traffic.
 |                                   | random skew of 0 to 2 words on every lane (both ends of the |
 |                                   | range used), one CRC error per 500 flits each way, spaced.  |
 |                                   | Every release on the model's cycle, latency exactly L for   |
-|                                   | every message, none late, statistics as above.              |
+|                                   | every message, none late, statistics as above. Hand-over    |
+|                                   | wait in the packer of at most 8 cycles in both dies.        |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_load_8               | The same after three lanes fail in each direction under     |
 |                                   | load, so both directions run at 8 lanes. 4,500 messages     |
-|                                   | each way, 10,000 with ``ABD_DET_COUNT=10000``.              |
+|                                   | each way, 10,000 with ``ABD_DET_COUNT=10000``. Hand-over    |
+|                                   | wait logged against 4 cycles, not checked.                  |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_handover_8           | The 8-lane load of test_top_det_load_8 with 1,000 messages  |
+|                                   | each way. Hand-over wait of at most 4 cycles, expected      |
+|                                   | failure.                                                    |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_load_ppm             | The same as test_top_det_load_16 with die b's clock 100 ppm |
 |                                   | slower, 10,000 messages each way. Every release within one  |
 |                                   | cycle of the model and latency within one cycle of L.       |
+|                                   | Hand-over wait of at most 8 cycles in die cycles.           |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_load_clustered       | 2,500 messages each way under the same load with errors at  |
 |                                   | fully random words (one per 500 flits), lenient.            |
@@ -308,6 +379,45 @@ CPU time, which is close to what a run takes on an idle machine.
 |                                     | counted                              | [lane_fail_det_pending]            |
 +-------------------------------------+--------------------------------------+------------------------------------+
 
+Hand-over wait
+~~~~~~~~~~~~~~
+
+The hand-over figures come from runs of the three load tests and of
+``test_top_det_handover_8`` on the tree with the shipped packer, two at a time
+with ``-n 2`` at a load average of 25 to 35. "Held to the bound" counts the
+messages whose wait the replay unit did not disturb. The two excluded columns
+give the messages and their largest wait, and the last column the reserved
+flits that went out without a message from the first acceptance to the last
+hand-over of a message.
+
+=====================  ===  =====  ============  ====  ====  ==========  =========  ==============
+Test                   Die  Bound  Held to the   Max   Over  Replay      Time       Reserved flits
+                                   bound                     unit held   flit       sent empty
+=====================  ===  =====  ============  ====  ====  ==========  =========  ==============
+test_top_det_load_16   a    8      9,505         6     0     466, 46     29, 7      3,050 of 8,890
+test_top_det_load_16   b    8      9,473         6     0     453, 44     74, 7      2,902 of 8,860
+test_top_det_load_ppm  a    8      9,532         6     0     431, 46     37, 7      2,989 of 8,871
+test_top_det_load_ppm  b    8      9,513         6     0     455, 45     32, 7      3,037 of 8,868
+test_top_det_load_8    a    4      4,403         5     24    97, 46      0          3,148 of 4,314
+test_top_det_load_8    b    4      4,394         5     34    106, 47     0          3,242 of 4,308
+=====================  ===  =====  ============  ====  ====  ==========  =========  ==============
+
+At 16 lanes the waits held to the bound spread from 0 to 6 cycles, for
+example 1,114, 1,041, 1,110, 3,171, 2,576, 469 and 24 messages at 0 to 6
+cycles for die a of ``test_top_det_load_16``. A message behind a replay waits
+up to 46 cycles, and the wait less the cycles the replay unit lost is at most
+6 in every die at 16 lanes and 7 at 8 lanes. With the shipped packer about a third of the reserved slots
+go out empty at the full rate, and about 4,100 messages a die go into
+unreserved flits instead.
+
+At 8 lanes 5 and 2 messages wait 4 cycles and 24 and 34 wait 5. Every breach
+has the same shape: a flit is built in the acceptance cycle without slot 14
+free and is handed over in the next cycle, so the message goes into the flit
+after it. The breaches come after the replay unit was held, when it takes
+each flit in the cycle it is offered, for example ``oooooS..|.S...S``.
+``test_top_det_handover_8`` sees 9 and 5 such breaches with 1,000 messages
+each way. Three quarters of the reserved slots go out empty at 8 lanes.
+
 The rows for the commit, time hold, step, remote register and write rate
 tests were not run again on this tree and repeat the figures of their last
 run. ``test_top_write_rate`` measured 64.1 bytes a cycle (3.99 cycles a
@@ -360,6 +470,15 @@ out of the first flit. ``test_top_lone_second_beat`` (Top-level verification,
 section Far-side faults and refused requests) builds that case on the lanes.
 On this tree the far die takes such a flit and a write lands with wrong data.
 
+``test_top_det_handover_8`` is an expected failure (strict). At 8 lanes the
+shipped packer hands over a message 5 cycles after its acceptance when the
+acceptance falls in the cycle that builds a flit without slot 14 free and the
+replay unit takes that flit in the next cycle. The packing specification
+allows this, since a flit built in the acceptance cycle takes the message only
+if it already has slot 14 free, yet gives 4 cycles as the bound.
+``test_top_det_load_8`` logs the same breaches and passes on its latency
+checks, which L = 96 still meets with a smallest slack of 17 cycles.
+
 The target of zero variation at one CRC error per 500 flits holds at the
 default L = 96 only when the errors are spaced one replay window apart. With
 errors at fully random words a few messages are late, as the specification
@@ -368,8 +487,11 @@ allows, and L = 128 removes them in the runs above.
 Not covered
 -----------
 
-The 8-lane test runs 10,000 messages only when ``ABD_DET_COUNT`` asks for it.
-The flit monitor does not follow 8-lane frames, so the 8-lane test checks only
+The 8-lane test runs 10,000 messages only when ``ABD_DET_COUNT`` asks for
+it. The hand-over wait is not measured in the clustered-error, double-error,
+commit and time tests. No load test retrains from 16 to 8 lanes while
+messages are sent, so the exclusion of flits planned at 16 lanes has been
+exercised only by ``dv/top/test_tb_handover.py``. The flit monitor does not follow 8-lane frames, so the 8-lane test checks only
 that the CRC count does not exceed the errors injected. The double-error test
 places the second loss on a replayed copy or on the nak, and leaves a second
 loss on a new flit sent right after the replay to the random-error tests.
