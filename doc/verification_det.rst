@@ -429,14 +429,22 @@ Run times
 =========================================  ==========  ==========
 Test                                       CPU time    Wall time
 =========================================  ==========  ==========
-test_top_det_load_16, 10,000 each way      3 min 57 s  4 min 30 s
-test_top_det_load_ppm, 10,000 each way     6 min 8 s   9 min 50 s
+test_top_det_load_16, 10,000 each way      5 min 38 s  6 min 5 s
+test_top_det_load_ppm, 10,000 each way                 11 min 51 s
 test_top_det_load_8, 10,000 each way       8 min 48 s  16 min 41 s
-test_top_det_load_8, 4,500 each way        4 min 23 s  8 min 12 s
+test_top_det_load_8, 4,500 each way                    8 min 26 s
+test_top_det_handover_8                                4 min 50 s
 test_top_time_load                         3 min 32 s  11 min 3 s
 test_top_det_double_error                  49 s        2 min 32 s
 test_top_det_load_clustered and _l128      1 min 27 s  3 min 20 s
 =========================================  ==========  ==========
+
+The rows of the four tests that measure the hand-over wait come from the runs
+of that section, at a load average of 25 to 40, and the wall time of a run of
+two at a time is the simulator's own time only. The other rows are from
+earlier runs without the probe. The probe adds 13 s of CPU time to
+``test_top_det_load_16`` (5 min 25 s without it, 5 min 38 s with it, run one
+after the other). CPU time was not measured for the other three.
 
 The 8-lane test does not fit in five minutes at 10,000 messages, so it sends
 4,500 by default, which is about the most that does. The 100 ppm test runs
