@@ -162,7 +162,7 @@ cycles after the last retrain, so none is excluded for this reason.
 Every other message must meet the bound. ``test_top_det_load_16`` and
 ``test_top_det_load_ppm`` fail on a breach. ``test_top_det_load_8`` logs its
 breaches without failing, because it passed before the probe existed and the
-shipped packer breaches at 8 lanes (see Known failures).
+packer breaches the bound at 8 lanes (see Known failures).
 ``test_top_det_handover_8`` runs the same 8-lane load with 1,000 messages each
 way and fails on a breach, as an expected failure.
 
@@ -383,40 +383,66 @@ Hand-over wait
 ~~~~~~~~~~~~~~
 
 The hand-over figures come from runs of the three load tests and of
-``test_top_det_handover_8`` on the tree with the shipped packer, two at a time
-with ``-n 2`` at a load average of 25 to 35. "Held to the bound" counts the
-messages whose wait the replay unit did not disturb. The two excluded columns
-give the messages and their largest wait, and the last column the reserved
-flits that went out without a message from the first acceptance to the last
-hand-over of a message.
+``test_top_det_handover_8``, two at a time with ``-n 2`` at a load average of
+25 to 40, on this tree (the planner of two runs a decision) and on the tree
+before it (one run a decision). "Held to the bound" counts the messages whose
+wait the replay unit did not disturb. The excluded column gives the messages
+whose wait overlaps a hold of the replay unit or a time flit, and the largest
+of their waits. The last column gives the reserved flits that went out without
+a message, from the first acceptance to the last hand-over of a message.
 
-=====================  ===  =====  ============  ====  ====  ==========  =========  ==============
-Test                   Die  Bound  Held to the   Max   Over  Replay      Time       Reserved flits
-                                   bound                     unit held   flit       sent empty
-=====================  ===  =====  ============  ====  ====  ==========  =========  ==============
-test_top_det_load_16   a    8      9,505         6     0     466, 46     29, 7      3,050 of 8,890
-test_top_det_load_16   b    8      9,473         6     0     453, 44     74, 7      2,902 of 8,860
-test_top_det_load_ppm  a    8      9,532         6     0     431, 46     37, 7      2,989 of 8,871
-test_top_det_load_ppm  b    8      9,513         6     0     455, 45     32, 7      3,037 of 8,868
-test_top_det_load_8    a    4      4,403         5     24    97, 46      0          3,148 of 4,314
-test_top_det_load_8    b    4      4,394         5     34    106, 47     0          3,242 of 4,308
-=====================  ===  =====  ============  ====  ====  ==========  =========  ==============
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+Test                   Die  Bound  Held to the   Max   Over  Excluded,   Reserved flits
+                                   bound                     max         sent empty
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+test_top_det_load_16   a    8      9,394         7     0     606, 50     20 of 9,521
+test_top_det_load_16   b    8      9,401         7     0     599, 50     15 of 9,513
+test_top_det_load_ppm  a    8      9,407         7     0     593, 50     15 of 9,515
+test_top_det_load_ppm  b    8      9,392         7     0     608, 49     17 of 9,517
+test_top_det_load_8    a    4      4,285         5     34    215, 47     3,228 of 4,314
+test_top_det_load_8    b    4      4,217         5     34    283, 51     3,145 of 4,309
+=====================  ===  =====  ============  ====  ====  ==========  ==============
 
-At 16 lanes the waits held to the bound spread from 0 to 6 cycles, for
-example 1,114, 1,041, 1,110, 3,171, 2,576, 469 and 24 messages at 0 to 6
-cycles for die a of ``test_top_det_load_16``. A message behind a replay waits
-up to 46 cycles, and the wait less the cycles the replay unit lost is at most
-6 in every die at 16 lanes and 7 at 8 lanes. With the shipped packer about a third of the reserved slots
-go out empty at the full rate, and about 4,100 messages a die go into
-unreserved flits instead.
+At 16 lanes the waits held to the bound spread evenly from 0 to 7 cycles (788,
+1,320, 1,109, 1,080, 1,393, 1,551, 1,041 and 1,112 messages for die a of
+``test_top_det_load_16``). A message whose wait includes a marker or a PHY
+gap waits up to 10 cycles, and one behind a replay up to 50. The wait less the
+cycles that the replay unit lost is at most 7 in every die. Only 15 to 20
+reserved slots a die go out empty at the full rate, and about 500 messages a
+die go into flits opened for them. In the same runs every message kept its
+latency of exactly L (L - 1 to L + 1 receiver cycles at 100 ppm), none was
+late, and the smallest slack was 24 cycles at 16 lanes, 16 at 8 lanes and 21
+to 23 at 100 ppm.
 
-At 8 lanes 5 and 2 messages wait 4 cycles and 24 and 34 wait 5. Every breach
-has the same shape: a flit is built in the acceptance cycle without slot 14
-free and is handed over in the next cycle, so the message goes into the flit
-after it. The breaches come after the replay unit was held, when it takes
-each flit in the cycle it is offered, for example ``oooooS..|.S...S``.
-``test_top_det_handover_8`` sees 9 and 5 such breaches with 1,000 messages
-each way. Three quarters of the reserved slots go out empty at 8 lanes.
+At 8 lanes 5 and 6 messages wait 4 cycles, and 34 in each die wait 5, which
+breaches the bound. ``test_top_det_handover_8`` sees 7 and 9 such breaches
+with 1,000 messages each way. In most of them a flit is offered in the
+acceptance cycle while the replay unit is not ready, and it is handed over in
+the next cycle without the message, for example ``oooooS..|oS..oS``. The
+message then goes into the flit after it. Most follow a hold of the replay
+unit (a marker) that ended 3 cycles before the acceptance. Three quarters of
+the reserved slots go out empty at 8 lanes.
+
+With one run a decision, the same tests gave these figures.
+
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+Test                   Die  Bound  Held to the   Max   Over  Excluded,   Reserved flits
+                                   bound                     max         sent empty
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+test_top_det_load_16   a    8      9,505         6     0     495, 46     3,050 of 8,890
+test_top_det_load_16   b    8      9,473         6     0     527, 44     2,902 of 8,860
+test_top_det_load_ppm  a    8      9,532         6     0     468, 46     2,989 of 8,871
+test_top_det_load_ppm  b    8      9,513         6     0     487, 45     3,037 of 8,868
+test_top_det_load_8    a    4      4,403         5     24    97, 46      3,148 of 4,314
+test_top_det_load_8    b    4      4,394         5     34    106, 47     3,242 of 4,308
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+
+That planner kept every wait at 16 lanes within 6 cycles, but about a third
+of the reserved slots went out empty, because a message took slot 14 of the
+oldest flit rather than of the next reserved one. At 8 lanes its breaches fall
+on the same acceptance cycles, with the flit not yet offered in the
+acceptance cycle (``oooooS..|.S...S``). ``test_top_det_handover_8`` saw 9 and
+5 breaches.
 
 The rows for the commit, time hold, step, remote register and write rate
 tests were not run again on this tree and repeat the figures of their last
@@ -429,22 +455,23 @@ Run times
 =========================================  ==========  ==========
 Test                                       CPU time    Wall time
 =========================================  ==========  ==========
-test_top_det_load_16, 10,000 each way      5 min 38 s  6 min 5 s
-test_top_det_load_ppm, 10,000 each way                 11 min 51 s
+test_top_det_load_16, 10,000 each way      5 min 38 s  8 min 22 s
+test_top_det_load_ppm, 10,000 each way                 11 min 23 s
 test_top_det_load_8, 10,000 each way       8 min 48 s  16 min 41 s
-test_top_det_load_8, 4,500 each way                    8 min 26 s
-test_top_det_handover_8                                4 min 50 s
+test_top_det_load_8, 4,500 each way                    9 min 24 s
+test_top_det_handover_8                                4 min 52 s
 test_top_time_load                         3 min 32 s  11 min 3 s
 test_top_det_double_error                  49 s        2 min 32 s
 test_top_det_load_clustered and _l128      1 min 27 s  3 min 20 s
 =========================================  ==========  ==========
 
-The rows of the four tests that measure the hand-over wait come from the runs
-of that section, at a load average of 25 to 40, and the wall time of a run of
-two at a time is the simulator's own time only. The other rows are from
-earlier runs without the probe. The probe adds 13 s of CPU time to
-``test_top_det_load_16`` (5 min 25 s without it, 5 min 38 s with it, run one
-after the other). CPU time was not measured for the other three.
+For the four tests that measure the hand-over wait, the wall time is the
+simulation time that cocotb reports in the runs on this tree, two at a time
+at a load average of 35 to 40. The CPU time of ``test_top_det_load_16`` comes
+from two runs alone on the tree before, one after the other, in which the
+probe added 13 s (5 min 25 s of CPU without it and 5 min 38 s with it). CPU
+time was not measured for the other three, and the other rows come from
+earlier runs without the probe.
 
 The 8-lane test does not fit in five minutes at 10,000 messages, so it sends
 4,500 by default, which is about the most that does. The 100 ppm test runs
@@ -479,13 +506,14 @@ section Far-side faults and refused requests) builds that case on the lanes.
 On this tree the far die takes such a flit and a write lands with wrong data.
 
 ``test_top_det_handover_8`` is an expected failure (strict). At 8 lanes the
-shipped packer hands over a message 5 cycles after its acceptance when the
-acceptance falls in the cycle that builds a flit without slot 14 free and the
-replay unit takes that flit in the next cycle. The packing specification
-allows this, since a flit built in the acceptance cycle takes the message only
-if it already has slot 14 free, yet gives 4 cycles as the bound.
-``test_top_det_load_8`` logs the same breaches and passes on its latency
-checks, which L = 96 still meets with a smallest slack of 17 cycles.
+packer hands over some messages 5 cycles after their acceptance, against the
+4 cycles of the packing specification. It happens when a flit without the
+message is handed over in the cycle after the acceptance, mostly a flit that
+was already offered in the acceptance cycle and could have taken the message
+in slot 14. The planner of one run a decision did the same with a flit built
+in the acceptance cycle. ``test_top_det_load_8`` logs the same breaches and
+passes on its latency checks, which L = 96 still meets with a smallest slack
+of 16 cycles.
 
 The target of zero variation at one CRC error per 500 flits holds at the
 default L = 96 only when the errors are spaced one replay window apart. With

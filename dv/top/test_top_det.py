@@ -11,8 +11,8 @@ def test_top_det_load_8():
     run_case("tb_det_load", "det_load_8")
 
 
-@pytest.mark.xfail(strict=True, reason="at 8 lanes a message accepted in the cycle that builds a flit "
-                   "handed over in the next cycle waits for the flit after it, 5 cycles against 4")
+@pytest.mark.xfail(strict=True, reason="at 8 lanes a message accepted one cycle before a flit is handed "
+                   "over without it waits for the flit after it, 5 cycles against 4")
 def test_top_det_handover_8():
     run_case("tb_det_load", "det_handover_8")
 
