@@ -385,7 +385,9 @@ Hand-over wait
 The hand-over figures come from runs of the three load tests and of
 ``test_top_det_handover_8``, two at a time with ``-n 2`` at a load average of
 25 to 40, on this tree (the planner of two runs a decision) and on the tree
-before it (one run a decision). "Held to the bound" counts the messages whose
+before it (one run a decision). This tree was run twice, before and after the
+planner's buffers took each decision a cycle late, with the same figures to
+the cycle. "Held to the bound" counts the messages whose
 wait the replay unit did not disturb. The excluded column gives the messages
 whose wait overlaps a hold of the replay unit or a time flit, and the largest
 of their waits. The last column gives the reserved flits that went out without
@@ -455,19 +457,19 @@ Run times
 =========================================  ==========  ==========
 Test                                       CPU time    Wall time
 =========================================  ==========  ==========
-test_top_det_load_16, 10,000 each way      5 min 38 s  8 min 22 s
-test_top_det_load_ppm, 10,000 each way                 11 min 23 s
+test_top_det_load_16, 10,000 each way      5 min 38 s  7 min 27 s
+test_top_det_load_ppm, 10,000 each way                 11 min 17 s
 test_top_det_load_8, 10,000 each way       8 min 48 s  16 min 41 s
-test_top_det_load_8, 4,500 each way                    9 min 24 s
-test_top_det_handover_8                                4 min 52 s
+test_top_det_load_8, 4,500 each way                    8 min 22 s
+test_top_det_handover_8                                3 min 26 s
 test_top_time_load                         3 min 32 s  11 min 3 s
 test_top_det_double_error                  49 s        2 min 32 s
 test_top_det_load_clustered and _l128      1 min 27 s  3 min 20 s
 =========================================  ==========  ==========
 
 For the four tests that measure the hand-over wait, the wall time is the
-simulation time that cocotb reports in the runs on this tree, two at a time
-at a load average of 35 to 40. The CPU time of ``test_top_det_load_16`` comes
+simulation time that cocotb reports in the last runs on this tree, two at a
+time at a load average of about 32. The CPU time of ``test_top_det_load_16`` comes
 from two runs alone on the tree before, one after the other, in which the
 probe added 13 s (5 min 25 s of CPU without it and 5 min 38 s with it). CPU
 time was not measured for the other three, and the other rows come from

@@ -247,7 +247,7 @@ async def det_load_8(dut):
 
 @cocotb.test()
 async def det_handover_8(dut):
-    """The 8-lane load with the hand-over bound checked, shorter because it fails on today's packer."""
+    """The 8-lane load with the hand-over bound checked, shorter because it is an expected failure."""
     await full_load(dut, 411, 1000, degrade=True, hand_over="check")
 
 
