@@ -196,14 +196,15 @@ cycle, as the next later run would be, with these differences:
 * It fills the flit as far as its source can, and when it ends at the end of
   the flit its grant goes on into the next flit like any other.
 
-A control run goes ahead of the first run of a flit when the first run goes
-to another source and source 0 has messages it may place and would be
-eligible for a turn in that round (weighted, and not in debt unless every
+A control run goes ahead of the first run of a flit when that run is a grant
+carried on from the last flit and source 0 has messages it may place and would
+be eligible for a turn in that round (weighted, and not in debt unless every
 weighted source with slots is, outside a round that they all sit out). It
 holds as many messages as source 0 may place, at most 2 AW and 2 AR, leaves
 at least one slot for the first run and is charged to source 0 like a run
 that does not end the flit. The first run then starts behind it and keeps its
-own bound.
+own bound. Otherwise control takes its turn as a first or second run like any
+other source.
 
 For example, with every weight 1, W holding 6 slots with credit, the
 response source 6 and stream 1 eight, W next in round-robin order and slot 14
@@ -211,9 +212,10 @@ not free, the first decision gives W a first run of 6 (no other source could
 fill the 11 slots its deficit of 4 would leave, so it places all it has) and
 the response source a second run of 6. Nobody can fill the 3 slots left, so
 the second decision gives stream 1 a third run of 3 that fills the flit. Had
-source 0 also held an AW and an AR, the first decision would have placed them
-in slots 0 and 1, W in slots 2 to 7 and stream 1 in slots 8 to 14, because
-stream 1 can fill the seven slots left and the response source cannot.
+W's grant carried on from the last flit and source 0 held an AW and an AR,
+the first decision would have placed them in slots 0 and 1, W in slots 2 to
+7 and stream 1 in slots 8 to 14, because stream 1 can fill the seven slots
+left and the response source cannot.
 
 The exact interleaving of sources is not specified. While every source has
 slots and credit, each source of nonzero weight gets a share of the placed
@@ -333,43 +335,54 @@ Measured results
 The figures below come from the packer unit testbench (``test_packer.py``) on
 Verilator, with the replay unit model ready every second cycle (16 lanes) or
 every fourth cycle (8 lanes), from the two-adapter testbench and from an ORFS
-synthesis of the unit. A row marked "not yet measured" has not been run on
-the planner described above.
+synthesis of the unit.
 
 ===================================================  ============  ==================  =========================================
 Measure                                              Target        Result              Test or target
 ===================================================  ============  ==================  =========================================
-one W slot, offer to hand-over, idle packer          none          not yet measured    ``latency``
-``dt_valid`` to hand-over, idle packer               3 cycles      not yet measured    ``latency``
-``dt_valid`` to hand-over, full load, 16 lanes       8 cycles      not yet measured    ``slot14_reserved_and_taken``
-``dt_valid`` to hand-over, full load, 8 lanes        4 cycles      not yet measured    ``eight_lanes``
-``dt_valid`` to hand-over, bursty sources, 8 lanes   4 cycles      not yet measured    ``eight_lanes_bursty``
-``dt_valid`` to hand-over, short of credit, 8 lanes  4 cycles      not yet measured    ``eight_lanes_late_slots``
-flit times used, every flit needing three runs       all           not yet measured    ``three_runs_every_flit``
-flits with three runs, same test                     all           not yet measured    ``three_runs_every_flit``
-flit times used and flits of three runs, 8 lanes     all           not yet measured    ``three_runs_eight_lanes``
-flits full, two saturated sources, 16 lanes          all           not yet measured    ``full_flits``
-slots filled, all seven sources saturated            over 97%      not yet measured    ``weights_honoured``
-share error, weights 1,3,2,1,2,4,3, largest          20% of share  not yet measured    ``weights_honoured``
-payload of raw, mixed traffic, each way              88%           not yet measured    ``test_lanes_efficiency[mixed]``
-``dt_valid`` to hand-over, two adapters, 16 lanes    8 cycles      not yet measured    ``test_top_det_load_16``
-worst setup slack at 3.0 ns, slow corner             positive      not yet measured    ``synth-unit UNIT=abd_packer``
-cells after mapping                                  200,000       not yet measured    ``synth-unit UNIT=abd_packer``
+one W slot, offer to hand-over, idle packer          none          3 cycles            ``latency``
+``dt_valid`` to hand-over, idle packer               3 cycles      3 cycles            ``latency``
+``dt_valid`` to hand-over, full load, 16 lanes       8 cycles      7 cycles            ``slot14_reserved_and_taken``
+``dt_valid`` to hand-over, full load, 8 lanes        4 cycles      3 cycles            ``eight_lanes``
+``dt_valid`` to hand-over, bursty sources, 8 lanes   4 cycles      6 cycles            ``eight_lanes_bursty``
+``dt_valid`` to hand-over, short of credit, 8 lanes  4 cycles      5 cycles            ``eight_lanes_late_slots``
+flit times used, every flit needing three runs       all           1,000 of 1,000      ``three_runs_every_flit``
+flits with three runs, same test                     all           834 of 1,000        ``three_runs_every_flit``
+flit times used and flits of three runs, 8 lanes     all           500 and 500 of 500  ``three_runs_eight_lanes``
+flits full, two saturated sources, 16 lanes          all           723 of 723          ``full_flits``
+flits handed over in 1,500 cycles, same test         750           748                 ``full_flits``
+slots filled, all seven sources saturated            over 97%      100.0%              ``weights_honoured``
+share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.0002              ``weights_honoured``
+payload of raw, mixed traffic, each way              88%           90.6% and 90.6%     ``test_lanes_efficiency[mixed]``
+reserved slots sent empty, same test, each way       none          99 and 95           ``test_lanes_efficiency[mixed]``
+worst setup slack at 3.0 ns, slow corner             positive      SYNTH_SLACK         ``synth-unit UNIT=abd_packer``
+cells after mapping                                  200,000       SYNTH_CELLS         ``synth-unit UNIT=abd_packer``
 ===================================================  ============  ==================  =========================================
 
 The synthesis rows come from ``make -C syn synth-unit UNIT=abd_packer
-CORES=2``. The bursty and short-of-credit rows include messages that came
-while no flit was on its way, which the bound does not cover (see Known
-limits).
+CORES=2``, and the packer design page gives the worst path. The mixed
+efficiency test ran 20,000 cycles each way with flits in 98.8% of the cycles
+and no empty flit time. The bursty and short-of-credit rows include messages
+that came while no flit was on its way, which the bound does not cover (see
+Known limits), and those two tests check 6 cycles and 4 cycles, the second as
+an expected failure. ``three_runs_every_flit`` is an expected failure.
 
 Known limits
 ------------
+
+A third run must fill the flit unless it is a control run. In
+``three_runs_every_flit`` the W and response sources are short of credit in
+every other flit, and a flit whose first decision places a control run and a
+stream run then finds no source that can fill the rest. Every flit time is
+used, but 166 of 1,000 flits leave with two runs.
 
 While no flit is on its way, a message at 8 lanes waits the 3 cycles of an
 idle packer plus up to 3 cycles to the lane's next flit slot, so the 4-cycle
 bound holds only under load (``eight_lanes_late_slots``).
 
 At 16 lanes a reserved flit whose slot 14 no message takes goes out with it
-empty. With messages at the full rate of one per four flits this happens
-only when a message goes into a flit opened for it, because the next
-reserved flit would leave more than 8 cycles after the acceptance.
+empty. Under load that happens when the message went into an earlier flit
+opened for it, because the next reserved flit would have left more than 8
+cycles after the acceptance, for example behind a time flit. The mixed
+efficiency test sends 99 and 95 of about 2,470 reserved flits each way with
+slot 14 empty.
