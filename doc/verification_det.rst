@@ -119,6 +119,70 @@ load, but two replays of one window do not, and a few messages are then late
 by up to 13 cycles. With L = 128 the same random errors leave every message on
 its cycle (``test_top_det_load_clustered_l128``).
 
+Hand-over wait in the packer
+----------------------------
+
+The L = 96 budget gives a deterministic message 8 cycles at 16 lanes and 4
+cycles at 8 lanes from its acceptance at the packer to the hand-over of the
+flit that carries it to the replay unit (packing specification, section Slot
+14). The three long load tests measure this wait in both dies with a probe
+(``dv/lib/abd_tb_handover.py``) that reads the packer's ports inside
+``u_die_a`` and ``u_die_b`` by hierarchy on every edge of that die's clock.
+
+A message is accepted in a cycle with ``dt_valid`` and ``pk_dt_ready`` high,
+and the probe notes its ``dt_deadline``. It is handed over in the first cycle
+with ``pk_flit_valid`` and ``rp_flit_ready`` high, ``pk_flit_kind`` sequenced
+and that deadline on ``pk_flit_deadline``. The wait is the difference of the
+two cycle numbers, so a message that goes into a flit already offered and
+handed over in the next cycle waits 1 cycle. A replay is sent from the replay
+RAM and never passes this port again, so each message is counted at its first
+hand-over only. A deadline of 0 is legal, and then the det bit of the header
+decides. Every message must be handed over once and in order, and a flit whose
+deadline no waiting message has fails the test.
+
+The bound assumes that the replay unit takes a flit every second cycle at 16
+lanes and every fourth cycle at 8 lanes. In steady flow ``rp_flit_ready`` is
+therefore never low for more than one cycle in a row at 16 lanes, or three at
+8 lanes. The probe records the stretches in which the replay unit falls
+behind that rate, and a message whose wait overlaps one of them is logged
+under its cause but not held to the bound:
+
+* a longer run of ``rp_flit_ready`` low, which markers, PHY ready gaps,
+  replays and retrains cause,
+* ``rp_full`` high,
+* a time flit handed over, because the packer sends it ahead of every
+  sequenced flit not yet offered.
+
+After a retrain from 16 to 8 lanes, the packer may still hold two flits
+planned at 16 lanes (one offered and one being built). The 4-cycle bound
+therefore applies only to messages accepted after the third sequenced flit
+handed over at 8 lanes. In ``test_top_det_load_8`` the messages start 3,000
+cycles after the last retrain, so none is excluded for this reason.
+
+Every other message must meet the bound. ``test_top_det_load_16`` and
+``test_top_det_load_ppm`` fail on a breach. ``test_top_det_load_8`` logs its
+breaches without failing, because it passed before the probe existed and the
+packer breaches the bound at 8 lanes (see Known failures).
+``test_top_det_handover_8`` runs the same 8-lane load with 1,000 messages each
+way and fails on a breach, as an expected failure.
+
+For each die the log gives the distribution of the wait for all messages, for
+the messages held to the bound and for each excluded cause. It also gives the
+largest wait less the cycles that the replay unit lost in it (low cycles
+beyond steady flow, ``rp_full`` cycles and one flit time per time flit). No
+figure of the specification applies to that value, so it is not checked.
+A breach is logged with one letter a cycle from 8 cycles before the acceptance
+to the hand-over, with ``|`` before the acceptance cycle. ``S`` and ``T`` are
+sequenced and time flits handed over, ``o`` a flit offered while the replay
+unit is not ready, ``r`` the replay unit ready with nothing offered, ``F``
+``rp_full`` and ``.`` neither.
+
+The probe also counts the sequenced flits from ``ls_link_init``, as the packer
+does, and reports how many reserved flits (count a multiple of four) went out
+without a message between the first acceptance and the last hand-over of a
+message. ``dv/top/test_tb_handover.py`` checks the probe itself against
+scripted port values, a breach and each exclusion included.
+
 Tests
 -----
 
@@ -141,15 +205,22 @@ about the share the packer reaches under saturated traffic.
 |                                   | random skew of 0 to 2 words on every lane (both ends of the |
 |                                   | range used), one CRC error per 500 flits each way, spaced.  |
 |                                   | Every release on the model's cycle, latency exactly L for   |
-|                                   | every message, none late, statistics as above.              |
+|                                   | every message, none late, statistics as above. Hand-over    |
+|                                   | wait in the packer of at most 8 cycles in both dies.        |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_load_8               | The same after three lanes fail in each direction under     |
 |                                   | load, so both directions run at 8 lanes. 4,500 messages     |
-|                                   | each way, 10,000 with ``ABD_DET_COUNT=10000``.              |
+|                                   | each way, 10,000 with ``ABD_DET_COUNT=10000``. Hand-over    |
+|                                   | wait logged against 4 cycles, not checked.                  |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_handover_8           | The 8-lane load of test_top_det_load_8 with 1,000 messages  |
+|                                   | each way. Hand-over wait of at most 4 cycles, expected      |
+|                                   | failure.                                                    |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_load_ppm             | The same as test_top_det_load_16 with die b's clock 100 ppm |
 |                                   | slower, 10,000 messages each way. Every release within one  |
 |                                   | cycle of the model and latency within one cycle of L.       |
+|                                   | Hand-over wait of at most 8 cycles in die cycles.           |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_load_clustered       | 2,500 messages each way under the same load with errors at  |
 |                                   | fully random words (one per 500 flits), lenient.            |
@@ -308,6 +379,73 @@ CPU time, which is close to what a run takes on an idle machine.
 |                                     | counted                              | [lane_fail_det_pending]            |
 +-------------------------------------+--------------------------------------+------------------------------------+
 
+Hand-over wait
+~~~~~~~~~~~~~~
+
+The hand-over figures come from runs of the three load tests and of
+``test_top_det_handover_8``, two at a time with ``-n 2`` at a load average of
+25 to 40, on this tree (the planner of two runs a decision) and on the tree
+before it (one run a decision). This tree was run twice, before and after the
+planner's buffers took each decision a cycle late, with the same figures to
+the cycle. "Held to the bound" counts the messages whose
+wait the replay unit did not disturb. The excluded column gives the messages
+whose wait overlaps a hold of the replay unit or a time flit, and the largest
+of their waits. The last column gives the reserved flits that went out without
+a message, from the first acceptance to the last hand-over of a message.
+
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+Test                   Die  Bound  Held to the   Max   Over  Excluded,   Reserved flits
+                                   bound                     max         sent empty
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+test_top_det_load_16   a    8      9,394         7     0     606, 50     20 of 9,521
+test_top_det_load_16   b    8      9,401         7     0     599, 50     15 of 9,513
+test_top_det_load_ppm  a    8      9,407         7     0     593, 50     15 of 9,515
+test_top_det_load_ppm  b    8      9,392         7     0     608, 49     17 of 9,517
+test_top_det_load_8    a    4      4,285         5     34    215, 47     3,228 of 4,314
+test_top_det_load_8    b    4      4,217         5     34    283, 51     3,145 of 4,309
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+
+At 16 lanes the waits held to the bound spread evenly from 0 to 7 cycles (788,
+1,320, 1,109, 1,080, 1,393, 1,551, 1,041 and 1,112 messages for die a of
+``test_top_det_load_16``). A message whose wait includes a marker or a PHY
+gap waits up to 10 cycles, and one behind a replay up to 50. The wait less the
+cycles that the replay unit lost is at most 7 in every die. Only 15 to 20
+reserved slots a die go out empty at the full rate, and about 500 messages a
+die go into flits opened for them. In the same runs every message kept its
+latency of exactly L (L - 1 to L + 1 receiver cycles at 100 ppm), none was
+late, and the smallest slack was 24 cycles at 16 lanes, 16 at 8 lanes and 21
+to 23 at 100 ppm.
+
+At 8 lanes 5 and 6 messages wait 4 cycles, and 34 in each die wait 5, which
+breaches the bound. ``test_top_det_handover_8`` sees 7 and 9 such breaches
+with 1,000 messages each way. In most of them a flit is offered in the
+acceptance cycle while the replay unit is not ready, and it is handed over in
+the next cycle without the message, for example ``oooooS..|oS..oS``. The
+message then goes into the flit after it. Most follow a hold of the replay
+unit (a marker) that ended 3 cycles before the acceptance. Three quarters of
+the reserved slots go out empty at 8 lanes.
+
+With one run a decision, the same tests gave these figures.
+
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+Test                   Die  Bound  Held to the   Max   Over  Excluded,   Reserved flits
+                                   bound                     max         sent empty
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+test_top_det_load_16   a    8      9,505         6     0     495, 46     3,050 of 8,890
+test_top_det_load_16   b    8      9,473         6     0     527, 44     2,902 of 8,860
+test_top_det_load_ppm  a    8      9,532         6     0     468, 46     2,989 of 8,871
+test_top_det_load_ppm  b    8      9,513         6     0     487, 45     3,037 of 8,868
+test_top_det_load_8    a    4      4,403         5     24    97, 46      3,148 of 4,314
+test_top_det_load_8    b    4      4,394         5     34    106, 47     3,242 of 4,308
+=====================  ===  =====  ============  ====  ====  ==========  ==============
+
+That planner kept every wait at 16 lanes within 6 cycles, but about a third
+of the reserved slots went out empty, because a message took slot 14 of the
+oldest flit rather than of the next reserved one. At 8 lanes its breaches fall
+on the same acceptance cycles, with the flit not yet offered in the
+acceptance cycle (``oooooS..|.S...S``). ``test_top_det_handover_8`` saw 9 and
+5 breaches.
+
 The rows for the commit, time hold, step, remote register and write rate
 tests were not run again on this tree and repeat the figures of their last
 run. ``test_top_write_rate`` measured 64.1 bytes a cycle (3.99 cycles a
@@ -319,14 +457,23 @@ Run times
 =========================================  ==========  ==========
 Test                                       CPU time    Wall time
 =========================================  ==========  ==========
-test_top_det_load_16, 10,000 each way      3 min 57 s  4 min 30 s
-test_top_det_load_ppm, 10,000 each way     6 min 8 s   9 min 50 s
+test_top_det_load_16, 10,000 each way      5 min 38 s  7 min 27 s
+test_top_det_load_ppm, 10,000 each way                 11 min 17 s
 test_top_det_load_8, 10,000 each way       8 min 48 s  16 min 41 s
-test_top_det_load_8, 4,500 each way        4 min 23 s  8 min 12 s
+test_top_det_load_8, 4,500 each way                    8 min 22 s
+test_top_det_handover_8                                3 min 26 s
 test_top_time_load                         3 min 32 s  11 min 3 s
 test_top_det_double_error                  49 s        2 min 32 s
 test_top_det_load_clustered and _l128      1 min 27 s  3 min 20 s
 =========================================  ==========  ==========
+
+For the four tests that measure the hand-over wait, the wall time is the
+simulation time that cocotb reports in the last runs on this tree, two at a
+time at a load average of about 32. The CPU time of ``test_top_det_load_16`` comes
+from two runs alone on the tree before, one after the other, in which the
+probe added 13 s (5 min 25 s of CPU without it and 5 min 38 s with it). CPU
+time was not measured for the other three, and the other rows come from
+earlier runs without the probe.
 
 The 8-lane test does not fit in five minutes at 10,000 messages, so it sends
 4,500 by default, which is about the most that does. The 100 ppm test runs
@@ -360,6 +507,16 @@ out of the first flit. ``test_top_lone_second_beat`` (Top-level verification,
 section Far-side faults and refused requests) builds that case on the lanes.
 On this tree the far die takes such a flit and a write lands with wrong data.
 
+``test_top_det_handover_8`` is an expected failure (strict). At 8 lanes the
+packer hands over some messages 5 cycles after their acceptance, against the
+4 cycles of the packing specification. It happens when a flit without the
+message is handed over in the cycle after the acceptance, mostly a flit that
+was already offered in the acceptance cycle and could have taken the message
+in slot 14. The planner of one run a decision did the same with a flit built
+in the acceptance cycle. ``test_top_det_load_8`` logs the same breaches and
+passes on its latency checks, which L = 96 still meets with a smallest slack
+of 16 cycles.
+
 The target of zero variation at one CRC error per 500 flits holds at the
 default L = 96 only when the errors are spaced one replay window apart. With
 errors at fully random words a few messages are late, as the specification
@@ -368,8 +525,11 @@ allows, and L = 128 removes them in the runs above.
 Not covered
 -----------
 
-The 8-lane test runs 10,000 messages only when ``ABD_DET_COUNT`` asks for it.
-The flit monitor does not follow 8-lane frames, so the 8-lane test checks only
+The 8-lane test runs 10,000 messages only when ``ABD_DET_COUNT`` asks for
+it. The hand-over wait is not measured in the clustered-error, double-error,
+commit and time tests. No load test retrains from 16 to 8 lanes while
+messages are sent, so the exclusion of flits planned at 16 lanes has been
+exercised only by ``dv/top/test_tb_handover.py``. The flit monitor does not follow 8-lane frames, so the 8-lane test checks only
 that the CRC count does not exceed the errors injected. The double-error test
 places the second loss on a replayed copy or on the nak, and leaves a second
 loss on a new flit sent right after the replay to the random-error tests.
