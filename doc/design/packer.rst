@@ -4,29 +4,29 @@ Packer and credit unit
 The packer turns the slot streams of the AXI bridges and the stream unit into
 flits for the replay unit. It has to fill 15 slots every two cycles at 16 lanes
 from sources that deliver 4 or 8 slots a cycle, in at most three runs a flit.
-We decouple the sources from the flit with small input buffers, decide one
-run of the flit per cycle (two when a control run goes ahead of a flit's first
-run), copy them into a flit register in the next cycle and offer the flit
-once its last run is in. The credit unit beside it is a set of
-counters and a small comparison tree.
+We decouple the sources from the flit with small input buffers, decide up to
+two runs of the flit per cycle, copy them into a flit register in the next
+cycle with two copy stages and offer the flit once its last run is in. The
+credit unit beside it is a set of counters and a small comparison tree.
 
 Pipeline
 --------
 
 .. code-block:: text
 
-   sources --> input buffers --> planner --> run record --> copy --> flit registers --> replay
-   (take)      8 buffers         one run a   source, start,  select,    two sequenced
-                                 cycle, and  length, control rotate     flits, one time flit
-                                 control     ahead
+   sources --> input buffers --> planner --> run record --> copy x2 --> flit registers --> replay
+   (take)      8 buffers         two runs a  sources,       select,     two sequenced
+                                 cycle, and  starts,        rotate      flits, one time flit
+                                 control     lengths
+                                 ahead
 
 =============  =================================================================  ======
 Stage          Work                                                               Cycles
 =============  =================================================================  ======
 take           each source writes up to 4 or 8 slots into its buffer               1
 availability   slots each source could place, from buffer counts and credit        1
-planner        one run and a control run ahead, the grant and credit updates      1
-copy           select the run's buffer, rotate it, write the run's positions      1
+planner        a first and a second run, the grant and deficit updates            1
+copy           two copy stages select and rotate one run each                     1
 offer          the flit waits for ``rp_flit_ready``                               0 or more
 =============  =================================================================  ======
 
@@ -63,64 +63,58 @@ Planner
 -------
 
 ``abd_packer_plan`` keeps the flit being built (position, runs, run starts and
-types) and the arbitration state (grant holder and its deficit, a signed carry
-per source with its start value, round-robin pointer, stream message index).
-Each cycle it makes at most one decision, which places one run and, in the
-first decision of a flit, a control run ahead of it:
+types, decisions made) and the arbitration state (grant holder and its
+deficit, a signed carry per source with its start value, round-robin pointer,
+stream message index). Each cycle it makes at most one decision, which places
+a first run and, when another source can go right behind it, a second run:
 
 #. Availability comes from a register loaded in the previous cycle, less the
-   runs decided in the previous cycle (``correction_reg``). Takes and credit
-   returns since then can only add, so the figure never overstates, and the
-   loop through the grant state covers one decision per cycle.
-#. The run's source is the grant holder at the start of a flit, the last
+   runs decided in the previous cycle (``correction_reg``, at most three
+   sources with a control run ahead). Takes and credit returns since then can
+   only add, so the figure never overstates.
+#. The first run's source is the grant holder at the start of a flit, the last
    run's source if it comes round again, the most suitable source after the
-   first run, or the next one in round-robin order among sources not in
-   debt. After the first run the most suitable source is one that can fill
+   first run, or the next one in round-robin order among sources not in debt.
+   After the first run of a flit the most suitable source is one that can fill
    the rest within its deficit, then one that can fill it at all.
 #. The first run is bounded by the deficit while another source could fill
    the rest of the flit, later runs fill it.
-#. When the first run of a flit goes to another source and control would be
-   eligible for a turn in that round, the control messages go in positions 0
-   to 3 ahead of it, and the first run starts behind them.
+#. The second run is worked out for each of the seven possible first sources
+   at once, from the room that source's run would leave, with the same
+   candidate sets and round-robin order as a later run. The first run's choice
+   then selects one of the seven.
+#. When a grant carries on into a new flit and control could go in that round,
+   the control messages go in positions 0 to 3 ahead of it.
 #. The flit closes when it is full, has three runs, after three decisions, or
-   when nothing more fits and no other flit waits ahead of it, so a flit under
-   light load leaves at once and one under heavy load keeps collecting slots
-   while the flit ahead waits for the replay unit. At 8 lanes it also closes
-   at the last decision that still meets the next hand-over (below).
+   when nothing more fits and no other flit waits ahead of it. It also closes
+   at the decision in the cycle the flit ahead is handed over (16 lanes) and at
+   any decision two or more cycles after the last hand-over (8 lanes), the
+   last decisions that still meet the next hand-over.
 
 A flit is opened only while at most one other flit is on its way at 16 lanes,
 and none at 8 lanes. With hand-overs at ``h``, ``h+2`` and ``h+4`` at 16
 lanes, flit ``n`` opens in ``h-1``, after flit ``n-2`` left, and a decision in
 cycle ``d`` is offered from ``d+2``. So the decisions in ``h-1`` and ``h`` are
-the flit's budget, and a third decision costs the flit time in ``h+2``. At 8
-lanes the flit opens in ``h+1`` after its predecessor left in ``h`` and has
-``h+1`` and ``h+2`` for the hand-over in ``h+4``. A third decision there would
-cost four cycles and make a waiting deterministic message wait 7, so at 8
-lanes the planner closes a flit at any decision two or more cycles after the
-last hand-over (``since_handover_reg``). We tried the same close at 16 lanes,
-at the decision in the cycle the flit ahead is handed over. Without a second
-run per decision it sent too many short flits: flits went out in 98.8% of
-the cycles but with 2 empty slots each on average, and
-``test_lanes_efficiency[mixed]`` fell to 82.6% and 82.2%.
+the flit's budget, and two runs a decision place any flit the format allows
+in them. At 8 lanes the flit opens in ``h+1`` after its predecessor left in
+``h`` and has ``h+1`` and ``h+2`` for the hand-over in ``h+4``.
 
-Two decisions cover three runs only when one of them is a control run, which
-rides ahead of the first run. We first built a general second run per
-decision, chosen for every possible first run in parallel and copied by a
-second copy stage, with the 16-lane close above. It planned every flit of
-three runs in two cycles (``three_runs_every_flit``: 1,000 flits in 1,000
-flit times) and gave 90.2% and 90.3% payload in
-``test_lanes_efficiency[mixed]``, with flits in 98.8% of the cycles. But the
-second copy stage alone was 44,738 cells, so ``synth-unit`` gave 202,115
-cells, and the second-run choice behind the first run's length made the loop
-miss 3.0 ns by 408 ps (``u_out`` ``state_reg`` through the slot 14 claim and
-both choices into ``held_reg``). The control run needs no copy stage of its own: it
-always starts at position 0, so its slots come straight from the control
-window that the copy stage builds anyway, and its length is known from
-registers before the first run is chosen. The first run is then clamped to
-the room behind it.
+Take a flit of W, response and stream 1 with W next in round-robin order.
+In ``h-1`` the planner gives W a first run of 6, and the response source,
+which is next after W among the sources that cannot fill the 9 slots left,
+the second run of 6. In ``h`` only stream 1 can fill the last 3 slots and
+gets the third run, and the flit closes. Before the second run, the
+response run took ``h`` and stream 1 would have needed ``h+1``.
 
-We tried a deficit bound on the second run of a flit as well. It made the
-weights exact but left flits part full in the two-source test.
+The control run ahead of the first run is kept only for a grant that carries
+on into a new flit. We tried three alternatives. With control ahead of every
+first run that control could share a round with, most flits of
+``three_runs_every_flit`` started with control, and since a third run must
+fill the flit unless it is control, only 250 of 1,000 flits got three runs.
+Holding control back to a flit's last run unless it had waited a flit gave
+917 of 1,000, but it was tried on a copy only and not run at the top level
+before the deadline, so it is not in. A deficit bound on the second run of a
+flit made the weights exact but left flits part full in the two-source test.
 
 Preferring sources whose deficit covers the rest keeps a source with a small
 quantum from overdrawing right after its debt is paid. Take weights 1, 3 and
@@ -133,68 +127,88 @@ its turn in debt. With equal quanta nobody can fill the rest within the
 deficit, so the two-source case is unchanged.
 
 Credits in the planner are ``cr_avail`` of the previous cycle (``credit_reg``)
-less ``held_reg``, the units of the runs planned and not yet handed over.
-``held_reg`` drops by the units of a hand-over one cycle late, in the same
-cycle as ``credit_reg`` shows the drop of ``cr_avail``, so neither side counts
-a flit twice and no path runs from ``cr_avail`` into the planner loop.
+less ``held_reg`` and less the units of the run record (``rec_use_reg``).
+``held_reg`` is the units of the runs planned and not yet handed over up to
+the decision before last. It takes the run record's units a cycle after the
+decision and drops by the units of a hand-over one cycle late, in the same
+cycle as ``credit_reg`` shows the drop of ``cr_avail``, so no side counts a
+flit twice. The availability register is loaded from this headroom a cycle
+ahead, so neither ``cr_avail`` nor the held units sit in the planner loop.
+
+Slot 14
+-------
+
+Whether a flit leaves slot 14 free is settled when it opens, from
+``seq_reg`` (a reserved flit) and ``det_open_reg``. The planner forms
+``det_open_reg`` in the cycle before from the message waiting at the end of
+that cycle, whether a flit on its way has slot 14 free for it (the flit
+registers, the run record and the flit being planned), the count of the
+next flit and the message's age. At 16 lanes the message waits for the next
+reserved flit when that flit would still be handed over within 8 cycles,
+reckoned as four cycles after the next flit opens and two more per flit
+between them. A message accepted when the next reserved flit is one or two
+openings away therefore goes into it, and at full rate every message lands in
+a reserved slot. At 8 lanes a message opens a flit with slot 14 free whenever
+none on its way has it free, and a flit that opened first keeps its tentative
+last slot. An open flit never changes its room, so a message can no longer
+move a run boundary in the planner's loop.
 
 Planner loop timing
 -------------------
 
 The length of one run decides the room left for the next, which in turn
 decides which source gets the next run, so the path from the planner's state
-through the choice and the length back into its state has to close in one
+through the choice and the lengths back into its state has to close in one
 cycle. We keep everything else off that path:
 
+* The loop starts from registers only. The room of the flit comes from
+  ``room14_reg``, or for a new flit from ``seq_reg`` and ``det_open_reg``,
+  and the availability from ``avail_reg`` less ``correction_reg``.
 * ``start_reg`` holds each source's quantum plus its carry, the deficit that a
   new grant starts from, and ``skip_value`` adds one more quantum for a round
-  that every source sits out. Both used to be adders at the head of the path.
-  The start values are formed at the end of the previous cycle with the
-  quantum that applies in the next one, so the planner follows
-  ``cfg_arb_weight`` one cycle after ``abd_packer`` registers it. For the
-  source of the run, the quantum is added to its deficit while the length is
-  still being decided, and only the subtract of the length comes after it.
-* The run length is formed for all seven sources at once, each as if it were
-  the one chosen, with its own deficit bound, its own room (a control run
-  stops short of a spare slot 14) and its own test whether another source
-  could fill the rest. The choice then selects one of the seven lengths.
+  that every source sits out. The start values are formed at the end of the
+  previous cycle with the quantum that applies in the next one, so the
+  planner follows ``cfg_arb_weight`` one cycle after ``abd_packer`` registers
+  it.
+* The first run's length is formed for all seven sources at once, each as if
+  it were the one chosen. For each of them the second run's tests compare
+  what the first run takes against per-source thresholds formed from
+  registers (``need_fill``, ``need_within``), one 4-bit compare per pair, and
+  the second run's round-robin choice runs on those results.
 * A stream message is charged at its first slot. With ``phase`` one less than
   the stream's message index (mod 4), a run of ``n`` slots starts
-  ``(n + phase) / 4`` messages, one 5-bit add instead of a compare, two
-  subtracts and an add.
-* The run record carries the credit units of its own run, and
-  ``abd_packer_out`` adds them per class into the flit register as the runs
-  are copied, one cycle after the decision. The planner keeps no running
-  total, and ``held_reg`` adds the run to a difference formed from registers.
-
-A waiting deterministic message still claims the flit being built in the same
-cycle, from the state of the flit registers, and that claim sets the room of
-the flit that both runs of a decision see.
+  ``(n + phase) / 4`` messages, one 5-bit add.
+* The run record carries the credit units of both runs. ``abd_packer_out``
+  adds them into the flit register as the runs are copied, and ``held_reg``
+  takes them from the record a cycle later, so no unit sum sits in the loop.
 
 Copy stage and flit registers
 -----------------------------
 
-``abd_packer_copy`` picks the run's buffer, seven 16-entry candidates of 129
+``abd_packer_copy`` picks a run's buffer, seven 16-entry candidates of 129
 bits including a four-slot window of AW messages followed by AR messages, and
 rotates it by the read pointer less the run's start, in four binary steps.
 Entry ``p`` of the result belongs at flit position ``p``, and a mask selects
-the run's positions. Its payload flags are counted on the way. The control
-window also goes out on its own, and a control run ahead of the run takes
-positions 0 up to the run's start from it, every slot counted as payload.
+the run's positions. Its payload flags are counted on the way. There are two
+instances, ``u_copy`` for the first run and ``u_copy_second`` for the second,
+and their masks never overlap, so ``abd_packer`` merges them position by
+position. A control run ahead takes positions 0 up to the first run's start
+from the control window of ``u_copy``, every slot counted as payload. The
+buffers release the slots of both runs as they are copied.
 
 ``abd_packer_out`` holds two sequenced flit registers, used in turn, and a time
-flit register. The copy stage writes the run into the register being built, and
-the first run of a flit clears every other position. The run map is written
-with the last run, and the credit units of the flit are summed run by run. A
-waiting deterministic message goes into slot 14 of the oldest flit whose slot
-14 is free, and into the flit offered in that cycle through a bypass, so the
-flit handed over in that cycle carries it. At 8 lanes the last slot of a full
-flit is tentative: the planner charges it but leaves it in its buffer, and the
-slot leaves the buffer only with the hand-over of its flit, so a message that
-comes first takes its place. A register that a run is written
-into in the same cycle as a message has no tentative slot yet, whatever flag
-its previous flit left behind, so the payload count of that flit is not
-lowered for it.
+flit register. The copy stages write the runs into the register being built,
+and the first decision of a flit clears every other position. The run map is
+written with the last decision, and the credit units of the flit are summed
+decision by decision. A waiting deterministic message goes into slot 14 of
+the oldest flit whose slot 14 is free, and into the flit offered in that cycle
+through a bypass, so the flit handed over in that cycle carries it. At 8 lanes
+the last slot of a full flit is tentative: the planner charges it but leaves
+it in its buffer, and the slot leaves the buffer only with the hand-over of
+its flit, so a message that comes first takes its place. A register that a
+run is written into in the same cycle as a message has no tentative slot yet,
+whatever flag its previous flit left behind, so the payload count of that
+flit is not lowered for it.
 
 Area and timing
 ---------------
@@ -204,32 +218,39 @@ CORES=2``, which runs the ORFS flow of ``syn/`` (Yosys with slang and ABC,
 ASAP7 RVT slow corner, the unit's submodules kept) and times the netlist
 before placement with ``syn/sta.tcl`` at 3.0 ns on data pins only, with the
 port budgets of ``syn/abd.sdc``. There is no placement, clock tree or routing
-behind these figures.
+behind these figures. The first run is of the planner with the buffers
+taking each decision in its own cycle. The second run, of the planner as
+built, had not finished when this page was written.
 
 ==========================================  ============  ==============================================
 Figure                                      Value         Note
 ==========================================  ============  ==============================================
-cells after mapping                         146,387       147,298 before the control run ahead
-flops                                       18,680        18,675 before
-worst setup slack at 3.0 ns                 +165 ps       ``ls_active`` to ``pk_rsp_take[3]``, port to
-                                                          port, 24 cells deep (+88 ps before)
-worst slack into a flop                     +441 ps       the planner's ``held_reg``
-copy stage                                  42,491        one instance, the select and rotation
-the general second run, same flow           202,115       -408 ps, ``u_out`` ``state_reg`` to the
-                                                          planner's ``held_reg``, 68 cells deep
+cells after mapping                         200,108       first run
+flops                                       18,699        first run
+worst setup slack at 3.0 ns                 -655 ps       first run, ``u_plan`` ``room14_reg`` to the W
+                                                          buffer's ``data_count_reg``, 73 cells deep
+copy stages                                 84,982        two instances of 42,491
+planner                                     14,065        first run
+flit registers (``u_out``)                  22,865        first run
+input buffers                               67,455        first run, W and response 14,495 each,
+                                                          streams 9,616 each
 ==========================================  ============  ==============================================
 
-The worst path left is the take of the W and response buffers, which has to
-follow ``ls_active`` in the same cycle, so that nothing is taken while the link
-is down. After the input and output budgets of 900 ps each it has about 1.2 ns
-of logic. The planner loop keeps more than 400 ps. The control run ahead adds
-a clamp of the first run's length and the control charge to the loop, and its
-copy is the control window that the copy stage already builds, so the unit
-did not grow. About two thirds of the cells are the flop arrays with their
-load enables, the copy stage's select and rotation and the write ports of the
-two flit registers. A second copy stage, which any planner that places two
-runs of different buffers a cycle needs, costs about 44,700 cells, 30% of
-the unit.
+The unit misses 3.0 ns. Every path that ends behind a whole decision, from
+the flit's room through the first run's choice, the second run selected by
+it and its length, is about 3.3 ns long at the slow corner. In the first run
+the worst were the buffers' unplanned counts and read pointers, which
+subtracted the decision in the same cycle (-655 ps). The planner as built
+hands the decision to the buffers from a register (``consume_reg``) and
+takes it off their counts and pointers on its own side, outside the loop,
+and forms the second run's next start value for every first source before
+the selection. The first run's timing report showed the planner's own loop
+registers behind that: ``start_reg`` -387 ps, ``deficit_reg`` and
+``grant_source_reg`` -357 ps, ``carry_reg`` -341 ps, ``rec_use_reg``
+-336 ps, ``st_index_reg`` -313 ps, ``correction_reg`` -293 ps. To close the
+loop, the second run's choice would have to come off it, for example by
+choosing it one cycle ahead from registered per-source figures, which we
+have not done.
 
 Verification
 ------------
@@ -241,8 +262,14 @@ over, including the response stream parse, and checks each source's order and
 content, the run map rules, the credit units reported, the payload count and
 the credit return field. A Python credit model spends and returns credits and
 fails on any overdraw. ``abd_packer_chk`` checks the handshakes, the quiet
-ports in reset and while inactive, ``rp_full``, the run limits and that an
-offered flit changes only where the specification allows.
+ports in reset and while inactive, ``rp_full``, the run limits, that an
+offered flit changes only where the specification allows, that the held
+units and the run record never exceed the credit, that the second run of a
+decision is of another source than the runs ahead of it, the slot 14 rules
+(settled at opening, no tentative slot at 16 lanes, a reserved flit with slot
+14 empty or holding a message) and, at 16 lanes with a replay slot in every
+two cycles, that a message is handed over at most 8 cycles after it is
+accepted.
 
 =================================  =======  ===========================================
 Test                               Result   Covers
@@ -273,8 +300,11 @@ Test                               Result   Covers
 ``eight_lanes_late_slots``         xfail    8 lanes short of credit, message wait
                                             of 4 cycles (5 measured)
 ``three_runs_every_flit``          xfail    flits that all need three runs, one
-                                            every 2 cycles with three runs
-``three_runs_eight_lanes``         xfail    the same at 8 lanes, every 4 cycles
+                                            every 2 cycles with three runs (1,000
+                                            flit times used, 834 of 1,000 flits
+                                            with three runs)
+``three_runs_eight_lanes``         pass     the same at 8 lanes, every 4 cycles
+                                            (500 of 500 flits with three runs)
 =================================  =======  ===========================================
 
 The credit unit tests (``dv/unit/credit``) compare ``cr_avail``, the units
