@@ -219,21 +219,22 @@ ASAP7 RVT slow corner, the unit's submodules kept) and times the netlist
 before placement with ``syn/sta.tcl`` at 3.0 ns on data pins only, with the
 port budgets of ``syn/abd.sdc``. There is no placement, clock tree or routing
 behind these figures. The first run is of the planner with the buffers
-taking each decision in its own cycle. The second run, of the planner as
-built, had not finished when this page was written.
+taking each decision in its own cycle, the second of the planner as built.
 
 ==========================================  ============  ==============================================
 Figure                                      Value         Note
 ==========================================  ============  ==============================================
-cells after mapping                         200,108       first run
-flops                                       18,699        first run
-worst setup slack at 3.0 ns                 -655 ps       first run, ``u_plan`` ``room14_reg`` to the W
-                                                          buffer's ``data_count_reg``, 73 cells deep
+cells after mapping                         202,938       200,108 in the first run
+flops                                       18,741        18,699 in the first run
+worst setup slack at 3.0 ns                 -520 ps       ``u_plan`` ``pos_reg`` to ``st_index_reg``,
+                                                          69 cells deep
+worst setup slack, first run                -655 ps       ``u_plan`` ``room14_reg`` to the W buffer's
+                                                          ``data_count_reg``, 73 cells deep
 copy stages                                 84,982        two instances of 42,491
-planner                                     14,065        first run
-flit registers (``u_out``)                  22,865        first run
-input buffers                               67,455        first run, W and response 14,495 each,
-                                                          streams 9,616 each
+planner                                     16,885        14,065 in the first run
+flit registers (``u_out``)                  22,753
+input buffers                               67,453        W and response 14,495 each, streams 9,616
+``abd_packer`` itself                       10,865        merge of the two copies, AW and AR buffers
 ==========================================  ============  ==============================================
 
 The unit misses 3.0 ns. Every path that ends behind a whole decision, from
@@ -244,11 +245,12 @@ subtracted the decision in the same cycle (-655 ps). The planner as built
 hands the decision to the buffers from a register (``consume_reg``) and
 takes it off their counts and pointers on its own side, outside the loop,
 and forms the second run's next start value for every first source before
-the selection. The first run's timing report showed the planner's own loop
-registers behind that: ``start_reg`` -387 ps, ``deficit_reg`` and
-``grant_source_reg`` -357 ps, ``carry_reg`` -341 ps, ``rec_use_reg``
--336 ps, ``st_index_reg`` -313 ps, ``correction_reg`` -293 ps. To close the
-loop, the second run's choice would have to come off it, for example by
+the selection. That removed the buffer paths, and what is left is the
+planner's own loop: in the second run ``st_index_reg`` -520 ps,
+``grant_source_reg`` and ``start_reg`` -487 ps, all from the flit position
+or room through both choices (the first run had ``start_reg`` at -387 ps,
+so the mapping of the loop varies by about 100 ps from run to run). To close
+the loop, the second run's choice would have to come off it, for example by
 choosing it one cycle ahead from registered per-source figures, which we
 have not done.
 
