@@ -1,13 +1,17 @@
 """Build and run helper shared by every cocotb test in dv/."""
+import fcntl
 import os
+import shutil
 import zlib
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 COVERAGE_DIR = ROOT / "build" / "coverage"
+BUILD_ONLY = "tb_build"
 
 
 def coverage_on():
@@ -23,11 +27,7 @@ def coverage_plusargs(build_name, test_module, testcase=None):
     """Data file of one run, announced first so that make coverage misses no lost file."""
     if not coverage_on():
         return []
-    case = testcase or "all"
-    # A long list of cases would pass the file name limit
-    if len(case) > 64:
-        case = f"cases_{zlib.crc32(case.encode()):08x}"
-    name = f"{build_name}.{test_module}.{case}"
+    name = f"{build_name}.{test_module}.{case_name(testcase)}"
     announced = COVERAGE_DIR / "runs"
     announced.mkdir(parents=True, exist_ok=True)
     (COVERAGE_DIR / "data").mkdir(exist_ok=True)
@@ -49,31 +49,90 @@ def read_filelist(name):
     return sources, incdirs
 
 
-def run(toplevel, test_module, filelists, test_dir, build_name,
-        extra_sources=(), parameters=None, seed=1, testcase=None,
-        extra_args=(), plusargs=(), timescale=("1ns", "1ps")):
+def usable_cores():
+    """Cores this process may run on, which is fewer than the machine's under taskset."""
+    return len(os.sched_getaffinity(0))
+
+
+def case_name(testcase):
+    case = testcase or "all"
+    # A long list of cases would pass the file name limit
+    if len(case) > 64:
+        case = f"cases_{zlib.crc32(case.encode()):08x}"
+    return case
+
+
+def model_dir(toplevel, sources, incdirs, parameters, build_args, timescale):
+    """Folder of one model, named by everything that goes into the build.
+
+    Tests that build the same top from the same sources with the same options
+    then share one model, whatever build name they give.
+    """
+    key = "\n".join([toplevel, *map(str, sources), *map(str, incdirs),
+                      *(f"{name}={value}" for name, value in sorted(parameters.items())),
+                      *build_args, *timescale])
+    return ROOT / "build" / "models" / f"{toplevel}_{zlib.crc32(key.encode()):08x}"
+
+
+def link_build(build_name, target):
+    """Point build/<build_name> at the shared model folder."""
+    link = ROOT / "build" / build_name
+    if link.is_symlink() and link.resolve() == target.resolve():
+        return
+    if link.is_dir() and not link.is_symlink():
+        shutil.rmtree(link)
+    temporary = link.with_name(f".{build_name}.{os.getpid()}")
+    temporary.unlink(missing_ok=True)
+    temporary.symlink_to(target.relative_to(link.parent))
+    os.replace(temporary, link)
+
+
+def build(toplevel, filelists, build_name, extra_sources=(), parameters=None,
+          extra_args=(), timescale=("1ns", "1ps")):
+    """Build a model once for all the tests that ask for it and return its folder."""
     sources, incdirs = [], []
     for fl in filelists:
         s, i = read_filelist(fl)
         sources += [x for x in s if x not in sources]
         incdirs += [x for x in i if x not in incdirs]
-    sources += [Path(x) for x in extra_sources]
-    build_dir = ROOT / "build" / build_name
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        includes=incdirs,
+    sources += [Path(x).resolve() for x in extra_sources]
+    parameters = parameters or {}
+    build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                  "--x-assign", "unique", "--x-initial", "unique",
+                  "-O2", *coverage_build_args(), *extra_args]
+    build_dir = model_dir(toplevel, sources, incdirs, parameters, build_args, timescale)
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    # The lock is taken per model, so tests of several build names wait for one build
+    with open(build_dir.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = usable_cores()
+        get_runner("verilator").build(
+            sources=sources,
+            includes=incdirs,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            parameters=parameters,
+            build_args=build_args,
+            timescale=timescale,
+            always=False,
+        )
+        link_build(build_name, build_dir)
+    return build_dir
+
+
+def run(toplevel, test_module, filelists, test_dir, build_name,
+        extra_sources=(), parameters=None, seed=1, testcase=None,
+        extra_args=(), plusargs=(), timescale=("1ns", "1ps")):
+    build_dir = build(toplevel, filelists, build_name, extra_sources=extra_sources,
+                      parameters=parameters, extra_args=extra_args, timescale=timescale)
+
+    # Some top-level tests ask for the build alone by naming tb_build as their module
+    if test_module == BUILD_ONLY:
+        return
+    get_runner("verilator").test(
         hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        parameters=parameters or {},
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                    "--x-assign", "unique", "--x-initial", "unique",
-                    "-O2", *coverage_build_args(), *extra_args],
-        timescale=timescale,
-        always=False,
-    )
-    runner.test(
-        hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         test_module=test_module,
         test_dir=test_dir,
         build_dir=build_dir,
@@ -81,5 +140,5 @@ def run(toplevel, test_module, filelists, test_dir, build_name,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs,
                   *coverage_plusargs(build_name, test_module, testcase)],
-        results_xml=str(build_dir / f"results_{test_module}.xml"),
+        results_xml=str(build_dir / f"results_{build_name}_{test_module}_{case_name(testcase)}.xml"),
     )

@@ -1,7 +1,8 @@
 """Build the two-adapter testbench once per tree and run one cocotb module against it."""
-import fcntl
 import os
 from pathlib import Path
+
+from cocotb_tools.runner import get_runner
 
 import abd_runner
 
@@ -22,24 +23,17 @@ def testbench_sources():
     return [TOP_DIR / "abd_tb_top.sv", TOP_DIR / "abd_tb_top.vlt", *checker_sources()]
 
 
+def build_name():
+    return BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
+
+
+def build_top():
+    return abd_runner.build("abd_tb_top", ["abd.f"], build_name(),
+                            extra_sources=testbench_sources(), timescale=TIMESCALE)
+
+
 def run_top(test_module, testcase=None, seed=1):
-    """Build under a lock so parallel pytest workers share one model, then run."""
-    build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
-    common = dict(
-        toplevel="abd_tb_top",
-        filelists=["abd.f"],
-        test_dir=str(TOP_DIR),
-        build_name=build_name,
-        extra_sources=testbench_sources(),
-        timescale=TIMESCALE,
-        seed=seed,
-    )
-    lock = abd_runner.ROOT / "build" / f"{build_name}.lock"
-    lock.parent.mkdir(exist_ok=True)
-    with open(lock, "w") as handle:
-        fcntl.flock(handle, fcntl.LOCK_EX)
-        abd_runner.run(test_module="tb_build", **common)
-    abd_runner.run(test_module=test_module, testcase=testcase, **common)
+    run_top_case(test_module, testcase, seed)
 
 
 def run_top_case(test_module, testcase, seed=1):
@@ -48,18 +42,7 @@ def run_top_case(test_module, testcase, seed=1):
     pytest-xdist may run several tests of one module at once, so each needs a
     results file of its own.
     """
-    from cocotb_tools.runner import get_runner
-
-    build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
-    lock = abd_runner.ROOT / "build" / f"{build_name}.lock"
-    lock.parent.mkdir(exist_ok=True)
-    with open(lock, "w") as handle:
-        fcntl.flock(handle, fcntl.LOCK_EX)
-        abd_runner.run(test_module="tb_build", toplevel="abd_tb_top", filelists=["abd.f"],
-                       test_dir=str(TOP_DIR), build_name=build_name,
-                       extra_sources=testbench_sources(),
-                       timescale=TIMESCALE, seed=seed)
-    build_dir = abd_runner.ROOT / "build" / build_name
+    build_dir = build_top()
     get_runner("verilator").test(
         hdl_toplevel="abd_tb_top",
         hdl_toplevel_lang="verilog",
@@ -69,6 +52,6 @@ def run_top_case(test_module, testcase, seed=1):
         seed=seed,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                  *abd_runner.coverage_plusargs(build_name, test_module, testcase)],
-        results_xml=str(build_dir / f"results_{test_module}_{testcase}.xml"),
+                  *abd_runner.coverage_plusargs(build_name(), test_module, testcase)],
+        results_xml=str(build_dir / f"results_{test_module}_{abd_runner.case_name(testcase)}.xml"),
     )

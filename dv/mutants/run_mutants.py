@@ -46,11 +46,13 @@ def run_one(row, args):
 
     # The watchdog of a test fails it, which is a kill. Our own wall-clock
     # limit is not, because a slow host would then count as a kill.
+    # The first failing cocotb test already kills the mutant, so the rest of
+    # its module is not run.
     test = subprocess.Popen(
         [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
          entry["test"].removeprefix("dv/")],
         cwd=copy / "dv", stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-        start_new_session=True)
+        env=dict(os.environ, COCOTB_MAX_FAILURES="1"), start_new_session=True)
     try:
         output, _ = test.communicate(timeout=args.timeout)
     except subprocess.TimeoutExpired:
@@ -72,7 +74,7 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--id", nargs="*", help="run these rows, joined or not")
     args = parser.parse_args()
 
