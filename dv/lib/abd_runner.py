@@ -87,6 +87,40 @@ def link_build(build_name, target):
     os.replace(temporary, link)
 
 
+def tree_relative(argument):
+    """A path argument inside the tree, relative to the tree root."""
+    for prefix in ("", "-I"):
+        if argument.startswith(f"{prefix}{ROOT}/"):
+            return prefix + argument[len(f"{prefix}{ROOT}/"):]
+    return argument
+
+
+class Verilator(cocotb_tools.runner.Verilator):
+    """The cocotb runner, with every path inside the tree given to Verilator relative to the tree.
+
+    Verilator writes source names into the C++ (assertion messages and coverage
+    points), so that relative names give the same C++ in every copy of the tree,
+    and ccache can reuse the objects of one copy, such as the main tree, in
+    another, such as a mutant's.
+    """
+
+    def _build_command(self):
+        verilate, compile_cpp = super()._build_command()
+        return [[tree_relative(argument) for argument in verilate], compile_cpp]
+
+
+def use_ccache():
+    """Compile through ccache when it is installed, with one cache for the tree and its mutant copies."""
+    if not shutil.which("ccache"):
+        return
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+    # The precompiled header and the generated headers are written just before
+    # the objects that use them, which ccache refuses without this sloppiness
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+
+
 def build(toplevel, filelists, build_name, extra_sources=(), parameters=None,
           extra_args=(), timescale=("1ns", "1ps")):
     """Build a model once for all the tests that ask for it and return its folder."""
@@ -107,7 +141,8 @@ def build(toplevel, filelists, build_name, extra_sources=(), parameters=None,
     with open(build_dir.with_suffix(".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = usable_cores()
-        get_runner("verilator").build(
+        use_ccache()
+        Verilator().build(
             sources=sources,
             includes=incdirs,
             hdl_toplevel=toplevel,
@@ -116,6 +151,7 @@ def build(toplevel, filelists, build_name, extra_sources=(), parameters=None,
             build_args=build_args,
             timescale=timescale,
             always=False,
+            cwd=ROOT,
         )
         link_build(build_name, build_dir)
     return build_dir

@@ -47,12 +47,16 @@ def run_one(row, args):
     # The watchdog of a test fails it, which is a kill. Our own wall-clock
     # limit is not, because a slow host would then count as a kill.
     # The first failing cocotb test already kills the mutant, so the rest of
-    # its module is not run.
+    # its module is not run. The copy is built as make test builds the tree,
+    # coverage counters included, so that ccache can reuse the objects of
+    # every module the mutant leaves alone.
+    env = dict(os.environ, COCOTB_MAX_FAILURES="1", ABD_COVERAGE="1",
+               CCACHE_DIR=os.environ.get("CCACHE_DIR", str(args.root / "build" / "ccache")))
     test = subprocess.Popen(
         [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
          entry["test"].removeprefix("dv/")],
         cwd=copy / "dv", stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-        env=dict(os.environ, COCOTB_MAX_FAILURES="1"), start_new_session=True)
+        env=env, start_new_session=True)
     try:
         output, _ = test.communicate(timeout=args.timeout)
     except subprocess.TimeoutExpired:
