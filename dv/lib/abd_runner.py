@@ -62,6 +62,13 @@ def case_name(testcase):
     return case
 
 
+def results_name(test_module, testcase=None):
+    """Results file of one run. Runs of one module on a shared model need the case in the name."""
+    if testcase is None:
+        return f"results_{test_module}.xml"
+    return f"results_{test_module}_{case_name(testcase)}.xml"
+
+
 def model_dir(toplevel, sources, incdirs, parameters, build_args, timescale):
     """Folder of one model, named by everything that goes into the build.
 
@@ -81,9 +88,10 @@ def link_build(build_name, target):
         return
     if link.is_dir() and not link.is_symlink():
         shutil.rmtree(link)
-    temporary = link.with_name(f".{build_name}.{os.getpid()}")
+    link.parent.mkdir(parents=True, exist_ok=True)
+    temporary = link.with_name(f".{link.name}.{os.getpid()}")
     temporary.unlink(missing_ok=True)
-    temporary.symlink_to(target.relative_to(link.parent))
+    temporary.symlink_to(os.path.relpath(target, link.parent))
     os.replace(temporary, link)
 
 
@@ -176,5 +184,5 @@ def run(toplevel, test_module, filelists, test_dir, build_name,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs,
                   *coverage_plusargs(build_name, test_module, testcase)],
-        results_xml=str(build_dir / f"results_{build_name}_{test_module}_{case_name(testcase)}.xml"),
+        results_xml=str(build_dir / results_name(test_module, testcase)),
     )

@@ -53,5 +53,5 @@ def run_top_case(test_module, testcase, seed=1):
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
                   *abd_runner.coverage_plusargs(build_name(), test_module, testcase)],
-        results_xml=str(build_dir / f"results_{test_module}_{abd_runner.case_name(testcase)}.xml"),
+        results_xml=str(build_dir / abd_runner.results_name(test_module, testcase)),
     )
