@@ -97,11 +97,32 @@ table `doc/design_review.rst`.
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants`. `.ci/run`
-installs the Python packages of `dv/requirements.txt` and calls it. On a
-fresh clone with an empty home it took 38 minutes on 8 cores shared with two
-layout runs, 27 of them in `make test` (127 passed, 4 expected failures),
-2.5 in `make formal`. `make test` hands the tests to its workers longest
-first.
+installs the Python packages of `dv/requirements.txt` and ccache when it is
+missing, and calls it. Every job count (pytest workers, Verilator make jobs,
+formal tasks and mutants) follows the cores the run may use as `nproc`
+reports them, so `taskset -c 0,1 bash .ci/run` runs on two cores.
+
+`make test` hands the tests to its workers longest first. Tests that build
+the same top from the same sources with the same options share one model
+under `build/models`, and `build/<name>` points at it. The mutant copies are
+built as `make test` builds the tree and compile through ccache, so only the
+modules a mutant changes are compiled again. `make formal` runs the tasks of
+every proof side by side, longest first.
+
+Most of the CPU time of a run goes to the top-level simulations, then to
+Verilator builds and the mutants. Before the models were shared, `.ci/run`
+on a fresh clone took 37 minutes on 8 cores and about 200 CPU-minutes (25
+minutes in `make test`, 5 in `make mutants`, 3 in `make formal`). The
+two-adapter testbench was built three times at about 7 CPU-minutes each. It
+is now built twice, because the lane tests still leave out its Verilator
+control file. Every mutant spent about 1.5 CPU-minutes building its unit. A mutant built
+through ccache now takes about 0.4 CPU-minutes. From these figures we expect
+about 150 CPU-minutes for a run, which is about 75 minutes on two cores and
+under 25 on eight. That estimate has not yet been confirmed by a whole run.
+`taskset -c 6,7 bash .ci/run` on a fresh clone, on a machine shared with
+other builds at a load of about 35, had used 50 CPU-minutes after
+54 minutes, with `make test` still running.
+
 Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Python 3.11 must be
 on the path.
 
