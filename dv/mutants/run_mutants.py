@@ -46,11 +46,17 @@ def run_one(row, args):
 
     # The watchdog of a test fails it, which is a kill. Our own wall-clock
     # limit is not, because a slow host would then count as a kill.
+    # The first failing cocotb test already kills the mutant, so the rest of
+    # its module is not run. The copy is built as make test builds the tree,
+    # coverage counters included, so that ccache can reuse the objects of
+    # every module the mutant leaves alone.
+    env = dict(os.environ, COCOTB_MAX_FAILURES="1", ABD_COVERAGE="1",
+               CCACHE_DIR=os.environ.get("CCACHE_DIR", str(args.root / "build" / "ccache")))
     test = subprocess.Popen(
         [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
          entry["test"].removeprefix("dv/")],
         cwd=copy / "dv", stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-        start_new_session=True)
+        env=env, start_new_session=True)
     try:
         output, _ = test.communicate(timeout=args.timeout)
     except subprocess.TimeoutExpired:
@@ -72,7 +78,7 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--id", nargs="*", help="run these rows, joined or not")
     args = parser.parse_args()
 
