@@ -12,6 +12,7 @@ EXPECTED_MINUTES = {
     "test_top_det_load_8": 8.0,
     "test_lanes_marker_errors": 5.0,
     "test_top_det_load_16": 4.5,
+    "test_top_det_handover_8": 4.0,
     "test_top_det_load_clustered": 3.5,
     "test_top_det_load_clustered_l128": 3.5,
     "test_top_det_double_error": 2.5,

@@ -596,7 +596,6 @@ def run_case(test_module, testcase, seed=1):
     import abd_runner
     from abd_tb_run import BUILD_NAME, TIMESCALE, TOP_DIR, testbench_sources
 
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
     build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
     lock = abd_runner.ROOT / "build" / f"{build_name}.lock"
     lock.parent.mkdir(exist_ok=True)

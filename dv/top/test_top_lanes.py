@@ -1,49 +1,12 @@
 """Two-adapter link tests: training, lane repair and degrade, marker errors, retrain and efficiency."""
-import fcntl
-import os
-
-import cocotb_tools.runner
 import pytest
-from cocotb_tools.runner import get_runner
 
-import abd_runner
-from abd_tb_run import TIMESCALE, TOP_DIR, checker_sources
-
-BUILD_NAME = "lanes_top"
-
-# Two build jobs, so these runs leave room for the other builds on the machine
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+from abd_tb_run import run_top_case
 
 
 def run_lanes(test_module, testcase=None, seed=1):
-    """Build the testbench once under a lock, then run one module or one of its tests.
-
-    Each run gets its own results file, because pytest-xdist runs several tests
-    of one module at the same time.
-    """
-    build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
-    lock = abd_runner.ROOT / "build" / f"{build_name}.lock"
-    lock.parent.mkdir(exist_ok=True)
-    with open(lock, "w") as handle:
-        fcntl.flock(handle, fcntl.LOCK_EX)
-        abd_runner.run(test_module="tb_build", toplevel="abd_tb_top", filelists=["abd.f"],
-                       test_dir=str(TOP_DIR), build_name=build_name,
-                       extra_sources=[TOP_DIR / "abd_tb_top.sv", *checker_sources()],
-                       timescale=TIMESCALE, seed=seed)
-    build_dir = abd_runner.ROOT / "build" / build_name
-    results = build_dir / f"results_{test_module}_{testcase or 'all'}.xml"
-    get_runner("verilator").test(
-        hdl_toplevel="abd_tb_top",
-        hdl_toplevel_lang="verilog",
-        test_module=test_module,
-        test_dir=str(TOP_DIR),
-        build_dir=build_dir,
-        seed=seed,
-        testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                  *abd_runner.coverage_plusargs(build_name, test_module, testcase)],
-        results_xml=str(results),
-    )
+    """One module, or one of its tests, on the shared two-adapter build."""
+    run_top_case(test_module, testcase, seed)
 
 
 @pytest.mark.parametrize("case", ["train_shared_clock", "train_ppm"])
