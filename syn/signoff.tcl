@@ -54,7 +54,36 @@ if {[catch {open $drc_file r} handle]} {
 # Size and insertion delay of the real clock tree, for the layout table
 report_design_area
 puts "signoff: instances [llength [[ord::get_db_block] getInsts]]"
-report_clock_latency -digits 1
+
+# The port delays of the SDC are given against the clock at one reference
+# flop, so the spread of the tree around that flop is what the port budgets
+# do not see. We print both for each corner.
+set reference_pin ""
+set sdc_file $::env(RESULTS_DIR)/6_final.sdc
+if {![catch {open $sdc_file r} handle]} {
+  regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} [read $handle] -> reference_pin
+  close $handle
+}
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -scenes $corner -digits 1
+  set latency_report [sta::redirect_string_end]
+  puts $latency_report
+  set tree "unknown"
+  if {[regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $latency_report -> early late]} {
+    set tree "$early to $late ps"
+  }
+  set reference "none"
+  if {$reference_pin ne ""} {
+    sta::redirect_string_begin
+    report_arrival -scene $corner -digits 1 [get_pins $reference_pin]
+    set arrival_report [sta::redirect_string_end]
+    if {[regexp {\^\) r (-?[0-9.]+):(-?[0-9.]+)} $arrival_report -> early late]} {
+      set reference "$early to $late ps at $reference_pin"
+    }
+  }
+  puts "signoff: corner $corner clock latency $tree, reference flop $reference"
+}
 
 # Slack per corner
 foreach corner $::env(CORNERS) {
