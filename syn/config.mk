@@ -8,7 +8,7 @@ ABD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 ABD_UNIT ?= abd_top
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(ABD_UNIT)
+export DESIGN_NAME     = $(or $(ABD_TOP_$(ABD_UNIT)),$(ABD_UNIT))
 export DESIGN_NICKNAME = $(ABD_UNIT)
 
 # Sources, from the unit's own file list plus the macro mapping of the
@@ -30,6 +30,27 @@ ABD_LIST_abd_stream      = abd_stream.f
 ABD_LIST_abd_det_tx      = abd_det.f
 ABD_LIST_abd_det_release = abd_det.f
 ABD_LIST_abd_time        = abd_time.f
+
+# Reduced layout configurations
+#
+# A unit past about 40,000 cells does not route within the memory and time
+# of one layout run here, so it is laid out as a smaller configuration under
+# a name of its own in ABD_UNIT. A configuration is either one submodule of
+# the unit as its own design, with the submodule's parameters as the unit
+# sets them, or the unit with smaller parameters (ABD_PARAMS, passed to slang
+# as -G). ABD_TOP names the module when it is not the configuration name.
+ABD_LIST_abd_stream_rx          = abd_stream.f
+ABD_LIST_abd_stream_tx          = abd_stream.f
+ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
+ABD_LIST_abd_axi_slave_reorder  = abd_axi_slave.f
+ABD_LIST_abd_axi_slave_wbuf     = abd_axi_slave.f
+ABD_LIST_abd_axi_slave_tags     = abd_axi_slave.f
+
+ABD_TOP_abd_replay_depth16    = abd_replay
+ABD_LIST_abd_replay_depth16   = abd_replay.f
+ABD_PARAMS_abd_replay_depth16 = DEPTH 16 ADDR_W 4
+
+export VERILOG_TOP_PARAMS = $(ABD_PARAMS_$(ABD_UNIT))
 
 ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/$(ABD_LIST_$(ABD_UNIT)))
 ABD_SOURCES   := $(filter-out +%,$(ABD_FILE_LIST))
@@ -75,6 +96,19 @@ export MACRO_PLACE_HALO = 2 2
 # because detailed routing still moves a short path into a macro by about
 # 10 ps, and the fakeram macros ask for 50 ps of hold
 export HOLD_SLACK_MARGIN ?= 30
+
+# Every data, address and enable pin of the release buffer's RAM macro is
+# fed by a flop or a port at most a few gates away, and each such path needs
+# the macro's 50 ps hold time plus the 20 ps uncertainty at the fast corner.
+# Repairing all of them to the margin takes more buffers than the resizer's
+# default limit of 20% of the instances, which stops CTS with an error, so
+# this unit gets a larger budget through the hooks of syn/hold_buffers.tcl.
+ABD_HOLD_BUFFER_UNITS = abd_det_release
+ifneq ($(filter $(ABD_UNIT),$(ABD_HOLD_BUFFER_UNITS)),)
+export HOLD_BUFFER_PERCENT  = 100
+export PRE_CTS_TCL          = $(ABD_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ABD_ROOT)/syn/hold_buffers.tcl
+endif
 
 # Floorplan
 export CORE_UTILIZATION ?= 40
