@@ -39,6 +39,7 @@ ABD_LIST_abd_time        = abd_time.f
 # the unit as its own design, with the submodule's parameters as the unit
 # sets them, or the unit with smaller parameters (ABD_PARAMS, passed to slang
 # as -G). ABD_TOP names the module when it is not the configuration name.
+ABD_LIST_abd_crc32              = abd_replay.f
 ABD_LIST_abd_stream_rx          = abd_stream.f
 ABD_LIST_abd_stream_tx          = abd_stream.f
 ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
@@ -97,14 +98,14 @@ export MACRO_PLACE_HALO = 2 2
 # 10 ps, and the fakeram macros ask for 50 ps of hold
 export HOLD_SLACK_MARGIN ?= 30
 
-# Every data, address and enable pin of the release buffer's RAM macro is
-# fed by a flop or a port at most a few gates away, and each such path needs
-# the macro's 50 ps hold time plus the 20 ps uncertainty at the fast corner.
-# Repairing all of them to the margin takes more buffers than the resizer's
-# default limit of 20% of the instances, which stops CTS with an error, so
-# this unit gets a larger budget through the hooks of syn/hold_buffers.tcl.
-ABD_HOLD_BUFFER_UNITS = abd_det_release
-ifneq ($(filter $(ABD_UNIT),$(ABD_HOLD_BUFFER_UNITS)),)
+# Every input pin of a fakeram or fakeregfile macro asks for 50 ps of hold,
+# 70 ps with the uncertainty, and a macro fed from a flop or a port a few
+# gates away needs hold buffers on most of its pins at the fast corner. In
+# the release buffer that was 731 endpoints and 1,366 buffers, more than the
+# resizer's default limit of 20% of the instances, which stops CTS with an
+# error. Every layout whose sources include a RAM wrapper therefore gets a
+# larger budget through the hooks of syn/hold_buffers.tcl.
+ifneq ($(filter rtl/common/abd_ram_%,$(ABD_SOURCES)),)
 export HOLD_BUFFER_PERCENT  = 100
 export PRE_CTS_TCL          = $(ABD_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ABD_ROOT)/syn/hold_buffers.tcl
