@@ -53,7 +53,15 @@ if {[catch {open $drc_file r} handle]} {
 
 # Size and insertion delay of the real clock tree, for the layout table
 report_design_area
-puts "signoff: instances [llength [[ord::get_db_block] getInsts]]"
+set instances 0
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  incr instances
+  if {[lsearch -exact {CORE_SPACER CORE_WELLTAP} [[$inst getMaster] getType]] < 0} {
+    incr cells
+  }
+}
+puts "signoff: instances $instances, cells $cells without filler, decap and tap cells"
 
 # The port delays of the SDC are given against the clock at one reference
 # flop, so the spread of the tree around that flop is what the port budgets
