@@ -8,7 +8,7 @@ ABD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 ABD_UNIT ?= abd_top
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(or $(ABD_TOP_$(ABD_UNIT)),$(ABD_UNIT))
+export DESIGN_NAME     = $(ABD_UNIT)
 export DESIGN_NICKNAME = $(ABD_UNIT)
 
 # Sources, from the unit's own file list plus the macro mapping of the
@@ -34,11 +34,9 @@ ABD_LIST_abd_time        = abd_time.f
 # Reduced layout configurations
 #
 # A unit past about 40,000 cells does not route within the memory and time
-# of one layout run here, so it is laid out as a smaller configuration under
-# a name of its own in ABD_UNIT. A configuration is either one submodule of
-# the unit as its own design, with the submodule's parameters as the unit
-# sets them, or the unit with smaller parameters (ABD_PARAMS, passed to slang
-# as -G). ABD_TOP names the module when it is not the configuration name.
+# of one layout run here, so it is laid out one submodule at a time, each
+# submodule as a design of its own under its module name in ABD_UNIT and
+# with the parameters the unit gives it.
 ABD_LIST_abd_crc32              = abd_replay.f
 ABD_LIST_abd_stream_rx          = abd_stream.f
 ABD_LIST_abd_stream_tx          = abd_stream.f
@@ -46,12 +44,6 @@ ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_reorder  = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_wbuf     = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_tags     = abd_axi_slave.f
-
-ABD_TOP_abd_replay_depth16    = abd_replay
-ABD_LIST_abd_replay_depth16   = abd_replay.f
-ABD_PARAMS_abd_replay_depth16 = DEPTH 16 ADDR_W 4
-
-export VERILOG_TOP_PARAMS = $(ABD_PARAMS_$(ABD_UNIT))
 
 ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/$(ABD_LIST_$(ABD_UNIT)))
 ABD_SOURCES   := $(filter-out +%,$(ABD_FILE_LIST))
