@@ -494,3 +494,183 @@ found. Five shapes of the current table have not been checked that way:
 ``fakeram7_128x64`` (in the AXI master). Their netlists passed the reset
 check only, which exercises the macros lightly, and the 40x128 staging
 banks have not had a gate-level run at all.
+
+Layout
+------
+
+``make pnr`` takes each unit through the stock ORFS flow, from synthesis to
+detailed routing, with the same ``syn/config.mk`` and ``syn/abd.sdc`` as the
+synthesis runs, and then runs the sign-off script on the result. CTS builds
+the real clock tree, and the flow repairs setup and hold at both corners
+after CTS and again after global routing. Hold is repaired to 30 ps above
+zero (``HOLD_SLACK_MARGIN``), because detailed routing still takes 10 to
+15 ps off a short path. Each run works in ``build/syn/<unit>``, and
+``PNR_CORES`` sets the threads of one run. We run at most two layouts at a
+time with three threads each, next to the other work on the machine.
+
+=====================================================  ============================================
+Command                                                Result
+=====================================================  ============================================
+``make -C syn pnr PNR_UNITS=abd_link``                 one unit, whole
+``make -C syn pnr PNR_UNITS=abd_stream_rx``            one reduced configuration (see below)
+``make -C syn pnr PNR_UNITS="abd_link abd_regs"``      several, one after another, failing at the
+                                                       end if any failed
+=====================================================  ============================================
+
+Hold into RAM macros
+~~~~~~~~~~~~~~~~~~~~
+
+Every input pin of a fakeram or fakeregfile macro asks for 50 ps of hold,
+70 ps with the hold uncertainty. At the fast corner a flop's clock-to-output
+and a few gates give far less, so almost every data, address and enable pin
+of a macro needs hold buffers. In ``abd_det_release`` CTS found 731 such
+endpoints, nearly all of them ``wd_in`` pins of the release RAM, the worst at
+-12.9 ps before repair. Repairing them to the 30 ps margin took 1,366
+buffers, and the repair after global routing added 108 more.
+
+The flow calls ``repair_timing`` without ``-max_buffer_percent``, so the
+resizer stops with an error once hold repair has inserted buffers for 20% of
+the instances, which is how the release buffer failed CTS before. For every
+layout whose sources include a RAM wrapper, ``syn/config.mk`` sources
+``syn/hold_buffers.tcl`` before CTS and before global routing
+(``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``). It wraps the flow's
+``repair_timing_helper`` so that each repair may insert buffers for up to
+100% of the instances (``HOLD_BUFFER_PERCENT``). The buffers cost the
+release buffer about 5% of its cell area, and its setup slack stays above
+440 ps.
+
+A different macro placement would not help, because the failing paths are
+short by construction and placement puts their flops next to the macro
+anyway. The margin was not lowered for this unit either. Its fast-corner hold
+slack fell from +30.0 ps after CTS to +15.9 ps after detailed routing, so
+the margin has to stay well above the 14 ps that routing took. No RTL change
+is needed.
+
+Reduced configurations
+~~~~~~~~~~~~~~~~~~~~~~
+
+A unit past about 40,000 cells does not route within the memory and time of
+one run here (60,000 cells take about 18 GB), so it is laid out one
+submodule at a time. Each submodule is a design of its own, named by its
+module in ``PNR_UNITS``, built from the unit's file list and with the
+parameters the unit gives it. ``syn/config.mk`` lists the submodules that
+can be laid out this way. Submodules are used rather than smaller parameters
+because no large unit has a parameter that shrinks it enough. The replay
+unit has one, its depth, but at ``DEPTH=16`` it still synthesizes to 49,814
+cells. The depth sizes only the deadline store, while the two CRC engines
+and the 1,984-bit flit path stay as they are.
+
+===================  =======  ============================================  =======
+Unit                 Cells    Laid out as                                   Cells
+===================  =======  ============================================  =======
+``abd_stream``       84,830   ``abd_stream_rx``, the receive buffer of one  13,407
+                              of the four classes, with its 16
+                              ``fakeregfile_64x64`` macros
+``abd_axi_slave``    225,898  ``abd_axi_slave_tags``, the tag table with    8,908
+                              64 tags (the unit holds two, one for writes
+                              and one in the read reorder engine)
+``abd_replay``       58,675   ``abd_crc32``, one of the two CRC engines     8,639
+``abd_lane_tx``      63,874   none, see below
+``abd_lane_rx``      57,946   none, see below
+``abd_packer``       146,387  none yet
+``abd_axi_master``   271,916  none yet
+===================  =======  ============================================  =======
+
+The cell counts are those of synthesis (``synth_stat.txt`` of the run).
+``abd_stream_tx`` and the AXI slave's staging buffer, W buffer and reorder
+engine (``abd_axi_slave_stage``, ``abd_axi_slave_wbuf``,
+``abd_axi_slave_reorder``) are listed in ``syn/config.mk`` as well.
+
+The two lane units are single modules without a parameter. Their 18 lanes
+come from ``ABD_LANES`` in ``abd_defines.vh`` through local parameters, and
+most of their cells are the per-lane PRBS31 keystream and the lane map, both
+of which grow with the lane count. Neither can be made smaller without an
+RTL change, for example a lane-count parameter or a per-lane submodule for
+the scrambler. The packer and the AXI master have no configuration yet.
+
+A submodule laid out on its own gets the unit port budgets of the SDC on its
+ports, although inside the unit they face logic of the same unit. Its figures
+show that the submodule places, routes and closes timing as a block, not
+what the whole unit would do.
+
+Clock tree against the constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SDC gives every port delay against the clock at one reference flop,
+the first flop of the netlist, so it assumes that the neighbouring block
+clocks its flops exactly when ours reaches that flop. The sign-off log gives,
+for each corner, the insertion delay of the whole tree and of the reference
+flop, for example for ``abd_link``::
+
+  signoff: corner WC clock latency 132.1 to 152.2 ps, reference flop 132.9 to 147.2 ps at u_ltsm.aligned_reg$_SDFF_PN0_/CLK
+  signoff: corner BC clock latency 66.7 to 77.6 ps, reference flop 67.4 to 72.1 ps at u_ltsm.aligned_reg$_SDFF_PN0_/CLK
+
+The tree of a unit reaches its sinks in 130 to 170 ps at the slow corner
+and 65 to 100 ps at the fast one, about a quarter of the 600 ps and 350 ps
+that the constraints used to assume. The reference flop lies inside that
+range in every run, at most about 20 ps from either end. A flop clocked
+later than the reference by some amount gains that amount of setup on an
+input path and loses it on hold, and the other way round on an output path.
+The minimum port delays (40 ps in, a 20 ps hold requirement out) and the
+30 ps repair margin cover that spread in every run so far. Whether the
+neighbouring block really clocks its flops at the same time is a question
+for the top-level clock tree, which no run here builds.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Every row below is one run of the flow and the sign-off script on this RTL,
+made with the target named under the tables, on three threads and next to
+other work on the machine. Cells are counted after layout without filler,
+decap and tap cells, next to the count from synthesis. Area and utilization
+are those of ``report_design_area`` in the sign-off log, which counts the
+macros. Run time and peak memory are those of ``build/syn/<unit>/pnr_time.txt``
+and cover the flow, not the sign-off script.
+
+=====================  =======  ===============  ==========  ===========  =========  ============  ======
+Unit                   Size     Cells            Area (um2)  Utilization  Router     Run time,     Result
+                                (synthesis,                               DRC        peak memory
+                                layout)
+=====================  =======  ===============  ==========  ===========  =========  ============  ======
+``abd_link``           whole    4,346 / 4,738    648         44%          0          56 min,       pass
+                                                                                     2.6 GB
+``abd_det_release``    whole    3,475 / 5,165    2,300       43%          0          68 min,       pass
+                                                                                     3.2 GB
+=====================  =======  ===============  ==========  ===========  =========  ============  ======
+
+=====================  ==========  =========  ==========  =========
+Unit                   WC setup    WC hold    BC setup    BC hold
+=====================  ==========  =========  ==========  =========
+``abd_link``           +731.8 ps   +40.1 ps   +937.1 ps   +26.6 ps
+``abd_det_release``    +447.5 ps   +31.8 ps   +822.8 ps   +15.9 ps
+=====================  ==========  =========  ==========  =========
+
+=====================  ===============  ===============  ==============  ==============
+Unit                   WC tree          WC reference     BC tree         BC reference
+                                        flop                             flop
+=====================  ===============  ===============  ==============  ==============
+``abd_link``           132 to 152 ps    133 to 147 ps    67 to 78 ps     67 to 72 ps
+``abd_det_release``    139 to 167 ps    142 to 155 ps    76 to 98 ps     79 to 87 ps
+=====================  ===============  ===============  ==============  ==============
+
+Targets: ``abd_link`` and ``abd_regs`` come from
+``make -C syn pnr PNR_UNITS="abd_link abd_regs abd_time abd_rxcheck" PNR_CORES=3``,
+``abd_det_release`` from ``make -C syn pnr PNR_UNITS=abd_det_release PNR_CORES=3``.
+
+``abd_credit`` and ``abd_det_tx`` passed in earlier runs of the same flow,
+before the sign-off script printed the clock tree per corner (README,
+layout table). The release buffer failed twice before the hold budget above,
+once by -9.0 ps of hold at the fast corner without the 30 ps margin, and once
+in CTS on the resizer's buffer limit with it.
+
+Layout runs not made
+~~~~~~~~~~~~~~~~~~~~
+
+* ``abd_deskew`` (35,357 cells), whole. At the speed of the runs above it
+  needs several hours and about 10 GB, which did not fit next to the other
+  layout run.
+* ``abd_lane_tx`` and ``abd_lane_rx``, whole or reduced (see above).
+* ``abd_packer`` and ``abd_axi_master``, in any form.
+* ``abd_stream_tx``, ``abd_axi_slave_stage``, ``abd_axi_slave_wbuf`` and
+  ``abd_axi_slave_reorder``, and so every part of the AXI slave but its tag
+  table, and the second half of the stream unit.
