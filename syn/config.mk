@@ -86,8 +86,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Hold repair at CTS and after global routing stops 30 ps above zero,
-# because detailed routing still moves a short path into a macro by about
-# 10 ps, and the fakeram macros ask for 50 ps of hold
+# because detailed routing still takes 10 to 15 ps off a short path into a
+# macro (14 ps in the release buffer)
 export HOLD_SLACK_MARGIN ?= 30
 
 # Every input pin of a fakeram or fakeregfile macro asks for 50 ps of hold,
