@@ -31,6 +31,20 @@ ABD_LIST_abd_det_tx      = abd_det.f
 ABD_LIST_abd_det_release = abd_det.f
 ABD_LIST_abd_time        = abd_time.f
 
+# Reduced layout configurations
+#
+# A unit past about 40,000 cells does not route within the memory and time
+# of one layout run here, so it is laid out one submodule at a time, each
+# submodule as a design of its own under its module name in ABD_UNIT and
+# with the parameters the unit gives it.
+ABD_LIST_abd_crc32              = abd_replay.f
+ABD_LIST_abd_stream_rx          = abd_stream.f
+ABD_LIST_abd_stream_tx          = abd_stream.f
+ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
+ABD_LIST_abd_axi_slave_reorder  = abd_axi_slave.f
+ABD_LIST_abd_axi_slave_wbuf     = abd_axi_slave.f
+ABD_LIST_abd_axi_slave_tags     = abd_axi_slave.f
+
 ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/$(ABD_LIST_$(ABD_UNIT)))
 ABD_SOURCES   := $(filter-out +%,$(ABD_FILE_LIST))
 
@@ -72,9 +86,22 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Hold repair at CTS and after global routing stops 30 ps above zero,
-# because detailed routing still moves a short path into a macro by about
-# 10 ps, and the fakeram macros ask for 50 ps of hold
+# because detailed routing still takes 10 to 15 ps off a short path into a
+# macro (14 ps in the release buffer)
 export HOLD_SLACK_MARGIN ?= 30
+
+# Every input pin of a fakeram or fakeregfile macro asks for 50 ps of hold,
+# 70 ps with the uncertainty, and a macro fed from a flop or a port a few
+# gates away needs hold buffers on most of its pins at the fast corner. In
+# the release buffer that was 731 endpoints and 1,366 buffers, more than the
+# resizer's default limit of 20% of the instances, which stops CTS with an
+# error. Every layout whose sources include a RAM wrapper therefore gets a
+# larger budget through the hooks of syn/hold_buffers.tcl.
+ifneq ($(filter rtl/common/abd_ram_%,$(ABD_SOURCES)),)
+export HOLD_BUFFER_PERCENT  = 100
+export PRE_CTS_TCL          = $(ABD_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ABD_ROOT)/syn/hold_buffers.tcl
+endif
 
 # Floorplan
 export CORE_UTILIZATION ?= 40
