@@ -31,7 +31,7 @@ CORES ?= 3
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk NUM_CORES=$(CORES)
 YOSYS_NETLIST = results/asap7/$(UNIT)/base/1_2_yosys.v
 
-.PHONY: synth synth-unit synth-units sta gatesim gatesim-reset gatesim-axi gatesim-axi-units \
+.PHONY: synth synth-unit synth-units sta sta-check gatesim gatesim-reset gatesim-axi gatesim-axi-units \
         gatesim-reset-units pnr
 
 # The whole adapter is built from the unit netlists. The top level is
@@ -72,7 +72,10 @@ synth-unit:
 	  $(WORK)/$(UNIT)/$(YOSYS_NETLIST)
 	sed -E '/^module $(UNIT)\(/! s/^(\s*(module\s+)?\\?)abd_/\1$(UNIT)__abd_/' \
 	  $(WORK)/$(UNIT)/$(YOSYS_NETLIST) > $(WORK)/$(UNIT)/$(UNIT)_prefixed.v
-	$(MAKE) sta UNIT=$(UNIT)
+	@if [ -z "$$(find $(WORK)/$(UNIT)/$(YOSYS_NETLIST) $(ROOT)/syn/sta.tcl $(ROOT)/syn/abd.sdc \
+	       -newer $(STA_LOG) 2>/dev/null)" ] && [ -f $(STA_LOG) ] && $(MAKE) -s sta-check UNIT=$(UNIT); then \
+	  echo "synth-unit: $(UNIT) timing is up to date"; \
+	else $(MAKE) sta UNIT=$(UNIT); fi
 
 # One unit after another, and the target fails at the end if any failed
 synth-units:
@@ -93,6 +96,9 @@ sta:
 	  /usr/bin/time -f "sta: time %e s, peak memory %M kB" \
 	  sta -no_init -exit -threads $(CORES) $(ROOT)/syn/sta.tcl > sta_wc.log 2>&1 || \
 	  { grep "^sta:" $(STA_LOG); tail -5 $(STA_LOG); exit 1; }
+	$(MAKE) -s sta-check UNIT=$(UNIT) ABD_NETLIST=$(ABD_NETLIST)
+
+sta-check:
 	@for line in $(STA_SECTIONS) $(if $(ABD_NETLIST),$(STA_JOINED)); do \
 	  grep -q -E "$$line" $(STA_LOG) || { echo "sta: $(UNIT) report has no line $$line"; exit 1; }; \
 	done
