@@ -65,10 +65,14 @@ UNIT_RTLIL = $(WORK)/$(UNIT)/results/asap7/$(UNIT)/base/1_1_yosys_canonicalize.r
 # and two units can specialize a wrapper under the same name. The joined
 # and gate-level runs read a copy in which every module other than the unit
 # itself carries the unit name as a prefix.
+#
+# Two runs of one unit would write the same folder, so the second waits for
+# the first on a lock and then finds the netlist up to date.
 synth-unit:
 	@if [ -f $(UNIT_RTLIL) ] && [ -n "$$(find $(ROOT)/rtl -name '*.vh' -newer $(UNIT_RTLIL))" ]; then \
 	  rm -f $(UNIT_RTLIL); fi
-	$(ORFS) WORK_HOME=$(WORK)/$(UNIT) ABD_UNIT=$(UNIT) \
+	mkdir -p $(WORK)/$(UNIT)
+	flock $(WORK)/$(UNIT)/synth.lock $(ORFS) WORK_HOME=$(WORK)/$(UNIT) ABD_UNIT=$(UNIT) \
 	  $(WORK)/$(UNIT)/$(YOSYS_NETLIST)
 	sed -E '/^module $(UNIT)\(/! s/^(\s*(module\s+)?\\?)abd_/\1$(UNIT)__abd_/' \
 	  $(WORK)/$(UNIT)/$(YOSYS_NETLIST) > $(WORK)/$(UNIT)/$(UNIT)_prefixed.v
