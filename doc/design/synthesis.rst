@@ -306,6 +306,29 @@ models, so ``syn/models`` holds a two-state model of the one flop that
 synthesis maps to (``DFFHQx4_ASAP7_75t_R``), and the combinational platform
 models are used as they are.
 
+The gate-level build differs from the RTL builds of ``dv/`` in three ways,
+all set in ``syn/gatesim/run_axi.py``. The X settings of the shared runner
+(``--x-assign unique``, ``--x-initial unique`` and random reset values) are
+kept.
+
+* The cocotb runner marks every signal public (``--public-flat-rw``). In a
+  netlist that keeps every cell pin as a variable of its own, with an entry
+  in the VPI symbol table, and the C++ of a 60,000-cell unit then needed
+  several hours to compile. The AXI test drives and samples only the
+  testbench ports, so the gate-level build makes the top level alone public
+  (``--public-depth 1``). A test that probes signals inside a die by
+  hierarchy cannot run on this build.
+* Files and functions are split at 4,000 statements (``--output-split``
+  and ``--output-split-cfuncs``, ``GATESIM_SPLIT``), and make compiles them
+  with ``CORES`` jobs.
+* The model is compiled without optimization (``-O0`` for the fast and slow
+  files alike, ``GATESIM_OPT``).
+
+Every phase runs under ``/usr/bin/time``, and the run prints the wall time
+and peak memory of Verilator, of the C++ compile and of the test. The peak
+is that of the largest single process, which for the compile is one
+``cc1plus``.
+
 ``GATESIM_UNITS`` picks the netlists that stand in for their RTL, by default
 ``abd_top`` for the whole joined adapter. Both checks read the prefixed unit
 netlists, so a gate-level submodule can never replace an RTL module of the
