@@ -1,5 +1,4 @@
 """Deterministic class, time and statistics models for the top-level tests."""
-import fcntl
 import os
 import random
 from collections import Counter, deque
@@ -589,32 +588,7 @@ def offsets(reference, samples):
 
 # Build and run from pytest
 def run_case(test_module, testcase, seed=1):
-    """Build the shared testbench under a lock, then run one test with its own results file."""
-    import cocotb_tools.runner
-    from cocotb_tools.runner import get_runner
+    """One test on the shared two-adapter build, with its own results file."""
+    from abd_tb_run import run_top_case
 
-    import abd_runner
-    from abd_tb_run import BUILD_NAME, TIMESCALE, TOP_DIR, testbench_sources
-
-    build_name = BUILD_NAME + ("_nochk" if os.environ.get("ABD_TB_NO_CHECKERS") else "")
-    lock = abd_runner.ROOT / "build" / f"{build_name}.lock"
-    lock.parent.mkdir(exist_ok=True)
-    with open(lock, "w") as handle:
-        fcntl.flock(handle, fcntl.LOCK_EX)
-        abd_runner.run(test_module="tb_build", toplevel="abd_tb_top", filelists=["abd.f"],
-                       test_dir=str(TOP_DIR), build_name=build_name,
-                       extra_sources=testbench_sources(),
-                       timescale=TIMESCALE, seed=seed)
-    build_dir = abd_runner.ROOT / "build" / build_name
-    get_runner("verilator").test(
-        hdl_toplevel="abd_tb_top",
-        hdl_toplevel_lang="verilog",
-        test_module=test_module,
-        test_dir=str(TOP_DIR),
-        build_dir=build_dir,
-        seed=seed,
-        testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                  *abd_runner.coverage_plusargs(build_name, test_module, testcase)],
-        results_xml=str(build_dir / f"results_{test_module}_{testcase}.xml"),
-    )
+    run_top_case(test_module, testcase, seed)
