@@ -1,5 +1,4 @@
 """Deterministic class, time and statistics models for the top-level tests."""
-import os
 import random
 from collections import Counter, deque
 
