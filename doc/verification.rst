@@ -491,9 +491,10 @@ die directly.
 Running
 -------
 
-``cd dv && python -m pytest -n 8 top`` runs the top-level tests. The first test
-to start builds ``build/top_tb`` under a lock, and the others wait for it and
-share the model. ``ABD_TB_NO_CHECKERS=1`` builds ``build/top_tb_nochk`` without
+``cd dv && python -m pytest -n 8 top`` runs the top-level tests. Tests that
+build the same top from the same sources and options share one model under
+``build/models``, and ``build/top_tb`` points at it. The first test to start
+builds it under a lock, and the others wait for it. ``ABD_TB_NO_CHECKERS=1`` builds ``build/top_tb_nochk`` without
 the bound checkers, which helps to tell a checker failure from a scoreboard
 failure. ``ABD_TB_SEED=n`` moves every seed of a test away from its fixed
 default. Each test module leaves its results in

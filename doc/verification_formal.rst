@@ -10,8 +10,9 @@ size where the unit has a size parameter), drives every input from the solver
 within the rules that the unit's neighbours keep, and states the property as
 immediate assertions, because SymbiYosys takes no sequences.
 
-``make formal`` runs the five proofs, up to four at once (``FORMAL_JOBS``),
-with the tasks of one proof in turn. Work folders go to ``build/formal/``. The
+``make formal`` runs every task of the five proofs side by side, longest
+first, as many at once as the run has usable cores (``FORMAL_JOBS``), each in
+its own folder under ``build/formal/``. The
 target fails when a proof fails, ends undecided, runs past its timeout or
 cannot run, for example because ``sby``, ``yosys`` or ``yices-smt2`` is
 missing.

@@ -65,7 +65,10 @@ taken is dropped, and the second beat of a flit whose first beat it took is
 still loaded and offered. Time flits that have not started are dropped.
 
 The replay timer is a 16-bit counter compared with ``cfg_replay_timeout``, and
-an 8-bit counter holds the replays since the last progress.
+an 8-bit counter holds the replays since the last progress. That counter is
+cleared in every cycle of a retrain, and the replay that the return starts is
+kept from asking for a retrain itself, so a repair retrain in the middle of
+an error burst does not chain into replay-limit retrains on both dies.
 
 Receive pipeline
 ----------------
