@@ -117,11 +117,10 @@ Most of the CPU time of a run goes to the top-level simulations, then to
 Verilator builds and the mutants. Before the models were shared, `.ci/run` on
 a fresh clone took 37 minutes on 8 cores and about 200 CPU-minutes (25
 minutes in `make test`, 5 in `make mutants`, 3 in `make formal`). The
-two-adapter testbench was built three times at about 7 CPU-minutes each. It
-is now built twice, because the lane tests still leave out its Verilator
-control file. Every mutant spent about 1.5 CPU-minutes building its unit. A
+two-adapter testbench was built three times at about 7 CPU-minutes each, and
+it is now built once. Every mutant spent about 1.5 CPU-minutes building its unit. A
 mutant built through ccache now takes about 0.4 CPU-minutes. From these
-figures we expect about 150 CPU-minutes for a run, which is about 75 minutes
+figures we expect about 145 CPU-minutes for a run, which is about 75 minutes
 on two cores and under 25 on eight. That estimate has not yet been confirmed
 by a whole run. `taskset -c 6,7 bash .ci/run` on a fresh clone, on a machine
 shared with other builds at a load of about 35, had used 50 CPU-minutes after
