@@ -344,178 +344,190 @@ units, for example ``GATESIM_EACH="abd_credit abd_link"``.
 Results
 -------
 
-Every figure below comes from one ``make synth`` run on the shipped RTL,
-except the ``abd_axi_master`` rows, which come from a later
-``make -C syn synth-unit UNIT=abd_axi_master CORES=2`` run after its request
-queues moved into register files with a bypass into their read-ahead. The whole-adapter figures have not been
-measured again since. The unit rows are the unit runs inside it
-(``make -C syn synth-unit``), before layout, at the slow corner with a
-3,000 ps clock and data pins only. Cell
+The unit figures come from the ``make synth`` run on this RTL, before
+layout, at the slow corner with a 3,000 ps clock and data pins only. Cell
 counts include macros and tie cells, and the macros are fakeram7 (``ram``)
-and fakeregfile (``regfile``) shapes.
+and fakeregfile (``regfile``) shapes. The AXI master and packer netlists
+come from ``make -C syn synth-unit`` runs of the same RTL made just before
+the join, and ``make synth`` found them up to date.
 
-===================  =======  ======  ===================================  ================
-Unit                 Cells    Flops   Macros                               Setup slack (ps)
-===================  =======  ======  ===================================  ================
-``abd_lane_tx``      63,874   2,409   none                                 +894.0
-``abd_deskew``       35,357   5,735   none                                 +935.9
-``abd_lane_rx``      58,272   4,018   none                                 +1,071.7
-``abd_link``         4,151    653     none                                 +1,510.3
-``abd_credit``       2,284    169     none                                 +1,316.9
-``abd_packer``       147,298  18,675  none                                 +88.4
-``abd_replay``       58,675   7,600   8 ram 64x256                         +417.8
-``abd_rxcheck``      25,317   4,417   none                                 +1,498.8
-``abd_axi_master``   231,618  25,068  32 ram 128x64, 6 regfile 32x46,      +752.8
-                                      6 regfile 64x64
-``abd_axi_slave``    240,283  23,230  20 regfile 128x64, 48 regfile 64x64  +243.7
-``abd_stream``       84,830   6,208   64 regfile 64x64                     +1,027.1
-``abd_det_tx``       5,146    988     none                                 +654.8
-``abd_det_release``  3,475    908     1 ram 64x256                         +559.6
-``abd_time``         18,000   2,808   none                                 +760.6
-``abd_regs``         6,359    971     none                                 +484.2
-===================  =======  ======  ===================================  ================
+==============================  =======  ======  ===================================  ================
+Unit                            Cells    Flops   Macros                               Setup slack (ps)
+==============================  =======  ======  ===================================  ================
+``abd_lane_tx``                 63,874   2,409   none                                 +894.0
+``abd_deskew``                  35,357   5,735   none                                 +935.9
+``abd_lane_rx``                 57,946   4,020   none                                 +1,054.3
+``abd_link``                    4,346    680     none                                 +1,506.3
+``abd_credit``                  2,284    169     none                                 +1,316.9
+``abd_packer``                  202,938  18,741  none                                 -520.4
+``abd_replay``                  58,220   7,600   8 ram 64x256                         +351.4
+``abd_rxcheck``                 25,317   4,417   none                                 +1,498.8
+``abd_axi_master``              232,584  25,068  32 ram 128x64, 6 regfile 32x46,      +739.5
+                                                 6 regfile 64x64
+``abd_axi_slave``               225,898  24,110  20 regfile 128x64, 32 regfile 64x64  +270.3
+``abd_stream``                  84,830   6,208   64 regfile 64x64                     +1,027.1
+``abd_det_tx``                  5,146    988     none                                 +654.8
+``abd_det_release``             3,475    908     1 ram 64x256                         +559.6
+``abd_time``                    18,000   2,808   none                                 +760.6
+``abd_regs``                    6,596    1,037   none                                 +495.0
+==============================  =======  ======  ===================================  ================
 
-The AXI slave has changed since that run. Its own unit run on the current
-RTL gave 225,898 cells, 24,110 flops, 20 regfile 128x64 and 32 regfile 64x64
-and +270.3 ps, on the same path as below at depth 18 (AXI slave design,
-Synthesis and timing). The whole-adapter figures below were not run again.
+The worst path of each unit is:
 
-Every unit meets the clock. The worst path of each unit is:
-
-===================  ==========================  =================================  =====
-Unit                 Worst path starts at        Ends at                            Depth
-===================  ==========================  =================================  =====
-``abd_lane_tx``      ``ls_tx_mode[0]``           ``lt_beat_ready``                  6
-``abd_deskew``       ``ls_rx_map[14]``           ``dk_lane_failed[14]``             4
-``abd_lane_rx``      ``ls_rx_map[5]``            ``sel_reg[35]``                    19
-``abd_link``         ``dk_lane_failed[1]``       ``u_ltsm.u_request.valid_reg``     12
-``abd_credit``       ``pk_cr_use_valid``         ``cr_avail[58]``                   15
-``abd_packer``       ``ls_active``               ``pk_rsp_take[3]``                 24
-``abd_replay``       ``rx_ack_seq[0]``           ``rp_beat_data[1006]``             32
-``abd_rxcheck``      ``lr_beat_data[401]``       ``u_crc.part_reg[1][9]``           11
-``abd_axi_master``   ``ls_flush``                ``am_rcv_free[0]``                 8
-``abd_axi_slave``    ``s_axi_awlen[3]``          ``s_axi_awready``                  20
-``abd_stream``       ``m_stream_ready[2]``       ``st_rcv_free[8]``                 3
-``abd_det_tx``       ``tm_mono[0]``              ``s_det_ready``                    10
-``abd_det_release``  ``tm_mono[13]``             ``m_det_late``                     16
-``abd_time``         ``cfg_time_master``         ``tp_locked``                      8
-``abd_regs``         ``s_apb_psel``              ``s_apb_prdata[21]``               15
-===================  ==========================  =================================  =====
+==============================  ==========================  =================================  =====
+Unit                            Worst path starts at        Ends at                            Depth
+==============================  ==========================  =================================  =====
+``abd_lane_tx``                 ``ls_tx_mode[0]``           ``lt_beat_ready``                  6
+``abd_deskew``                  ``ls_rx_map[14]``           ``dk_lane_failed[14]``             4
+``abd_lane_rx``                 ``ls_rx_map[5]``            ``sel_reg[32]``                    20
+``abd_link``                    ``dk_lane_failed[10]``      ``u_ltsm.u_request.tries_reg[2]``  12
+``abd_credit``                  ``pk_cr_use_valid``         ``cr_avail[58]``                   15
+``abd_packer``                  ``u_plan.pos_reg[0]``       ``u_plan.st_index_reg[1]``         69
+``abd_replay``                  ``rx_ack_seq[0]``           ``rp_beat_data[1008]``             38
+``abd_rxcheck``                 ``lr_beat_data[401]``       ``u_crc.part_reg[1][9]``           11
+``abd_axi_master``              ``ls_flush``                ``am_rcv_free[0]``                 8
+``abd_axi_slave``               ``s_axi_awlen[3]``          ``s_axi_awready``                  18
+``abd_stream``                  ``m_stream_ready[2]``       ``st_rcv_free[8]``                 3
+``abd_det_tx``                  ``tm_mono[0]``              ``s_det_ready``                    10
+``abd_det_release``             ``tm_mono[13]``             ``m_det_late``                     16
+``abd_time``                    ``cfg_time_master``         ``tp_locked``                      8
+``abd_regs``                    ``s_apb_penable``           ``s_apb_prdata[15]``               15
+==============================  ==========================  =================================  =====
 
 Most worst paths run from an input to an output or from an input to a flop,
-so they use the port budgets of the constraints. The two with the least
-margin end at combinational outputs that a layout run will tighten: the
-packer's same-cycle take that follows ``ls_active`` (about 1.15 ns of logic
-between the input and output budgets) and the AXI slave's ``s_axi_awready``,
-which depends through 20 cells on the AW burst length of the same cycle. The
-packer's worst path between flops has +611 ps. The replay unit's worst path
-runs through 32 cells from ``rx_ack_seq`` into the beat data register.
+so they use the port budgets of the constraints. The packer is the one
+unit that misses the clock. Its two-run planner has a path of 69 cells
+between two of its own registers, from the position register to the index
+register of the second run, and misses 3,000 ps by 520.4 ps (packer
+design). The AXI slave's worst path ends at ``s_axi_awready``, which
+depends through 18 cells on the AW burst length of the same cycle. The
+replay unit's worst path now runs through 38 cells from ``rx_ack_seq`` into
+the beat data register, 6 more than before its read-ahead change.
 
 Before figures
 --------------
+
+The before figures of the packer and the AXI master come from unit runs of
+their previous RTL made alongside this run, and the others are the figures
+this page gave before.
 
 ======================  ============  ========  ============================================
 Unit                    Before        After     Change
 ======================  ============  ========  ============================================
 ``abd_stream``          131,289       84,830    rotation per class, receive buffers in
                                                 register files
-``abd_packer``          about         147,298   one-run planner, later with the grant start
-                        170,000                 values registered (4.57 ns before, now
-                                                +88.4 ps at 3.0 ns)
-``abd_axi_master``      335,519       231,618   response queue in rotated lanes, R packing
-                                                by shifters, W compaction (271,916), then
-                                                request queues in register files
+``abd_packer``          146,239       202,938   two-run planner with a second copy stage
+                                                (+166.7 ps before, -520.4 ps after)
+``abd_axi_master``      271,916       232,584   request queues in register files, 7,419
+                                                fewer flops (+728.4 ps before, +739.5 ps
+                                                after)
 ``abd_axi_slave``       240,283       225,898   8 staging banks of 40 rows instead of 16 of
                                                 20 (48 to 32 ``fakeregfile_64x64``), area
-                                                down from 45,042 to 40,074 um2, unit run
-                                                only
+                                                down from 45,042 to 40,074 um2
+``abd_replay``          58,675        58,220    read-ahead as the second beat leaves the RAM
+                                                register (+417.8 ps before, +351.4 ps after)
+``abd_regs``            6,359         6,596     two new counters and an interrupt bit
+``abd_link``            4,151         4,346     link taken down on a response stream error
 ======================  ============  ========  ============================================
 
 The AXI master and slave counts are dominated by flops with an enable, each
-of which maps to about four to five cells. Moving the master's request queues
-into register files cut 7,419 flops and 40,298 cells. A push into a queue
-with nothing left to read goes straight into the read-ahead flops, so a
-request issues in the same cycle as from the flop queues.
+of which maps to about four to five cells. A push into an AXI master request
+queue with nothing left to read goes straight into the read-ahead flops, so
+a request issues in the same cycle as it did from the flop queues.
 
 Whole-adapter run
 -----------------
 
+``make synth`` joined ``abd_top`` with the fifteen unit netlists above and
+timed the result as one design.
+
 =========================  ===================================================================
 Figure                     Value
 =========================  ===================================================================
-joined netlist             ``abd_top`` and fifteen units, 1,025,237 cells, 111,276 flops and
-                           175 macros (41 ram, 134 regfile), no module defined twice
+joined netlist             ``abd_top`` and fifteen units, 1,026,811 cells, 104,898 flops and
+                           169 macros (41 ram, 128 regfile), no module defined twice
 unit lines                 each of the fifteen equal to the unit's own report
-worst setup                +243.6 ps, the AXI slave path above
-worst crossing setup       +1,101.6 ps, 38 cells from ``u_link/u_ltsm.ls_state[0]`` to
+worst setup                -520.4 ps, the packer path above, and 261 failing endpoints, all in
+                           the packer (total -97,787 ps)
+worst crossing setup       +1,084.2 ps, 36 cells from ``u_link/u_ltsm.ls_state[1]`` to
                            ``u_axi_master/u_rsp/data_used[5]``
-OpenSTA                    389 s and 3.9 GB peak with four threads
-``make synth``             33 minutes, with three lane units synthesized again and the rest
-                           up to date
+OpenSTA                    245 s and 4.0 GB peak with three threads
+``make synth``             308 s, with ``abd_credit`` synthesized again and the rest up to
+                           date
 =========================  ===================================================================
 
-The crossing path starts at the link state, passes the packer's output stage
-and ends in the AXI master's response queue. It crosses unit boundaries
-combinationally and still leaves 1.1 ns.
+The packer's failing endpoints are the same 261 in its own report, so the
+join adds no failing path. The crossing path starts at the link state,
+passes the packer's output stage and ends in the AXI master's response
+queue. It crosses unit boundaries combinationally and still leaves 1.1 ns.
 
 Gate-level runs
 ---------------
 
-The reset column was measured by ``make -C syn gatesim-reset-units`` and the
-AXI column by ``make -C syn gatesim-axi-units``. A pass in the reset column
-means every control output was known in every one of the 200 cycles after
-reset. The runs marked (1) used a netlist of the same RTL from an earlier
-``synth-unit`` run. The ``abd_axi_master`` reset check was run again, with
-``make -C syn gatesim-reset GATESIM_UNITS=abd_axi_master``, on the netlist
-with the request queues in register files and their bypass, and passed.
+Every AXI run below used a netlist of the ``make synth`` run above in both
+dies and passed ``tb_axi_same_id``. Each was made with
+``make -C syn gatesim-axi GATESIM_UNITS=<unit> CORES=2``. The six smallest
+units ran together in one build (``GATESIM_UNITS`` naming all six), so each
+of them passed with the other five also as gates. These builds were made
+before the two-run packer and the AXI master's register-file queues were
+merged, so those two units ran as their previous RTL in both dies. The
+times are wall times and peak memory from the lines that the run prints.
 
-===================  ===========  ==========
-Unit as gates        Reset check  AXI check
-===================  ===========  ==========
-``abd_lane_tx``      pass         not run
-``abd_deskew``       pass         stopped
-``abd_lane_rx``      pass         not run
-``abd_link``         pass         pass
-``abd_credit``       pass (1)     pass (1)
-``abd_packer``       pass         not run
-``abd_replay``       pass (1)     not run
-``abd_rxcheck``      pass (1)     stopped
-``abd_axi_master``   pass         not run
-``abd_axi_slave``    pass         stopped
-``abd_stream``       pass (1)     not run
-``abd_det_tx``       pass (1)     pass (1)
-``abd_det_release``  pass (1)     pass (1)
-``abd_time``         pass (1)     pass (1)
-``abd_regs``         pass         pass
-===================  ===========  ==========
+==================================  =======  ==================  =================  ========
+Units as gates                      Cells    Verilator           C++ compile        Test
+==================================  =======  ==================  =================  ========
+``abd_lane_tx``                     63,874   46.9 min, 1.9 GB    30.7 min, 511      3.6 min
+``abd_deskew``                      35,357   15.4 min, 1.0 GB    21.2 min, 242      6.6 min
+``abd_lane_rx``                     57,946   34.6 min, 1.7 GB    29.3 min, 383      4.6 min
+``abd_replay``                      58,220   15.4 min, 1.8 GB    22.9 min, 501      12.7 min
+``abd_rxcheck``                     25,317   13.5 min, 0.9 GB    16.5 min, 234      5.0 min
+``abd_stream``                      84,830   31.8 min, 2.4 GB    6.0 min, 420       1.3 min
+``abd_credit``, ``abd_link``,       39,847   20.1 min, 1.2 GB    19.9 min, 261      3.0 min
+``abd_det_tx``,
+``abd_det_release``,
+``abd_time``, ``abd_regs``
+==================================  =======  ==================  =================  ========
 
-The largest reset runs, with the AXI master and slave netlists, built in
-Icarus in about 50 s with a peak of 2.7 GB. A reset run on fourteen joined
-units (751,568 cells, an earlier state of the AXI units) with the AXI master
-as RTL built in 135 s with 7.6 GB and passed. Scaled to the whole adapter that
-is about 11 GB, so the whole joined netlist has not been simulated.
+The cell count is that of one die's netlist. The compile column gives the
+number of C++ files after the time, and no compiler process passed 0.5 GB.
+The machine was shared with two layout runs and several test builds at a
+load average of 16 to 45 on 8 cores, so each process got between a fifth
+and half of a core. Verilator runs on one thread, and its largest step on
+a netlist is inlining the cell instances. Verilating the receive check
+netlist on its own took 96 s of CPU over 474 s of wall time, and the inline
+step took 45% of it.
 
-A gate-level AXI run takes far longer. Each one builds the whole two-die
-testbench in Verilator, which took 7 minutes with the 2,284-cell credit unit
-on a quiet machine and 90 minutes with the 18,000-cell time unit on a busy
-one. The AXI slave run was stopped after 37 minutes, still inside Verilator's
-own elaboration at 2.9 GB. The receive check and deskew runs were stopped
-early in their C++ compile.
+The split build is what made these runs possible. Before it, the deskew
+build had compiled 38 of its 321 C++ files after an hour and the lane
+transmit build 5 of its 496. On twelve files of the replay build the C++
+bodies took 12 s of CPU at ``-O0`` and 21 s at ``-O1``, without the
+precompiled header, so the gate-level build compiles at ``-O0``. The test
+runs slower for it, but it never took more than 13 minutes here.
 
-The AXI check was tried again with the deskew and lane transmit netlists
-(``make -C syn gatesim-axi GATESIM_UNITS=abd_deskew`` and ``abd_lane_tx``),
-two cores each, on a machine running two layouts and the test suite at the
-same time. Both were stopped about an hour after they started. By then the
-deskew build had finished Verilator (2.4 GB peak) and compiled 38 of its 321
-C++ files, and the lane transmit build 5 of its 496. At that rate each needs
-several hours of compile on its
-own cores, which has to be planned as a run of its own.
+The reset check on the whole joined netlist (``make -C syn gatesim-reset``)
+has not been run. A reset run on fourteen joined units (751,568 cells, an
+earlier state of the AXI units) built in Icarus in 135 s with 7.6 GB, which
+scales to about 11 GB for the whole adapter, and the machine never had
+13 GB free while this run's layouts were going. The reset checks of the
+single units passed on the netlists of the previous ``make synth``, where
+the largest, with the AXI master and slave netlists, built in about 50 s
+with a peak of 2.7 GB. The AXI master's check was also run on a netlist of
+its register-file queues (``make -C syn gatesim-reset
+GATESIM_UNITS=abd_axi_master``) and passed.
 
 Runs not made
 -------------
 
-* The reset check and the AXI check on the whole joined netlist, and the AXI
-  check for every unit marked "not run" or "stopped" above.
+* The AXI check with the packer, the AXI master or the AXI slave as gates.
+  Their netlists are 146,000 to 233,000 cells, and at the Verilator rate
+  above each build would have needed several hours on this machine.
+* The reset check on the whole joined netlist, for want of memory (above),
+  and the AXI check on it. Two adapters at gate level are too large for
+  Verilator here.
+* The reset check of each unit on its own (``make -C syn gatesim-reset-units``)
+  on the netlists of this run. The last one passed on the netlists of the
+  previous ``make synth``, for all fifteen units.
+* A ``make synth`` with the two-run packer in the join.
 * ``make pnr`` and the sign-off script on every unit not in the README's
   layout table.
 
@@ -526,6 +538,5 @@ found. Seven shapes of the current table have not been checked that way:
 128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 and 40x128 on
 ``fakeregfile_64x64`` (all in the AXI slave), and 20x128 on
 ``fakeram7_128x64``, 16x129 on ``fakeregfile_32x46`` and 16x107 on
-``fakeregfile_64x64`` (in the AXI master). Their netlists passed the reset
-check only, which exercises the macros lightly, and the 40x128 staging
-banks have not had a gate-level run at all.
+``fakeregfile_64x64`` (in the AXI master). The units that hold them have not
+had a gate-level AXI run.

@@ -168,31 +168,30 @@ Synthesis, ASAP7 slow corner (WC), 3.0 ns clock, before placement, data pins
 only. `make synth` synthesizes each unit on its own with
 `make -C syn synth-unit UNIT=<module>` (the packer and both AXI sides keep
 their larger submodules), synthesizes `abd_top` with the units as black boxes,
-joins the sixteen netlists and times the whole adapter as one design. The
-unit rows below come from `make -C syn synth-unit` runs on this RTL, except
-where the row says otherwise. The whole-adapter row is the last `make synth`
-run, made on the RTL before the unit changes of the rows marked "new", and
-`make synth` has not been run again on this RTL. The macros are fakeram7
-(`ram`) and fakeregfile (`regfile`) shapes.
+joins the sixteen netlists and times the whole adapter as one design. Every
+row below is from one `make synth` run on this RTL. A figure in parentheses
+is the previous one, from this table or, for the packer and the AXI master,
+from a unit run of their previous RTL. The macros are fakeram7 (`ram`) and
+fakeregfile (`regfile`) shapes.
 
 | Unit | Cells | Flops | RAM macros | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
 | `abd_lane_tx` | 63,874 | 2,409 | none | +894 ps | `ls_tx_mode[0]` to `lt_beat_ready` |
 | `abd_deskew` | 35,357 | 5,735 | none | +936 ps | `ls_rx_map[14]` to `dk_lane_failed[14]` |
-| `abd_lane_rx` (new) | 57,946 (58,272 before) | 4,020 | none | +1,054 ps | `ls_rx_map[5]` to `sel_reg[32]` |
-| `abd_link` (new, before its `as_rsp_err` input) | 4,310 (4,151 before) | 680 | none | +1,445 ps | `dk_lane_failed[13]` to the training request's send count |
+| `abd_lane_rx` | 57,946 | 4,020 | none | +1,054 ps | `ls_rx_map[5]` to `sel_reg[32]` |
+| `abd_link` | 4,346 (4,310) | 680 | none | +1,506 ps (+1,445 ps) | `dk_lane_failed[10]` to the training request's try count |
 | `abd_credit` | 2,284 | 169 | none | +1,317 ps | `pk_cr_use_valid` to `cr_avail[58]` |
-| `abd_packer` (new) | 146,387 (147,298 before) | 18,680 | none | +165 ps | `ls_active` to `pk_rsp_take[3]` |
-| `abd_replay` | 58,675 | 7,600 | 8 ram 64x256 | +418 ps | `rx_ack_seq[0]` to `rp_beat_data` |
-| `abd_rxcheck` (last `make synth`) | 25,317 | 4,417 | none | +1,499 ps | `lr_beat_data[401]` to the CRC register |
-| `abd_axi_master` (last `make synth`) | 271,916 | 32,487 | 32 ram 128x64, 2 regfile 64x64 | +728 ps | `ls_flush` to `am_rcv_free[0]` |
-| `abd_axi_slave` (new) | 225,898 (240,283 before) | 24,110 (23,230) | 20 regfile 128x64, 32 regfile 64x64 (48 before) | +270 ps | `s_axi_awlen[3]` to `s_axi_awready` |
+| `abd_packer` | 202,938 (146,239) | 18,741 (18,680) | none | -520 ps (+167 ps) | `u_plan.pos_reg[0]` to `u_plan.st_index_reg[1]`, 69 cells |
+| `abd_replay` | 58,220 (58,675) | 7,600 | 8 ram 64x256 | +351 ps (+418 ps) | `rx_ack_seq[0]` to `rp_beat_data` |
+| `abd_rxcheck` | 25,317 | 4,417 | none | +1,499 ps | `lr_beat_data[401]` to the CRC register |
+| `abd_axi_master` | 232,584 (271,916) | 25,068 (32,487) | 32 ram 128x64, 6 regfile 32x46, 6 regfile 64x64 (2 regfile 64x64) | +740 ps (+728 ps) | `ls_flush` to `am_rcv_free[0]` |
+| `abd_axi_slave` | 225,898 | 24,110 | 20 regfile 128x64, 32 regfile 64x64 | +270 ps | `s_axi_awlen[3]` to `s_axi_awready` |
 | `abd_stream` | 84,830 | 6,208 | 64 regfile 64x64 | +1,027 ps | `m_stream_ready[2]` to `st_rcv_free[8]` |
-| `abd_det_tx` (last `make synth`) | 5,146 | 988 | none | +655 ps | `tm_mono[0]` to `s_det_ready` |
-| `abd_det_release` (last `make synth`) | 3,475 | 908 | 1 ram 64x256 | +560 ps | `tm_mono[13]` to `m_det_late` |
-| `abd_time` (last `make synth`) | 18,000 | 2,808 | none | +761 ps | `cfg_time_master` to `tp_locked` |
-| `abd_regs` (last `make synth`, before its two new counters and interrupt bit) | 6,359 | 971 | none | +484 ps | `s_apb_psel` to `s_apb_prdata[21]` |
-| whole adapter (`abd_top`, last `make synth`) | 1,025,237 | 111,276 | 175 (41 ram, 134 regfile) | +244 ps | the AXI slave path; worst path between units +1,102 ps |
+| `abd_det_tx` | 5,146 | 988 | none | +655 ps | `tm_mono[0]` to `s_det_ready` |
+| `abd_det_release` | 3,475 | 908 | 1 ram 64x256 | +560 ps | `tm_mono[13]` to `m_det_late` |
+| `abd_time` | 18,000 | 2,808 | none | +761 ps | `cfg_time_master` to `tp_locked` |
+| `abd_regs` | 6,596 (6,359) | 1,037 (971) | none | +495 ps (+484 ps) | `s_apb_penable` to `s_apb_prdata[15]` |
+| whole adapter (`abd_top`) | 1,026,811 (1,025,237) | 104,898 (111,276) | 169: 41 ram, 128 regfile (175) | -520 ps (+244 ps) | the packer path; worst path between units +1,084 ps |
 
 The port delays of `syn/abd.sdc` are given against the clock at a reference
 flop of the block (`-reference_pin`), so after CTS they follow the insertion
@@ -217,17 +216,20 @@ to `syn/config.mk`. That run routed with no DRC violation and met setup
 a flop-to-macro path. The receive check and `abd_link` were still routing
 when this table was written, and the other units have not been laid out.
 
-Gate-level checks (`make gatesim` targets, outside CI): every one of the
-fifteen unit netlists of the last `make synth`, each in place of its RTL in
-the adapter, left reset from X in Icarus with every control output known for
-200 cycles (`make -C syn gatesim-reset-units`). The top-level AXI test
-`tb_axi_same_id` passes in Verilator with the netlist of `abd_credit`, `abd_link`, `abd_det_tx`, `abd_det_release`,
-`abd_time` or `abd_regs` (netlists of the last `make synth`) in place of its
-RTL in both dies (`make -C syn gatesim-axi-units`). The same test with the
-deskew and lane transmit netlists was stopped in its C++ compile after about
-an hour each on a loaded machine.
-`doc/design/synthesis.rst` gives the flow, the macro shapes and the runs not
-made.
+Gate-level checks (`make gatesim` targets, outside CI): the top-level AXI
+test `tb_axi_same_id` passes in Verilator with the netlist of `abd_lane_tx`,
+`abd_deskew`, `abd_lane_rx`, `abd_replay`, `abd_rxcheck` or `abd_stream` in
+place of its RTL in both dies (`make -C syn gatesim-axi GATESIM_UNITS=<module>`),
+and with `abd_credit`, `abd_link`, `abd_det_tx`, `abd_det_release`,
+`abd_time` and `abd_regs` as gates together in one build, all on the
+netlists of the `make synth` run above. The whole joined netlist has not
+been simulated, because its Icarus reset run needs about 11 GB and the
+machine never had that much to spare while layout runs were going. The
+fifteen unit netlists of the previous `make synth` each left reset from X
+with every control output known for 200 cycles
+(`make -C syn gatesim-reset-units`).
+`doc/design/synthesis.rst` gives the build times and memory of each run and
+the runs not made.
 
 ## Known issues
 
@@ -261,16 +263,18 @@ weakness found by reasoning, with its reason.
   fails hold into its RAM macro in both attempts (layout table), and every
   other unit has not finished a layout run. Units past 40,000 cells have no
   reduced-size layout configuration yet.
-- The whole adapter has not been synthesized again (`make synth`) on this
-  RTL, so its row is from the RTL before this release's unit changes, and
-  no joined netlist of this RTL was timed or simulated. The gate-level AXI
-  test has passed only with the netlists of `abd_credit`, `abd_link`,
-  `abd_det_tx`, `abd_det_release`, `abd_time` and `abd_regs` from the last
-  `make synth` (the link and register netlists predate their changes in this
-  release). Its runs with the deskew and lane transmit netlists did not
-  finish their C++ compile in about an hour, the other units have not been
-  tried, and the whole joined netlist has not been simulated in Icarus or
-  Verilator.
+- The two-run packer misses the 3.0 ns clock by 520 ps at the slow corner
+  before layout, on a path of 69 cells from `u_plan.pos_reg[0]` to
+  `u_plan.st_index_reg[1]`, and the whole adapter misses it by the same
+  path.
+- The whole joined netlist has not been simulated at gate level, neither
+  the reset check in Icarus nor the AXI test. The gate-level AXI test has
+  not been run with the packer, the AXI master or the AXI slave as gates.
+  Their netlists are 203,000, 233,000 and 226,000 cells, and the Verilator builds
+  of the smaller units already took 35 to 81 minutes each on a shared
+  machine. The runs that passed were built before the two-run packer and
+  the AXI master's register-file queues were merged, so those two units ran
+  as their previous RTL in them.
 - The AXI master side is still 271,916 cells, most of them the 32,487 flops
   of its request, response and prefetch queues. A version with the AW and AR
   queues in register files (229,365 cells, 25,068 flops, +752 ps) passed the
