@@ -508,12 +508,14 @@ The reset check on the whole joined netlist (``make -C syn gatesim-reset``)
 has not been run. A reset run on fourteen joined units (751,568 cells, an
 earlier state of the AXI units) built in Icarus in 135 s with 7.6 GB, which
 scales to about 11 GB for the whole adapter, and the machine never had
-13 GB free while this run's layouts were going. The reset checks of the
-single units passed on the netlists of the previous ``make synth``, where
-the largest, with the AXI master and slave netlists, built in about 50 s
-with a peak of 2.7 GB. The AXI master's check was also run on a netlist of
-its register-file queues (``make -C syn gatesim-reset
-GATESIM_UNITS=abd_axi_master``) and passed.
+13 GB free while this run's layouts were going.
+
+The reset check passed for each of the fifteen unit netlists of this run
+on its own, with the other units as RTL (``make -C syn gatesim-reset-units``,
+after the two-run packer and the AXI master's register-file queues were
+merged). The largest runs, with the AXI master, AXI slave and packer
+netlists, built in Icarus in 49 to 58 s with a peak of 2.1 to 2.3 GB and
+ran in 34 to 39 s.
 
 Runs not made
 -------------
@@ -524,9 +526,6 @@ Runs not made
 * The reset check on the whole joined netlist, for want of memory (above),
   and the AXI check on it. Two adapters at gate level are too large for
   Verilator here.
-* The reset check of each unit on its own (``make -C syn gatesim-reset-units``)
-  on the netlists of this run. The last one passed on the netlists of the
-  previous ``make synth``, for all fifteen units.
 * A ``make synth`` with the two-run packer in the join.
 * ``make pnr`` and the sign-off script on every unit not in the README's
   layout table.
@@ -538,5 +537,5 @@ found. Seven shapes of the current table have not been checked that way:
 128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 and 40x128 on
 ``fakeregfile_64x64`` (all in the AXI slave), and 20x128 on
 ``fakeram7_128x64``, 16x129 on ``fakeregfile_32x46`` and 16x107 on
-``fakeregfile_64x64`` (in the AXI master). The units that hold them have not
-had a gate-level AXI run.
+``fakeregfile_64x64`` (in the AXI master). Their netlists passed the reset
+check only, which exercises the macros lightly.

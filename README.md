@@ -224,9 +224,9 @@ and with `abd_credit`, `abd_link`, `abd_det_tx`, `abd_det_release`,
 `abd_time` and `abd_regs` as gates together in one build, all on the
 netlists of the `make synth` run above. The whole joined netlist has not
 been simulated, because its Icarus reset run needs about 11 GB and the
-machine never had that much to spare while layout runs were going. The
-fifteen unit netlists of the previous `make synth` each left reset from X
-with every control output known for 200 cycles
+machine never had that much to spare while layout runs were going. Each
+of the fifteen unit netlists, in place of its RTL, left reset from X in
+Icarus with every control output known for 200 cycles
 (`make -C syn gatesim-reset-units`).
 `doc/design/synthesis.rst` gives the build times and memory of each run and
 the runs not made.
