@@ -521,12 +521,11 @@ Runs not made
 -------------
 
 * The AXI check with the packer, the AXI master or the AXI slave as gates.
-  Their netlists are 146,000 to 233,000 cells, and at the Verilator rate
+  Their netlists are 203,000 to 233,000 cells, and at the Verilator rate
   above each build would have needed several hours on this machine.
 * The reset check on the whole joined netlist, for want of memory (above),
   and the AXI check on it. Two adapters at gate level are too large for
   Verilator here.
-* A ``make synth`` with the two-run packer in the join.
 * ``make pnr`` and the sign-off script on every unit not in the README's
   layout table.
 
