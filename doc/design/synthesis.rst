@@ -344,178 +344,188 @@ units, for example ``GATESIM_EACH="abd_credit abd_link"``.
 Results
 -------
 
-Every figure below comes from one ``make synth`` run on the shipped RTL,
-except the ``abd_axi_master`` rows, which come from a later
-``make -C syn synth-unit UNIT=abd_axi_master CORES=2`` run after its request
-queues moved into register files with a bypass into their read-ahead. The whole-adapter figures have not been
-measured again since. The unit rows are the unit runs inside it
-(``make -C syn synth-unit``), before layout, at the slow corner with a
-3,000 ps clock and data pins only. Cell
+The unit figures come from the ``make synth`` run on this RTL, before
+layout, at the slow corner with a 3,000 ps clock and data pins only. Cell
 counts include macros and tie cells, and the macros are fakeram7 (``ram``)
-and fakeregfile (``regfile``) shapes.
+and fakeregfile (``regfile``) shapes. The AXI master and packer netlists
+come from ``make -C syn synth-unit`` runs of the same RTL made just before
+the join, and ``make synth`` found them up to date.
 
-===================  =======  ======  ===================================  ================
-Unit                 Cells    Flops   Macros                               Setup slack (ps)
-===================  =======  ======  ===================================  ================
-``abd_lane_tx``      63,874   2,409   none                                 +894.0
-``abd_deskew``       35,357   5,735   none                                 +935.9
-``abd_lane_rx``      58,272   4,018   none                                 +1,071.7
-``abd_link``         4,151    653     none                                 +1,510.3
-``abd_credit``       2,284    169     none                                 +1,316.9
-``abd_packer``       147,298  18,675  none                                 +88.4
-``abd_replay``       58,675   7,600   8 ram 64x256                         +417.8
-``abd_rxcheck``      25,317   4,417   none                                 +1,498.8
-``abd_axi_master``   231,618  25,068  32 ram 128x64, 6 regfile 32x46,      +752.8
-                                      6 regfile 64x64
-``abd_axi_slave``    240,283  23,230  20 regfile 128x64, 48 regfile 64x64  +243.7
-``abd_stream``       84,830   6,208   64 regfile 64x64                     +1,027.1
-``abd_det_tx``       5,146    988     none                                 +654.8
-``abd_det_release``  3,475    908     1 ram 64x256                         +559.6
-``abd_time``         18,000   2,808   none                                 +760.6
-``abd_regs``         6,359    971     none                                 +484.2
-===================  =======  ======  ===================================  ================
+==============================  =======  ======  ===================================  ================
+Unit                            Cells    Flops   Macros                               Setup slack (ps)
+==============================  =======  ======  ===================================  ================
+``abd_lane_tx``                 63,874   2,409   none                                 +894.0
+``abd_deskew``                  35,357   5,735   none                                 +935.9
+``abd_lane_rx``                 57,946   4,020   none                                 +1,054.3
+``abd_link``                    4,346    680     none                                 +1,506.3
+``abd_credit``                  2,284    169     none                                 +1,316.9
+``abd_packer``                  202,938  18,741  none                                 -520.4
+``abd_replay``                  58,220   7,600   8 ram 64x256                         +351.4
+``abd_rxcheck``                 25,317   4,417   none                                 +1,498.8
+``abd_axi_master``              232,584  25,068  32 ram 128x64, 6 regfile 32x46,      +739.5
+                                                 6 regfile 64x64
+``abd_axi_slave``               225,898  24,110  20 regfile 128x64, 32 regfile 64x64  +270.3
+``abd_stream``                  84,830   6,208   64 regfile 64x64                     +1,027.1
+``abd_det_tx``                  5,146    988     none                                 +654.8
+``abd_det_release``             3,475    908     1 ram 64x256                         +559.6
+``abd_time``                    18,000   2,808   none                                 +760.6
+``abd_regs``                    6,596    1,037   none                                 +495.0
+==============================  =======  ======  ===================================  ================
 
-The AXI slave has changed since that run. Its own unit run on the current
-RTL gave 225,898 cells, 24,110 flops, 20 regfile 128x64 and 32 regfile 64x64
-and +270.3 ps, on the same path as below at depth 18 (AXI slave design,
-Synthesis and timing). The whole-adapter figures below were not run again.
+The worst path of each unit is:
 
-Every unit meets the clock. The worst path of each unit is:
-
-===================  ==========================  =================================  =====
-Unit                 Worst path starts at        Ends at                            Depth
-===================  ==========================  =================================  =====
-``abd_lane_tx``      ``ls_tx_mode[0]``           ``lt_beat_ready``                  6
-``abd_deskew``       ``ls_rx_map[14]``           ``dk_lane_failed[14]``             4
-``abd_lane_rx``      ``ls_rx_map[5]``            ``sel_reg[35]``                    19
-``abd_link``         ``dk_lane_failed[1]``       ``u_ltsm.u_request.valid_reg``     12
-``abd_credit``       ``pk_cr_use_valid``         ``cr_avail[58]``                   15
-``abd_packer``       ``ls_active``               ``pk_rsp_take[3]``                 24
-``abd_replay``       ``rx_ack_seq[0]``           ``rp_beat_data[1006]``             32
-``abd_rxcheck``      ``lr_beat_data[401]``       ``u_crc.part_reg[1][9]``           11
-``abd_axi_master``   ``ls_flush``                ``am_rcv_free[0]``                 8
-``abd_axi_slave``    ``s_axi_awlen[3]``          ``s_axi_awready``                  20
-``abd_stream``       ``m_stream_ready[2]``       ``st_rcv_free[8]``                 3
-``abd_det_tx``       ``tm_mono[0]``              ``s_det_ready``                    10
-``abd_det_release``  ``tm_mono[13]``             ``m_det_late``                     16
-``abd_time``         ``cfg_time_master``         ``tp_locked``                      8
-``abd_regs``         ``s_apb_psel``              ``s_apb_prdata[21]``               15
-===================  ==========================  =================================  =====
+==============================  ==========================  =================================  =====
+Unit                            Worst path starts at        Ends at                            Depth
+==============================  ==========================  =================================  =====
+``abd_lane_tx``                 ``ls_tx_mode[0]``           ``lt_beat_ready``                  6
+``abd_deskew``                  ``ls_rx_map[14]``           ``dk_lane_failed[14]``             4
+``abd_lane_rx``                 ``ls_rx_map[5]``            ``sel_reg[32]``                    20
+``abd_link``                    ``dk_lane_failed[10]``      ``u_ltsm.u_request.tries_reg[2]``  12
+``abd_credit``                  ``pk_cr_use_valid``         ``cr_avail[58]``                   15
+``abd_packer``                  ``u_plan.pos_reg[0]``       ``u_plan.st_index_reg[1]``         69
+``abd_replay``                  ``rx_ack_seq[0]``           ``rp_beat_data[1008]``             38
+``abd_rxcheck``                 ``lr_beat_data[401]``       ``u_crc.part_reg[1][9]``           11
+``abd_axi_master``              ``ls_flush``                ``am_rcv_free[0]``                 8
+``abd_axi_slave``               ``s_axi_awlen[3]``          ``s_axi_awready``                  18
+``abd_stream``                  ``m_stream_ready[2]``       ``st_rcv_free[8]``                 3
+``abd_det_tx``                  ``tm_mono[0]``              ``s_det_ready``                    10
+``abd_det_release``             ``tm_mono[13]``             ``m_det_late``                     16
+``abd_time``                    ``cfg_time_master``         ``tp_locked``                      8
+``abd_regs``                    ``s_apb_penable``           ``s_apb_prdata[15]``               15
+==============================  ==========================  =================================  =====
 
 Most worst paths run from an input to an output or from an input to a flop,
-so they use the port budgets of the constraints. The two with the least
-margin end at combinational outputs that a layout run will tighten: the
-packer's same-cycle take that follows ``ls_active`` (about 1.15 ns of logic
-between the input and output budgets) and the AXI slave's ``s_axi_awready``,
-which depends through 20 cells on the AW burst length of the same cycle. The
-packer's worst path between flops has +611 ps. The replay unit's worst path
-runs through 32 cells from ``rx_ack_seq`` into the beat data register.
+so they use the port budgets of the constraints. The packer is the one
+unit that misses the clock. Its two-run planner has a path of 69 cells
+between two of its own registers, from the position register to the index
+register of the second run, and misses 3,000 ps by 520.4 ps (packer
+design). The AXI slave's worst path ends at ``s_axi_awready``, which
+depends through 18 cells on the AW burst length of the same cycle. The
+replay unit's worst path now runs through 38 cells from ``rx_ack_seq`` into
+the beat data register, 6 more than before its read-ahead change.
 
 Before figures
 --------------
+
+The before figures of the packer and the AXI master come from unit runs of
+their previous RTL made alongside this run, and the others are the figures
+this page gave before.
 
 ======================  ============  ========  ============================================
 Unit                    Before        After     Change
 ======================  ============  ========  ============================================
 ``abd_stream``          131,289       84,830    rotation per class, receive buffers in
                                                 register files
-``abd_packer``          about         147,298   one-run planner, later with the grant start
-                        170,000                 values registered (4.57 ns before, now
-                                                +88.4 ps at 3.0 ns)
-``abd_axi_master``      335,519       231,618   response queue in rotated lanes, R packing
-                                                by shifters, W compaction (271,916), then
-                                                request queues in register files
+``abd_packer``          146,239       202,938   two-run planner with a second copy stage
+                                                (+166.7 ps before, -520.4 ps after)
+``abd_axi_master``      271,916       232,584   request queues in register files, 7,419
+                                                fewer flops (+728.4 ps before, +739.5 ps
+                                                after)
 ``abd_axi_slave``       240,283       225,898   8 staging banks of 40 rows instead of 16 of
                                                 20 (48 to 32 ``fakeregfile_64x64``), area
-                                                down from 45,042 to 40,074 um2, unit run
-                                                only
+                                                down from 45,042 to 40,074 um2
+``abd_replay``          58,675        58,220    read-ahead as the second beat leaves the RAM
+                                                register (+417.8 ps before, +351.4 ps after)
+``abd_regs``            6,359         6,596     two new counters and an interrupt bit
+``abd_link``            4,151         4,346     link taken down on a response stream error
 ======================  ============  ========  ============================================
 
 The AXI master and slave counts are dominated by flops with an enable, each
-of which maps to about four to five cells. Moving the master's request queues
-into register files cut 7,419 flops and 40,298 cells. A push into a queue
-with nothing left to read goes straight into the read-ahead flops, so a
-request issues in the same cycle as from the flop queues.
+of which maps to about four to five cells. A push into an AXI master request
+queue with nothing left to read goes straight into the read-ahead flops, so
+a request issues in the same cycle as it did from the flop queues.
 
 Whole-adapter run
 -----------------
 
+``make synth`` joined ``abd_top`` with the fifteen unit netlists above and
+timed the result as one design.
+
 =========================  ===================================================================
 Figure                     Value
 =========================  ===================================================================
-joined netlist             ``abd_top`` and fifteen units, 1,025,237 cells, 111,276 flops and
-                           175 macros (41 ram, 134 regfile), no module defined twice
+joined netlist             ``abd_top`` and fifteen units, 1,026,811 cells, 104,898 flops and
+                           169 macros (41 ram, 128 regfile), no module defined twice
 unit lines                 each of the fifteen equal to the unit's own report
-worst setup                +243.6 ps, the AXI slave path above
-worst crossing setup       +1,101.6 ps, 38 cells from ``u_link/u_ltsm.ls_state[0]`` to
+worst setup                -520.4 ps, the packer path above, and 261 failing endpoints, all in
+                           the packer (total -97,787 ps)
+worst crossing setup       +1,084.2 ps, 36 cells from ``u_link/u_ltsm.ls_state[1]`` to
                            ``u_axi_master/u_rsp/data_used[5]``
-OpenSTA                    389 s and 3.9 GB peak with four threads
-``make synth``             33 minutes, with three lane units synthesized again and the rest
-                           up to date
+OpenSTA                    245 s and 4.0 GB peak with three threads
+``make synth``             308 s, with ``abd_credit`` synthesized again and the rest up to
+                           date
 =========================  ===================================================================
 
-The crossing path starts at the link state, passes the packer's output stage
-and ends in the AXI master's response queue. It crosses unit boundaries
-combinationally and still leaves 1.1 ns.
+The packer's failing endpoints are the same 261 in its own report, so the
+join adds no failing path. The crossing path starts at the link state,
+passes the packer's output stage and ends in the AXI master's response
+queue. It crosses unit boundaries combinationally and still leaves 1.1 ns.
 
 Gate-level runs
 ---------------
 
-The reset column was measured by ``make -C syn gatesim-reset-units`` and the
-AXI column by ``make -C syn gatesim-axi-units``. A pass in the reset column
-means every control output was known in every one of the 200 cycles after
-reset. The runs marked (1) used a netlist of the same RTL from an earlier
-``synth-unit`` run. The ``abd_axi_master`` reset check was run again, with
-``make -C syn gatesim-reset GATESIM_UNITS=abd_axi_master``, on the netlist
-with the request queues in register files and their bypass, and passed.
+Every AXI run below used a netlist of the ``make synth`` run above in both
+dies and passed ``tb_axi_same_id``. Each was made with
+``make -C syn gatesim-axi GATESIM_UNITS=<unit> CORES=2``. The six smallest
+units ran together in one build (``GATESIM_UNITS`` naming all six), so each
+of them passed with the other five also as gates. These builds were made
+before the two-run packer and the AXI master's register-file queues were
+merged, so those two units ran as their previous RTL in both dies. The
+times are wall times and peak memory from the lines that the run prints.
 
-===================  ===========  ==========
-Unit as gates        Reset check  AXI check
-===================  ===========  ==========
-``abd_lane_tx``      pass         not run
-``abd_deskew``       pass         stopped
-``abd_lane_rx``      pass         not run
-``abd_link``         pass         pass
-``abd_credit``       pass (1)     pass (1)
-``abd_packer``       pass         not run
-``abd_replay``       pass (1)     not run
-``abd_rxcheck``      pass (1)     stopped
-``abd_axi_master``   pass         not run
-``abd_axi_slave``    pass         stopped
-``abd_stream``       pass (1)     not run
-``abd_det_tx``       pass (1)     pass (1)
-``abd_det_release``  pass (1)     pass (1)
-``abd_time``         pass (1)     pass (1)
-``abd_regs``         pass         pass
-===================  ===========  ==========
+==================================  =======  ==================  =================  ========
+Units as gates                      Cells    Verilator           C++ compile        Test
+==================================  =======  ==================  =================  ========
+``abd_lane_tx``                     63,874   46.9 min, 1.9 GB    30.7 min, 511      3.6 min
+``abd_deskew``                      35,357   15.4 min, 1.0 GB    21.2 min, 242      6.6 min
+``abd_lane_rx``                     57,946   34.6 min, 1.7 GB    29.3 min, 383      4.6 min
+``abd_replay``                      58,220   15.4 min, 1.8 GB    22.9 min, 501      12.7 min
+``abd_rxcheck``                     25,317   13.5 min, 0.9 GB    16.5 min, 234      5.0 min
+``abd_stream``                      84,830   31.8 min, 2.4 GB    6.0 min, 420       1.3 min
+``abd_credit``, ``abd_link``,       39,847   20.1 min, 1.2 GB    19.9 min, 261      3.0 min
+``abd_det_tx``,
+``abd_det_release``,
+``abd_time``, ``abd_regs``
+==================================  =======  ==================  =================  ========
 
-The largest reset runs, with the AXI master and slave netlists, built in
-Icarus in about 50 s with a peak of 2.7 GB. A reset run on fourteen joined
-units (751,568 cells, an earlier state of the AXI units) with the AXI master
-as RTL built in 135 s with 7.6 GB and passed. Scaled to the whole adapter that
-is about 11 GB, so the whole joined netlist has not been simulated.
+The cell count is that of one die's netlist. The compile column gives the
+number of C++ files after the time, and no compiler process passed 0.5 GB.
+The machine was shared with two layout runs and several test builds at a
+load average of 16 to 45 on 8 cores, so each process got between a fifth
+and half of a core. Verilator runs on one thread, and its largest step on
+a netlist is inlining the cell instances. Verilating the receive check
+netlist on its own took 96 s of CPU over 474 s of wall time, and the inline
+step took 45% of it.
 
-A gate-level AXI run takes far longer. Each one builds the whole two-die
-testbench in Verilator, which took 7 minutes with the 2,284-cell credit unit
-on a quiet machine and 90 minutes with the 18,000-cell time unit on a busy
-one. The AXI slave run was stopped after 37 minutes, still inside Verilator's
-own elaboration at 2.9 GB. The receive check and deskew runs were stopped
-early in their C++ compile.
+The split build is what made these runs possible. Before it, the deskew
+build had compiled 38 of its 321 C++ files after an hour and the lane
+transmit build 5 of its 496. On twelve files of the replay build the C++
+bodies took 12 s of CPU at ``-O0`` and 21 s at ``-O1``, without the
+precompiled header, so the gate-level build compiles at ``-O0``. The test
+runs slower for it, but it never took more than 13 minutes here.
 
-The AXI check was tried again with the deskew and lane transmit netlists
-(``make -C syn gatesim-axi GATESIM_UNITS=abd_deskew`` and ``abd_lane_tx``),
-two cores each, on a machine running two layouts and the test suite at the
-same time. Both were stopped about an hour after they started. By then the
-deskew build had finished Verilator (2.4 GB peak) and compiled 38 of its 321
-C++ files, and the lane transmit build 5 of its 496. At that rate each needs
-several hours of compile on its
-own cores, which has to be planned as a run of its own.
+The reset check on the whole joined netlist (``make -C syn gatesim-reset``)
+has not been run. A reset run on fourteen joined units (751,568 cells, an
+earlier state of the AXI units) built in Icarus in 135 s with 7.6 GB, which
+scales to about 11 GB for the whole adapter, and the machine never had
+13 GB free while this run's layouts were going.
+
+The reset check passed for each of the fifteen unit netlists of this run
+on its own, with the other units as RTL (``make -C syn gatesim-reset-units``,
+after the two-run packer and the AXI master's register-file queues were
+merged). The largest runs, with the AXI master, AXI slave and packer
+netlists, built in Icarus in 49 to 58 s with a peak of 2.1 to 2.3 GB and
+ran in 34 to 39 s.
 
 Runs not made
 -------------
 
-* The reset check and the AXI check on the whole joined netlist, and the AXI
-  check for every unit marked "not run" or "stopped" above.
+* The AXI check with the packer, the AXI master or the AXI slave as gates.
+  Their netlists are 203,000 to 233,000 cells, and at the Verilator rate
+  above each build would have needed several hours on this machine.
+* The reset check on the whole joined netlist, for want of memory (above),
+  and the AXI check on it. Two adapters at gate level are too large for
+  Verilator here.
 * ``make pnr`` and the sign-off script on every unit not in the README's
   layout table.
 
@@ -543,169 +553,4 @@ zero (``HOLD_SLACK_MARGIN``), because detailed routing still takes 10 to
 ``PNR_CORES`` sets the threads of one run. We run at most two layouts at a
 time with three threads each, next to the other work on the machine.
 
-=====================================================  ============================================
-Command                                                Result
-=====================================================  ============================================
-``make -C syn pnr PNR_UNITS=abd_link``                 one unit, whole
-``make -C syn pnr PNR_UNITS=abd_stream_rx``            one reduced configuration (see below)
-``make -C syn pnr PNR_UNITS="abd_link abd_regs"``      several, one after another, failing at the
-                                                       end if any failed
-=====================================================  ============================================
-
-Hold into RAM macros
-~~~~~~~~~~~~~~~~~~~~
-
-Every input pin of a fakeram or fakeregfile macro asks for 50 ps of hold,
-70 ps with the hold uncertainty. At the fast corner a flop's clock-to-output
-and a few gates give far less, so almost every data, address and enable pin
-of a macro needs hold buffers. In ``abd_det_release`` CTS found 731 such
-endpoints, nearly all of them ``wd_in`` pins of the release RAM, the worst at
--12.9 ps before repair. Repairing them to the 30 ps margin took 1,366
-buffers, and the repair after global routing added 108 more.
-
-The flow calls ``repair_timing`` without ``-max_buffer_percent``, so the
-resizer stops with an error once hold repair has inserted buffers for 20% of
-the instances, which is how the release buffer failed CTS before. For every
-layout whose sources include a RAM wrapper, ``syn/config.mk`` sources
-``syn/hold_buffers.tcl`` before CTS and before global routing
-(``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``). It wraps the flow's
-``repair_timing_helper`` so that each repair may insert buffers for up to
-100% of the instances (``HOLD_BUFFER_PERCENT``). The buffers cost the
-release buffer about 5% of its cell area, and its setup slack stays above
-440 ps.
-
-A different macro placement would not help, because the failing paths are
-short by construction and placement puts their flops next to the macro
-anyway. The margin was not lowered for this unit either. Its fast-corner hold
-slack fell from +30.0 ps after CTS to +15.9 ps after detailed routing, so
-the margin has to stay well above the 14 ps that routing took. No RTL change
-is needed.
-
-Reduced configurations
-~~~~~~~~~~~~~~~~~~~~~~
-
-A unit past about 40,000 cells does not route within the memory and time of
-one run here (60,000 cells take about 18 GB), so it is laid out one
-submodule at a time. Each submodule is a design of its own, named by its
-module in ``PNR_UNITS``, built from the unit's file list and with the
-parameters the unit gives it. ``syn/config.mk`` lists the submodules that
-can be laid out this way. Submodules are used rather than smaller parameters
-because no large unit has a parameter that shrinks it enough. The replay
-unit has one, its depth, but at ``DEPTH=16`` it still synthesizes to 49,814
-cells. The depth sizes only the deadline store, while the two CRC engines
-and the 1,984-bit flit path stay as they are.
-
-===================  =======  ============================================  =======
-Unit                 Cells    Laid out as                                   Cells
-===================  =======  ============================================  =======
-``abd_stream``       84,830   ``abd_stream_rx``, the receive buffer of one  13,407
-                              of the four classes, with its 16
-                              ``fakeregfile_64x64`` macros
-``abd_axi_slave``    225,898  ``abd_axi_slave_tags``, the tag table with    8,908
-                              64 tags (the unit holds two, one for writes
-                              and one in the read reorder engine)
-``abd_replay``       58,675   ``abd_crc32``, one of the two CRC engines     8,639
-``abd_lane_tx``      63,874   none, see below
-``abd_lane_rx``      57,946   none, see below
-``abd_packer``       146,387  none yet
-``abd_axi_master``   271,916  none yet
-===================  =======  ============================================  =======
-
-The cell counts are those of synthesis (``synth_stat.txt`` of the run).
-``abd_stream_tx`` and the AXI slave's staging buffer, W buffer and reorder
-engine (``abd_axi_slave_stage``, ``abd_axi_slave_wbuf``,
-``abd_axi_slave_reorder``) are listed in ``syn/config.mk`` as well.
-
-The two lane units are single modules without a parameter. Their 18 lanes
-come from ``ABD_LANES`` in ``abd_defines.vh`` through local parameters, and
-most of their cells are the per-lane PRBS31 keystream and the lane map, both
-of which grow with the lane count. Neither can be made smaller without an
-RTL change, for example a lane-count parameter or a per-lane submodule for
-the scrambler. The packer and the AXI master have no configuration yet.
-
-A submodule laid out on its own gets the unit port budgets of the SDC on its
-ports, although inside the unit they face logic of the same unit. Its figures
-show that the submodule places, routes and closes timing as a block, not
-what the whole unit would do.
-
-Clock tree against the constraints
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The SDC gives every port delay against the clock at one reference flop,
-the first flop of the netlist, so it assumes that the neighbouring block
-clocks its flops exactly when ours reaches that flop. The sign-off log gives,
-for each corner, the insertion delay of the whole tree and of the reference
-flop, for example for ``abd_link``::
-
-  signoff: corner WC clock latency 132.1 to 152.2 ps, reference flop 132.9 to 147.2 ps at u_ltsm.aligned_reg$_SDFF_PN0_/CLK
-  signoff: corner BC clock latency 66.7 to 77.6 ps, reference flop 67.4 to 72.1 ps at u_ltsm.aligned_reg$_SDFF_PN0_/CLK
-
-The tree of a unit reaches its sinks in 130 to 170 ps at the slow corner
-and 65 to 100 ps at the fast one, about a quarter of the 600 ps and 350 ps
-that the constraints used to assume. The reference flop lies inside that
-range in every run, at most about 20 ps from either end. A flop clocked
-later than the reference by some amount gains that amount of setup on an
-input path and loses it on hold, and the other way round on an output path.
-The minimum port delays (40 ps in, a 20 ps hold requirement out) and the
-30 ps repair margin cover that spread in every run so far. Whether the
-neighbouring block really clocks its flops at the same time is a question
-for the top-level clock tree, which no run here builds.
-
-Layout results
-~~~~~~~~~~~~~~
-
-Every row below is one run of the flow and the sign-off script on this RTL,
-made with the target named under the tables, on three threads and next to
-other work on the machine. Cells are counted after layout without filler,
-decap and tap cells, next to the count from synthesis. Area and utilization
-are those of ``report_design_area`` in the sign-off log, which counts the
-macros. Run time and peak memory are those of ``build/syn/<unit>/pnr_time.txt``
-and cover the flow, not the sign-off script.
-
-=====================  =======  ===============  ==========  ===========  =========  ============  ======
-Unit                   Size     Cells            Area (um2)  Utilization  Router     Run time,     Result
-                                (synthesis,                               DRC        peak memory
-                                layout)
-=====================  =======  ===============  ==========  ===========  =========  ============  ======
-``abd_link``           whole    4,346 / 4,738    648         44%          0          56 min,       pass
-                                                                                     2.6 GB
-``abd_det_release``    whole    3,475 / 5,165    2,300       43%          0          68 min,       pass
-                                                                                     3.2 GB
-=====================  =======  ===============  ==========  ===========  =========  ============  ======
-
-=====================  ==========  =========  ==========  =========
-Unit                   WC setup    WC hold    BC setup    BC hold
-=====================  ==========  =========  ==========  =========
-``abd_link``           +731.8 ps   +40.1 ps   +937.1 ps   +26.6 ps
-``abd_det_release``    +447.5 ps   +31.8 ps   +822.8 ps   +15.9 ps
-=====================  ==========  =========  ==========  =========
-
-=====================  ===============  ===============  ==============  ==============
-Unit                   WC tree          WC reference     BC tree         BC reference
-                                        flop                             flop
-=====================  ===============  ===============  ==============  ==============
-``abd_link``           132 to 152 ps    133 to 147 ps    67 to 78 ps     67 to 72 ps
-``abd_det_release``    139 to 167 ps    142 to 155 ps    76 to 98 ps     79 to 87 ps
-=====================  ===============  ===============  ==============  ==============
-
-Targets: ``abd_link`` and ``abd_regs`` come from
-``make -C syn pnr PNR_UNITS="abd_link abd_regs abd_time abd_rxcheck" PNR_CORES=3``,
-``abd_det_release`` from ``make -C syn pnr PNR_UNITS=abd_det_release PNR_CORES=3``.
-
-``abd_credit`` and ``abd_det_tx`` passed in earlier runs of the same flow,
-before the sign-off script printed the clock tree per corner (README,
-layout table). The release buffer failed twice before the hold budget above,
-once by -9.0 ps of hold at the fast corner without the 30 ps margin, and once
-in CTS on the resizer's buffer limit with it.
-
-Layout runs not made
-~~~~~~~~~~~~~~~~~~~~
-
-* ``abd_deskew`` (35,357 cells), whole. At the speed of the runs above it
-  needs several hours and about 10 GB, which did not fit next to the other
-  layout run.
-* ``abd_lane_tx`` and ``abd_lane_rx``, whole or reduced (see above).
-* ``abd_packer`` and ``abd_axi_master``, in any form.
-* ``abd_stream_tx``, ``abd_axi_slave_stage``, ``abd_axi_slave_wbuf`` and
-  ``abd_axi_slave_reorder``, and so every part of the AXI slave but its tag
-  table, and the second half of the stream unit.
+=====================================================  =====================================
