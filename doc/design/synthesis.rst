@@ -579,7 +579,10 @@ Unit                 Cells    Laid out as                                   Cell
 The cell counts are those of synthesis (``synth_stat.txt`` of the run).
 ``abd_stream_tx`` and the AXI slave's staging buffer, W buffer and reorder
 engine (``abd_axi_slave_stage``, ``abd_axi_slave_wbuf``,
-``abd_axi_slave_reorder``) are listed in ``syn/config.mk`` as well.
+``abd_axi_slave_reorder``) are listed in ``syn/config.mk`` as well, but the
+AXI slave's larger submodules are past the limit themselves. The W buffer
+alone synthesizes to 61,180 cells, so those parts of the AXI slave need a
+finer split before they can be laid out.
 
 The two lane units are single modules without a parameter. Their 18 lanes
 come from ``ABD_LANES`` in ``abd_defines.vh`` through local parameters, and
@@ -653,9 +656,16 @@ Unit                   WC tree          WC reference     BC tree         BC refe
 ``abd_det_release``    139 to 167 ps    142 to 155 ps    76 to 98 ps     79 to 87 ps
 =====================  ===============  ===============  ==============  ==============
 
-Targets: ``abd_link`` and ``abd_regs`` come from
-``make -C syn pnr PNR_UNITS="abd_link abd_regs abd_time abd_rxcheck" PNR_CORES=3``,
-``abd_det_release`` from ``make -C syn pnr PNR_UNITS=abd_det_release PNR_CORES=3``.
+Targets: ``abd_link`` comes from
+``make -C syn pnr PNR_UNITS="abd_link abd_regs abd_time abd_rxcheck" PNR_CORES=3``
+and ``abd_det_release`` from
+``make -C syn pnr PNR_UNITS=abd_det_release PNR_CORES=3``.
+
+Two runs had not finished when this table was written. ``abd_regs`` (whole,
+6,359 cells) was in detailed routing with the same chain as ``abd_link``,
+which goes on with ``abd_time`` and ``abd_rxcheck``. ``abd_stream_rx`` was
+in detailed routing in
+``make -C syn pnr PNR_UNITS="abd_stream_rx abd_axi_slave_tags abd_crc32" PNR_CORES=3``.
 
 ``abd_credit`` and ``abd_det_tx`` passed in earlier runs of the same flow,
 before the sign-off script printed the clock tree per corner (README,
@@ -666,11 +676,9 @@ in CTS on the resizer's buffer limit with it.
 Layout runs not made
 ~~~~~~~~~~~~~~~~~~~~
 
-* ``abd_deskew`` (35,357 cells), whole. At the speed of the runs above it
-  needs several hours and about 10 GB, which did not fit next to the other
-  layout run.
-* ``abd_lane_tx`` and ``abd_lane_rx``, whole or reduced (see above).
-* ``abd_packer`` and ``abd_axi_master``, in any form.
-* ``abd_stream_tx``, ``abd_axi_slave_stage``, ``abd_axi_slave_wbuf`` and
-  ``abd_axi_slave_reorder``, and so every part of the AXI slave but its tag
-  table, and the second half of the stream unit.
+* ``abd_deskew`` (35,357 cells), whole. At the pace of the runs above it
+  would have taken several hours next to a second layout run, and it was
+  left for a quieter machine.
+* ``abd_lane_tx`` and ``abd_lane_rx`` in any form (see above).
+* ``abd_packer`` and ``abd_axi_master`` in any form.
+* ``abd_stream_tx`` and every AXI slave submodule but the tag table.
