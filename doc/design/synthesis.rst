@@ -608,14 +608,14 @@ flop, for example for ``abd_link``::
   signoff: corner WC clock latency 132.1 to 152.2 ps, reference flop 132.9 to 147.2 ps at u_ltsm.aligned_reg$_SDFF_PN0_/CLK
   signoff: corner BC clock latency 66.7 to 77.6 ps, reference flop 67.4 to 72.1 ps at u_ltsm.aligned_reg$_SDFF_PN0_/CLK
 
-The tree of a unit reaches its sinks in 130 to 170 ps at the slow corner
-and 65 to 100 ps at the fast one, about a quarter of the 600 ps and 350 ps
-that the constraints used to assume. The reference flop lies inside that
-range in every run, at most about 20 ps from either end. A flop clocked
+In the two runs below the tree reaches its sinks in 132 to 167 ps at the
+slow corner and 67 to 98 ps at the fast one, about a quarter of the 600 ps
+and 350 ps that the constraints used to assume. The reference flop lies
+inside that range in both, at most 12 ps from either end. A flop clocked
 later than the reference by some amount gains that amount of setup on an
 input path and loses it on hold, and the other way round on an output path.
 The minimum port delays (40 ps in, a 20 ps hold requirement out) and the
-30 ps repair margin cover that spread in every run so far. Whether the
+30 ps repair margin cover that spread in both runs. Whether the
 neighbouring block really clocks its flops at the same time is a question
 for the top-level clock tree, which no run here builds.
 
@@ -662,7 +662,7 @@ and ``abd_det_release`` from
 ``make -C syn pnr PNR_UNITS=abd_det_release PNR_CORES=3``.
 
 Two runs had not finished when this table was written. ``abd_regs`` (whole,
-6,359 cells) was in detailed routing with the same chain as ``abd_link``,
+6,596 cells) was in detailed routing with the same chain as ``abd_link``,
 which goes on with ``abd_time`` and ``abd_rxcheck``. ``abd_stream_rx`` was
 in detailed routing in
 ``make -C syn pnr PNR_UNITS="abd_stream_rx abd_axi_slave_tags abd_crc32" PNR_CORES=3``.
