@@ -524,9 +524,11 @@ Every input pin of a fakeram or fakeregfile macro asks for 50 ps of hold,
 70 ps with the hold uncertainty. At the fast corner a flop's clock-to-output
 and a few gates give far less, so almost every data, address and enable pin
 of a macro needs hold buffers. In ``abd_det_release`` CTS found 731 such
-endpoints, nearly all of them ``wd_in`` pins of the release RAM, the worst at
+endpoints, most of them ``wd_in`` pins of the release RAM, the worst at
 -12.9 ps before repair. Repairing them to the 30 ps margin took 1,366
-buffers, and the repair after global routing added 108 more.
+buffers, and the repair after global routing added 108 more. In
+``abd_stream_rx``, whose register files are written through a compaction
+network, CTS needed 130 buffers for 186 endpoints.
 
 The flow calls ``repair_timing`` without ``-max_buffer_percent``, so the
 resizer stops with an error once hold repair has inserted buffers for 20% of
@@ -535,9 +537,8 @@ layout whose sources include a RAM wrapper, ``syn/config.mk`` sources
 ``syn/hold_buffers.tcl`` before CTS and before global routing
 (``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``). It wraps the flow's
 ``repair_timing_helper`` so that each repair may insert buffers for up to
-100% of the instances (``HOLD_BUFFER_PERCENT``). The buffers cost the
-release buffer about 5% of its cell area, and its setup slack stays above
-440 ps.
+100% of the instances (``HOLD_BUFFER_PERCENT``). The release buffer keeps
+more than 440 ps of setup slack with its hold buffers.
 
 A different macro placement would not help, because the failing paths are
 short by construction and placement puts their flops next to the macro
