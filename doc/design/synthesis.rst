@@ -553,7 +553,6 @@ zero (``HOLD_SLACK_MARGIN``), because detailed routing still takes 10 to
 ``PNR_CORES`` sets the threads of one run. We run at most two layouts at a
 time with three threads each, next to the other work on the machine.
 
-=======
 =====================================================  ============================================
 Command                                                Result
 =====================================================  ============================================
