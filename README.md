@@ -228,19 +228,25 @@ every output by about 260 ps.
 
 Layout (`make pnr`), stock ORFS flow, one `syn/config.mk` and `syn/abd.sdc`,
 CTS with the real clock tree, detailed routing, sign-off by `syn/signoff.tcl`
-at the WC and BC corners. Each unit was laid out whole.
+at the WC and BC corners. Hold into a RAM macro needs more buffers than the
+flow allows by default, so every layout with a RAM wrapper lets hold repair
+insert up to one buffer per instance (`syn/hold_buffers.tcl`). A unit past
+40,000 cells is laid out submodule by submodule, each named by its module in
+`PNR_UNITS` (`doc/design/synthesis.rst`, section Layout, lists them). The
+clock tree inserts 67 to 167 ps, about a quarter of the latency the SDC used
+to assume, and the port delays follow it through the reference flop.
 
-| Unit | Size | Cells after layout | Area | Utilization | WC setup, hold | BC setup, hold | Router DRC | Clock tree insertion | Run time, peak memory | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `abd_credit` | whole | 2,765 | 323 um2 | 44.7% | +1,177.8 ps, +80.1 ps | +1,650.1 ps, +28.0 ps | 0 | 50 to 122 ps | 17 min, 1.9 GB | pass |
-| `abd_det_tx` | whole | 5,737 | 785 um2 | 43.0% | +552.4 ps, +54.8 ps | +880.0 ps, +27.9 ps | 0 | 63 to 135 ps | 31 min, 2.7 GB | pass |
-| `abd_det_release` | whole | | | | | | | | 9 min to CTS | fails: CTS hold repair reaches the resizer's buffer limit on the 731 paths into the release RAM macro, which asks for 50 ps of hold |
+| Unit | Size | Cells after layout | Area | Utilization | WC setup, hold | BC setup, hold | Router DRC | Clock tree insertion | Run time, peak memory | Result | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `abd_credit` | whole | 2,765 | 323 um2 | 44.7% | +1,177.8 ps, +80.1 ps | +1,650.1 ps, +28.0 ps | 0 | 50 to 122 ps | 17 min, 1.9 GB | pass | `make -C syn pnr PNR_UNITS=abd_credit` |
+| `abd_det_tx` | whole | 5,737 | 785 um2 | 43.0% | +552.4 ps, +54.8 ps | +880.0 ps, +27.9 ps | 0 | 63 to 135 ps | 31 min, 2.7 GB | pass | `make -C syn pnr PNR_UNITS=abd_det_tx` |
+| `abd_link` | whole | 4,738 | 648 um2 | 44% | +731.8 ps, +40.1 ps | +937.1 ps, +26.6 ps | 0 | WC 132 to 152 ps, BC 67 to 78 ps | 56 min, 2.6 GB | pass | `make -C syn pnr PNR_UNITS=abd_link` |
+| `abd_det_release` | whole | 5,165 | 2,300 um2 | 43% | +447.5 ps, +31.8 ps | +822.8 ps, +15.9 ps | 0 | WC 139 to 167 ps, BC 76 to 98 ps | 68 min, 3.2 GB | pass (third attempt, with the hold buffer budget) | `make -C syn pnr PNR_UNITS=abd_det_release` |
 
-`abd_det_release` was laid out once before the 30 ps hold margin was added
-to `syn/config.mk`. That run routed with no DRC violation and met setup
-(+478.5 ps WC, +838.6 ps BC) but failed hold by 9.0 ps at the BC corner, on
-a flop-to-macro path. The receive check and `abd_link` were still routing
-when this table was written, and the other units have not been laid out.
+The cell counts after layout exclude filler, decap and tap cells only for
+`abd_link` and `abd_det_release`. `abd_regs` and `abd_stream_rx` (one class
+receive buffer of `abd_stream`, 13,407 cells) were still routing when this
+table was written.
 
 Gate-level checks (`make gatesim` targets, outside CI): the top-level AXI
 test `tb_axi_same_id` passes in Verilator with the netlist of `abd_lane_tx`,
@@ -289,10 +295,15 @@ weakness found by reasoning, with its reason.
   deterministic rate.
 - An AW in slot 14 at 16 lanes is rare with the two-run planner (about 2 in
   1,500 flits), so the review test for it aims its messages at such flits.
-- Layout (`make pnr`) passes sign-off for `abd_credit` and `abd_det_tx` only. `abd_det_release`
-  fails hold into its RAM macro in both attempts (layout table), and every
-  other unit has not finished a layout run. Units past 40,000 cells have no
-  reduced-size layout configuration yet.
+- Layout (`make pnr`) passes sign-off for `abd_credit`, `abd_det_tx`,
+  `abd_link` and `abd_det_release` only. `abd_regs` and `abd_stream_rx` did
+  not finish routing in the session, and `abd_time`, `abd_rxcheck`,
+  `abd_deskew`, the packer, the AXI master, the larger AXI slave submodules
+  and `abd_stream_tx` have not been laid out. The lane units are single
+  modules past 40,000 cells with no size parameter, so they cannot be laid
+  out at reduced size without an RTL change, and a depth parameter does not
+  shrink `abd_replay` (49,814 cells at 16 flits), so only its CRC engine is
+  configured for layout.
 - The whole joined netlist has not been simulated at gate level, neither
   the reset check in Icarus nor the AXI test. The gate-level AXI test has
   not been run with the packer, the AXI master or the AXI slave as gates.
