@@ -233,7 +233,7 @@ flow allows by default, so every layout with a RAM wrapper lets hold repair
 insert up to one buffer per instance (`syn/hold_buffers.tcl`). A unit past
 40,000 cells is laid out submodule by submodule, each named by its module in
 `PNR_UNITS` (`doc/design/synthesis.rst`, section Layout, lists them). The
-clock tree inserts 67 to 167 ps, about a quarter of the latency the SDC used
+clock tree inserts 50 to 167 ps, about a quarter of the latency the SDC used
 to assume, and the port delays follow it through the reference flop.
 
 | Unit | Size | Cells after layout | Area | Utilization | WC setup, hold | BC setup, hold | Router DRC | Clock tree insertion | Run time, peak memory | Result | Make target |
