@@ -244,8 +244,9 @@ to assume, and the port delays follow it through the reference flop.
 | `abd_det_release` | whole | 5,165 | 2,300 um2 | 43% | +447.5 ps, +31.8 ps | +822.8 ps, +15.9 ps | 0 | WC 139 to 167 ps, BC 76 to 98 ps | 68 min, 3.2 GB | pass (third attempt, with the hold buffer budget) | `make -C syn pnr PNR_UNITS=abd_det_release` |
 
 The cell counts after layout exclude filler, decap and tap cells only for
-`abd_link` and `abd_det_release`. `abd_regs` and `abd_stream_rx` (one class
-receive buffer of `abd_stream`, 13,407 cells) were still routing when this
+`abd_link` and `abd_det_release`. `abd_stream_rx` (one class receive buffer
+of `abd_stream`, 13,407 cells) was stopped in detailed routing at 2,304
+violations in its first pass, and `abd_regs` was still routing when this
 table was written.
 
 Gate-level checks (`make gatesim` targets, outside CI): the top-level AXI
