@@ -113,18 +113,18 @@ built as `make test` builds the tree and compile through ccache, so only the
 modules a mutant changes are compiled again. `make formal` runs the tasks of
 every proof side by side, longest first.
 
-Most of the CPU time of a run goes to the top-level simulations, then to
-Verilator builds and the mutants. Before the models were shared, `.ci/run` on
-a fresh clone took 37 minutes on 8 cores and about 200 CPU-minutes (25
-minutes in `make test`, 5 in `make mutants`, 3 in `make formal`). The
-two-adapter testbench was built three times at about 7 CPU-minutes each, and
-it is now built once. Every mutant spent about 1.5 CPU-minutes building its unit. A
-mutant built through ccache now takes about 0.4 CPU-minutes. From these
-figures we expect about 145 CPU-minutes for a run, which is about 75 minutes
-on two cores and under 25 on eight. That estimate has not yet been confirmed
-by a whole run. `taskset -c 6,7 bash .ci/run` on a fresh clone, on a machine
-shared with other builds at a load of about 35, had used 50 CPU-minutes after
-54 minutes, with `make test` still running.
+`.ci/run` on a fresh clone of this tree with an empty home took 55 minutes
+on 8 cores (48 of them in `make test`, 139 passed and 2 expected failures,
+about 2 in `make formal` and 4 in `make mutants`) and 153 CPU-minutes, on a
+machine that was running a layout and gate-level builds beside it. Most of
+the CPU time goes to the top-level simulations, then to Verilator builds
+and the mutants. Before the models were shared the same run took about 200
+CPU-minutes. The two-adapter testbench was then built three times at about
+7 CPU-minutes each, and it is now built once. A mutant built through ccache
+takes about 0.4 CPU-minutes instead of 1.5. The run has not been made on two
+cores. From its CPU time we expect about 80 minutes there
+(`taskset -c 0,1 bash .ci/run`), which misses the aim of one hour, and a run
+alone on eight cores should take well under the 55 minutes measured here.
 
 Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Python 3.11 must be
 on the path.
@@ -185,7 +185,7 @@ through the channel model with 8 cycles of latency each way.
 | Three-run flits, one in every flit time | every flit time used, every flit of three runs | 16 lanes: 1,000 flits in 1,000 flit times, 834 with three runs; 8 lanes: 500 of 500 | `test_packer.py` (`three_runs_every_flit` an expected failure, `three_runs_eight_lanes`) |
 | AXI master side, cycles per 256-byte write and read | 4 | 4.00 and 4.03 | `dv/unit/axi_master/test_axi_master.py` (`throughput`) |
 | AXI slave side, cycles per 256-byte read and write | 4 | 4.00 and 4.00 | `dv/unit/axi_slave/test_axi_slave.py` (`read_bandwidth`, `write_bandwidth`) |
-| RTL coverage, unit and top-level tests | 90% of lines and of branches | 98.0% of lines, 97.7% of branches, 49 of 49 test plan cover points, 46 of 49 SVA cover properties | `make coverage` |
+| RTL coverage, unit and top-level tests | 90% of lines and of branches | 98.1% of lines, 97.8% of branches, 49 of 49 test plan cover points, 54 of 57 SVA cover properties | `make coverage` |
 | Formal proofs | no failure, no undecided proof | 5 of 5 pass: credit, tags and the sideband register window with sessions by induction; replay with rxcheck bounded at 16 cycles (4-flit buffer, 8-bit numbers) and at 28 cycles across a sequence-number wrap during a replay (2-flit buffer, 2-bit numbers); release buffer bounded at 12 cycles, with a wait of up to 8 cycles reached | `make formal` |
 | Planted faults caught | 30, at most 2 waived | 29 killed, 1 waived (M34, equivalent by reasoning) | `make mutants` |
 | Replay protocol models | no error | no error, 2.8 million states | `make model` |
