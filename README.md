@@ -123,8 +123,8 @@ CPU-minutes. The two-adapter testbench was then built three times at about
 7 CPU-minutes each, and it is now built once. A mutant built through ccache
 takes about 0.4 CPU-minutes instead of 1.5. The run has not been made on two
 cores. From its CPU time we expect about 80 minutes there
-(`taskset -c 0,1 bash .ci/run`), which misses the aim of one hour, and a run
-alone on eight cores should take well under the 55 minutes measured here.
+(`taskset -c 0,1 bash .ci/run`), which misses the aim of one hour, and the aim
+of 30 minutes on eight cores has not been shown either.
 
 Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Python 3.11 must be
 on the path.
