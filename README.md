@@ -320,6 +320,9 @@ weakness found by reasoning, with its reason.
   pass but whose data fails) retrain the link every replay limit times the
   replay timeout, without end, and only `STAT_RETRAIN` shows it (review row
   D3, no fix yet).
+- `.ci/run` has not been timed on two cores. Its 153 CPU-minutes on eight
+  cores point to about 80 minutes there against the aim of 60, and the 55
+  minutes measured on eight cores, beside a layout run, miss the aim of 30.
 - The flit monitor searches for a lane order that suits both beats of a
   flit in every top-level test. A flit that no lane order fits is recorded
   and reported in the summary but does not fail the test, because a die
