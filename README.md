@@ -242,12 +242,14 @@ to assume, and the port delays follow it through the reference flop.
 | `abd_det_tx` | whole | 5,737 | 785 um2 | 43.0% | +552.4 ps, +54.8 ps | +880.0 ps, +27.9 ps | 0 | 63 to 135 ps | 31 min, 2.7 GB | pass | `make -C syn pnr PNR_UNITS=abd_det_tx` |
 | `abd_link` | whole | 4,738 | 648 um2 | 44% | +731.8 ps, +40.1 ps | +937.1 ps, +26.6 ps | 0 | WC 132 to 152 ps, BC 67 to 78 ps | 56 min, 2.6 GB | pass | `make -C syn pnr PNR_UNITS=abd_link` |
 | `abd_det_release` | whole | 5,165 | 2,300 um2 | 43% | +447.5 ps, +31.8 ps | +822.8 ps, +15.9 ps | 0 | WC 139 to 167 ps, BC 76 to 98 ps | 68 min, 3.2 GB | pass (third attempt, with the hold buffer budget) | `make -C syn pnr PNR_UNITS=abd_det_release` |
+| `abd_regs` | whole | 7,436 | 1,039 um2 | 45% | +192.1 ps, +52.2 ps | +683.3 ps, +27.0 ps | 0 | WC 118 to 140 ps, BC 65 to 80 ps | 144 min, 6.8 GB | pass | `make -C syn pnr PNR_UNITS=abd_regs` |
 
 The cell counts after layout exclude filler, decap and tap cells only for
-`abd_link` and `abd_det_release`. `abd_stream_rx` (one class receive buffer
-of `abd_stream`, 13,407 cells) was stopped in detailed routing at 2,304
-violations in its first pass, and `abd_regs` was still routing when this
-table was written.
+`abd_link`, `abd_det_release` and `abd_regs`. `abd_stream_rx` (one class
+receive buffer of `abd_stream`, 13,407 cells) was stopped in detailed
+routing at 2,304 violations in its first pass, and the runs of `abd_time`
+and `abd_rxcheck` were stopped before routing because they could not finish
+in the session.
 
 Gate-level checks (`make gatesim` targets, outside CI): the top-level AXI
 test `tb_axi_same_id` passes in Verilator with the netlist of `abd_lane_tx`,
@@ -297,7 +299,7 @@ weakness found by reasoning, with its reason.
 - An AW in slot 14 at 16 lanes is rare with the two-run planner (about 2 in
   1,500 flits), so the review test for it aims its messages at such flits.
 - Layout (`make pnr`) passes sign-off for `abd_credit`, `abd_det_tx`,
-  `abd_link` and `abd_det_release` only. `abd_regs` and `abd_stream_rx` did
+  `abd_link`, `abd_det_release` and `abd_regs` only. `abd_stream_rx` did
   not finish routing in the session, and `abd_time`, `abd_rxcheck`,
   `abd_deskew`, the packer, the AXI master, the larger AXI slave submodules
   and `abd_stream_tx` have not been laid out. The lane units are single
