@@ -685,6 +685,8 @@ Unit                   Size     Cells            Area (um2)  Utilization  Router
                                                                                      2.6 GB
 ``abd_det_release``    whole    3,475 / 5,165    2,300       43%          0          68 min,       pass
                                                                                      3.2 GB
+``abd_regs``           whole    6,596 / 7,436    1,039       45%          0          144 min,      pass
+                                                                                     6.8 GB
 =====================  =======  ===============  ==========  ===========  =========  ============  ======
 
 =====================  ==========  =========  ==========  =========
@@ -692,6 +694,7 @@ Unit                   WC setup    WC hold    BC setup    BC hold
 =====================  ==========  =========  ==========  =========
 ``abd_link``           +731.8 ps   +40.1 ps   +937.1 ps   +26.6 ps
 ``abd_det_release``    +447.5 ps   +31.8 ps   +822.8 ps   +15.9 ps
+``abd_regs``           +192.1 ps   +52.2 ps   +683.3 ps   +27.0 ps
 =====================  ==========  =========  ==========  =========
 
 =====================  ===============  ===============  ==============  ==============
@@ -700,18 +703,20 @@ Unit                   WC tree          WC reference     BC tree         BC refe
 =====================  ===============  ===============  ==============  ==============
 ``abd_link``           132 to 152 ps    133 to 147 ps    67 to 78 ps     67 to 72 ps
 ``abd_det_release``    139 to 167 ps    142 to 155 ps    76 to 98 ps     79 to 87 ps
+``abd_regs``           118 to 140 ps    124 to 135 ps    65 to 80 ps     70 to 76 ps
 =====================  ===============  ===============  ==============  ==============
 
-Targets: ``abd_link`` comes from
+Targets: ``abd_link`` and ``abd_regs`` come from
 ``make -C syn pnr PNR_UNITS="abd_link abd_regs abd_time abd_rxcheck" PNR_CORES=3``
 and ``abd_det_release`` from
 ``make -C syn pnr PNR_UNITS=abd_det_release PNR_CORES=3``.
 
-Two runs had not finished when this table was written. ``abd_regs`` (whole,
-6,596 cells) was in detailed routing with the same chain as ``abd_link``,
-which goes on with ``abd_time`` and ``abd_rxcheck``. ``abd_stream_rx`` was
-in detailed routing in
-``make -C syn pnr PNR_UNITS="abd_stream_rx abd_axi_slave_tags abd_crc32" PNR_CORES=3``.
+The chain of ``abd_link`` and ``abd_regs`` was stopped before ``abd_time``
+and ``abd_rxcheck`` were laid out, because neither could finish in the
+session. ``abd_stream_rx`` was stopped in its first pass of detailed routing
+(2,304 violations) in
+``make -C syn pnr PNR_UNITS="abd_stream_rx abd_axi_slave_tags abd_crc32" PNR_CORES=3``,
+so the tag table and the CRC engine were not laid out either.
 
 ``abd_credit`` and ``abd_det_tx`` passed in earlier runs of the same flow,
 before the sign-off script printed the clock tree per corner (README,
