@@ -44,13 +44,28 @@ ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_reorder  = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_wbuf     = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_tags     = abd_axi_slave.f
+ABD_LIST_abd_axi_master_idq     = abd_axi_master.f
+ABD_LIST_abd_axi_master_r       = abd_axi_master.f
+ABD_LIST_abd_axi_master_wbuf    = abd_axi_master.f
+ABD_LIST_abd_packer_buf         = abd_packer.f
+ABD_LIST_abd_packer_plan        = abd_packer.f
+ABD_LIST_abd_packer_out         = abd_packer.f
+
+# A submodule that its unit instantiates with more than one parameter set
+# is laid out through a wrapper of syn/abd_reduced.v, named after the
+# instance, that gives it the unit's parameters
+ABD_LIST_abd_packer_buf_wide    = abd_packer.f
+ABD_LIST_abd_axi_master_awq     = abd_axi_master.f
+ABD_LIST_abd_axi_master_arq     = abd_axi_master.f
+ABD_WRAPPERS = abd_packer_buf_wide abd_axi_master_awq abd_axi_master_arq
 
 ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/$(ABD_LIST_$(ABD_UNIT)))
 ABD_SOURCES   := $(filter-out +%,$(ABD_FILE_LIST))
 
 export VERILOG_FILES = $(addprefix $(ABD_ROOT)/,$(ABD_SOURCES)) \
   $(if $(filter rtl/common/abd_ram_sp.v,$(ABD_SOURCES)),$(ABD_ROOT)/rtl/common/abd_ram_sp_asap7.v) \
-  $(if $(filter rtl/common/abd_ram_1r1w.v,$(ABD_SOURCES)),$(ABD_ROOT)/rtl/common/abd_ram_1r1w_asap7.v)
+  $(if $(filter rtl/common/abd_ram_1r1w.v,$(ABD_SOURCES)),$(ABD_ROOT)/rtl/common/abd_ram_1r1w_asap7.v) \
+  $(if $(filter $(ABD_UNIT),$(ABD_WRAPPERS)),$(ABD_ROOT)/syn/abd_reduced.v)
 export VERILOG_INCLUDE_DIRS = $(addprefix $(ABD_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(ABD_FILE_LIST))))
 export VERILOG_DEFINES      = -D ABD_ASAP7
 export SDC_FILE             = $(ABD_ROOT)/syn/abd.sdc

@@ -1,0 +1,148 @@
+// Layout wrappers for submodules that a unit instantiates with more than one parameter set
+`include "abd_defines.vh"
+
+// W and response buffers of abd_packer, eight slot lanes
+module abd_packer_buf_wide (
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire                                  flush,
+    input  wire                                  enable,
+    input  wire [                           3:0] s_count,
+    input  wire [`ABD_WIDE_SLOTS*`ABD_SLOT_W-1:0] s_slots,
+    input  wire [           `ABD_WIDE_SLOTS-1:0] s_flags,
+    output wire [                           3:0] m_take,
+    input  wire [                           4:0] consume,
+    input  wire [                           4:0] release_count,
+    output wire [                           3:0] rd_ptr,
+    output wire [                           4:0] data_count,
+    output wire [             16*`ABD_SLOT_W-1:0] entries,
+    output wire [                          15:0] flags
+);
+
+  abd_packer_buf #(
+      .DEPTH(16),
+      .AW   (4),
+      .LANES(`ABD_WIDE_SLOTS)
+  ) u_buf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .enable       (enable),
+      .s_count      (s_count),
+      .s_slots      (s_slots),
+      .s_flags      (s_flags),
+      .m_take       (m_take),
+      .consume      (consume),
+      .release_count(release_count),
+      .rd_ptr       (rd_ptr),
+      .data_count   (data_count),
+      .entries      (entries),
+      .flags        (flags)
+  );
+
+endmodule
+
+// AW request queue of abd_axi_master
+module abd_axi_master_awq (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         push0,
+    input  wire [128:0] push0_data,
+    input  wire [ 10:0] push0_end,
+    input  wire         push1,
+    input  wire [128:0] push1_data,
+    input  wire [ 10:0] push1_end,
+    input  wire         pop,
+    output wire         head_valid,
+    output wire [128:0] head_data,
+    output wire [ 10:0] head_end,
+    output wire         head_old,
+    output wire [  5:0] count,
+    input  wire         mark_old,
+    input  wire [ 10:0] written,
+    output wire [  5:0] complete_count,
+    output wire [ 10:0] complete_end,
+    input  wire         truncate,
+    input  wire [  5:0] truncate_keep
+);
+
+  abd_axi_master_reqq #(
+      .WIDTH(129),
+      .DEPTH(`ABD_AWQ_DEPTH),
+      .AW   (5),
+      .CNT_W(11)
+  ) u_awq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push0         (push0),
+      .push0_data    (push0_data),
+      .push0_end     (push0_end),
+      .push1         (push1),
+      .push1_data    (push1_data),
+      .push1_end     (push1_end),
+      .pop           (pop),
+      .head_valid    (head_valid),
+      .head_data     (head_data),
+      .head_end      (head_end),
+      .head_old      (head_old),
+      .count         (count),
+      .mark_old      (mark_old),
+      .written       (written),
+      .complete_count(complete_count),
+      .complete_end  (complete_end),
+      .truncate      (truncate),
+      .truncate_keep (truncate_keep)
+  );
+
+endmodule
+
+// AR request queue of abd_axi_master, with the inputs the unit ties off
+module abd_axi_master_arq (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         push0,
+    input  wire [106:0] push0_data,
+    input  wire         push1,
+    input  wire [106:0] push1_data,
+    input  wire         pop,
+    output wire         head_valid,
+    output wire [106:0] head_data,
+    output wire         head_old,
+    output wire [  5:0] count,
+    input  wire         mark_old
+);
+
+  wire [10:0] unused_end;
+  wire [ 5:0] unused_done;
+  wire [10:0] unused_done_end;
+
+  abd_axi_master_reqq #(
+      .WIDTH(107),
+      .DEPTH(`ABD_ARQ_DEPTH),
+      .AW   (5),
+      .CNT_W(11),
+      .ENDS (0)
+  ) u_arq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push0         (push0),
+      .push0_data    (push0_data),
+      .push0_end     (11'd0),
+      .push1         (push1),
+      .push1_data    (push1_data),
+      .push1_end     (11'd0),
+      .pop           (pop),
+      .head_valid    (head_valid),
+      .head_data     (head_data),
+      .head_end      (unused_end),
+      .head_old      (head_old),
+      .count         (count),
+      .mark_old      (mark_old),
+      .written       (11'd0),
+      .complete_count(unused_done),
+      .complete_end  (unused_done_end),
+      .truncate      (1'b0),
+      .truncate_keep (6'd0)
+  );
+
+endmodule
