@@ -36,13 +36,11 @@ ABD_LIST_abd_time        = abd_time.f
 # A unit past about 40,000 cells does not route within the memory and time
 # of one layout run here, so it is laid out one submodule at a time, each
 # submodule as a design of its own under its module name in ABD_UNIT and
-# with the parameters the unit gives it.
+# with the parameters the unit gives it. The parameter defaults of every
+# submodule listed here are the values its unit uses.
 ABD_LIST_abd_crc32              = abd_replay.f
 ABD_LIST_abd_stream_rx          = abd_stream.f
 ABD_LIST_abd_stream_tx          = abd_stream.f
-ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
-ABD_LIST_abd_axi_slave_reorder  = abd_axi_slave.f
-ABD_LIST_abd_axi_slave_wbuf     = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_tags     = abd_axi_slave.f
 ABD_LIST_abd_axi_master_idq     = abd_axi_master.f
 ABD_LIST_abd_axi_master_r       = abd_axi_master.f
@@ -58,6 +56,11 @@ ABD_LIST_abd_packer_buf_wide    = abd_packer.f
 ABD_LIST_abd_axi_master_awq     = abd_axi_master.f
 ABD_LIST_abd_axi_master_arq     = abd_axi_master.f
 ABD_WRAPPERS = abd_packer_buf_wide abd_axi_master_awq abd_axi_master_arq
+
+# Synthesis only, each of these is past the layout limit on its own
+ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
+ABD_LIST_abd_axi_slave_reorder  = abd_axi_slave.f
+ABD_LIST_abd_axi_slave_wbuf     = abd_axi_slave.f
 
 ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/$(ABD_LIST_$(ABD_UNIT)))
 ABD_SOURCES   := $(filter-out +%,$(ABD_FILE_LIST))

@@ -596,51 +596,140 @@ Reduced configurations
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A unit past about 40,000 cells does not route within the memory and time of
-one run here (60,000 cells take about 18 GB), so it is laid out one
-submodule at a time. Each submodule is a design of its own, named by its
-module in ``PNR_UNITS``, built from the unit's file list and with the
-parameters the unit gives it. ``syn/config.mk`` lists the submodules that
-can be laid out this way. Submodules are used rather than smaller parameters
-because no large unit has a parameter that shrinks it enough. The replay
-unit has one, its depth, but at ``DEPTH=16`` it still synthesizes to 49,814
-cells. The depth sizes only the deadline store, while the two CRC engines
-and the 1,984-bit flit path stay as they are.
+one run here (60,000 cells take about 18 GB), so it is laid out in parts of
+under about 30,000 cells each. A part is a design of its own, named in
+``PNR_UNITS`` and built from the unit's file list with the parameters the
+unit gives it. Most parts are a submodule under its own name, whose parameter
+defaults are the values the unit uses. A submodule that the unit instantiates
+with two parameter sets is laid out through a wrapper in
+``syn/abd_reduced.v``, named after its instance, which sets the unit's
+parameters and ties off the inputs that the unit ties off. For example,
+``abd_axi_master_arq`` is ``abd_axi_master_reqq`` with 107-bit entries, no
+end counts and its flush inputs held low, as in ``u_arq``. Every part runs at
+the size it has in the unit, and none of them has a reduced parameter.
 
-===================  =======  ============================================  =======
-Unit                 Cells    Laid out as                                   Cells
-===================  =======  ============================================  =======
-``abd_stream``       84,830   ``abd_stream_rx``, the receive buffer of one  13,407
-                              of the four classes, with its 16
-                              ``fakeregfile_64x64`` macros
-``abd_axi_slave``    225,898  ``abd_axi_slave_tags``, the tag table with    8,908
-                              64 tags (the unit holds two, one for writes
-                              and one in the read reorder engine)
-``abd_replay``       58,675   ``abd_crc32``, one of the two CRC engines     8,639
-``abd_lane_tx``      63,874   none, see below
-``abd_lane_rx``      57,946   none, see below
-``abd_packer``       146,387  none yet
-``abd_axi_master``   271,916  none yet
-===================  =======  ============================================  =======
+==================  ========================  =============================  ========  ==================================================
+Unit                Design laid out           Parameters                     Cells     Command
+==================  ========================  =============================  ========  ==================================================
+``abd_packer``      ``abd_packer_buf``, the   ``DEPTH`` 16, ``AW`` 4,        9,616     ``make -C syn pnr PNR_UNITS=abd_packer_buf``
+                    four stream buffers       ``LANES`` 4 (defaults)
+\                   ``abd_packer_buf_wide``,  ``DEPTH`` 16, ``AW`` 4,        14,401    ``make -C syn pnr PNR_UNITS=abd_packer_buf_wide``
+                    the W and response        ``LANES`` 8 (wrapper)
+                    buffers
+\                   ``abd_packer_plan``       none                           16,946    ``make -C syn pnr PNR_UNITS=abd_packer_plan``
+\                   ``abd_packer_out``, the   none                           22,896    ``make -C syn pnr PNR_UNITS=abd_packer_out``
+                    flit registers
+``abd_axi_master``  ``abd_axi_master_awq``,   ``WIDTH`` 129, ``DEPTH`` 32,   7,714     ``make -C syn pnr PNR_UNITS=abd_axi_master_awq``
+                    the AW request queue      ``AW`` 5, ``CNT_W`` 11
+                                              (wrapper)
+\                   ``abd_axi_master_arq``,   ``WIDTH`` 107, ``DEPTH`` 32,   2,889     ``make -C syn pnr PNR_UNITS=abd_axi_master_arq``
+                    the AR request queue      ``AW`` 5, ``CNT_W`` 11,
+                                              ``ENDS`` 0 (wrapper)
+\                   ``abd_axi_master_idq``,   ``ENTRIES`` 64, ``IDX_W`` 6,   8,899     ``make -C syn pnr PNR_UNITS=abd_axi_master_idq``
+                    the W and R ID lists      ``ID_W`` 8, ``TAG_W`` 6
+                                              (defaults)
+\                   ``abd_axi_master_r``      none                           22,560    ``make -C syn pnr PNR_UNITS=abd_axi_master_r``
+\                   ``abd_axi_master_wbuf``,  ``ROWS`` 20 (default)          877       ``make -C syn pnr PNR_UNITS=abd_axi_master_wbuf``
+                    the W buffer banks
+``abd_axi_slave``   ``abd_axi_slave_tags``,   ``TAGS`` 64, ``TAG_W`` 6,      8,908     ``make -C syn pnr PNR_UNITS=abd_axi_slave_tags``
+                    both tag tables           ``ID_W`` 8 (defaults)
+``abd_replay``      ``abd_crc32``, both CRC   none                           8,639     ``make -C syn pnr PNR_UNITS=abd_crc32``
+                    engines
+``abd_stream``      ``abd_stream_rx``, the    ``HALF_SLOTS`` 8 (default)     13,407    ``make -C syn pnr PNR_UNITS=abd_stream_rx``
+                    receive buffer of each
+                    class
+\                   ``abd_stream_tx``, the    none                           8,623     ``make -C syn pnr PNR_UNITS=abd_stream_tx``
+                    transmit side of each
+                    class
+==================  ========================  =============================  ========  ==================================================
 
-The cell counts are those of synthesis (``synth_stat.txt`` of the run).
-``abd_stream_tx`` and the AXI slave's staging buffer, W buffer and reorder
-engine (``abd_axi_slave_stage``, ``abd_axi_slave_wbuf``,
-``abd_axi_slave_reorder``) are listed in ``syn/config.mk`` as well, but the
-AXI slave's larger submodules are past the limit themselves. The W buffer
-alone synthesizes to 61,180 cells, so those parts of the AXI slave need a
-finer split before they can be laid out.
+The cells are those of ``make -C syn synth-unit UNIT=<design>`` on the design
+alone, macros and tie cells included. The AW queue has 6 ``fakeregfile_32x46``
+macros, the AR queue 4 ``fakeregfile_64x64``, the R beat unit 2
+``fakeregfile_64x64``, the W buffer banks 32 ``fakeram7_128x64`` and no flop,
+and each stream receive buffer 16 ``fakeregfile_64x64``. A part that the unit holds more than once, such as the
+stream buffers of the packer, is laid out once.
+
+The parts below are past the limit on their own, and no parameter of theirs
+shrinks them, so they have no configuration. The cells of the packer and
+the two AXI units are those of the unit's own synthesis, which keeps the
+submodules, as given on its design page (for the AXI master, a run of
+231,618 cells). The replay figure is the unit less its two CRC engines, and
+the stream unit is flat, so its top level has no count of its own. The logic that a unit holds outside its submodules cannot be laid
+out apart from them, because a layout needs every instance to have a cell or
+macro view, and a black box has none.
+
+==================  =================================================  ==============
+Unit                Not laid out                                       Cells in the
+                                                                       unit
+==================  =================================================  ==============
+``abd_packer``      ``abd_packer_copy``, two instances                 42,491 each
+\                   the unit's own logic, with the AW and AR buffers   10,865
+``abd_axi_master``  ``abd_axi_master_w``, with its output FIFO         79,814
+\                   ``abd_axi_master_rsp``                             42,731
+\                   the unit's own logic (ingest, issue, credits)      51,510
+``abd_axi_slave``   ``abd_axi_slave_stage``                            76,133
+\                   ``abd_axi_slave_wbuf``                             61,035
+\                   ``abd_axi_slave_reorder`` without its tag table    64,556
+\                   the unit's own logic and queues                    6,017
+``abd_replay``      the unit without its CRC engines                   about 41,000
+``abd_stream``      the unit's own logic, the registered flit and its  not measured
+                    half select (1,984 flops and a 1,024-bit
+                    multiplexer)
+==================  =================================================  ==============
+
+The parts laid out hold about half of the packer's cells, under a quarter of
+the AXI master's, a twelfth of the AXI slave's and under a third of the replay
+unit's, and all of the stream unit but its top level. Several of the parts
+left out are mostly wide rotation and shift networks over 128-bit slots and
+1,024-bit beats (the packer's copy stages, the W issue of the AXI master, the
+staging and W buffers of the AXI slave), whose size is set by the flit format
+and the AXI widths rather than by a depth or a tag count. The replay unit has
+a depth parameter, but at ``DEPTH=16`` it still synthesizes to 49,814 cells,
+because the depth sizes only the deadline store, while the two CRC engines
+and the 1,984-bit flit path stay as they are. The reorder engine takes its
+tag count from ``ABD_TAGS`` through a local parameter, so fewer tags would
+need an RTL change, and they would shrink only its per-tag state. Laying
+these parts out would need a finer split of their RTL into submodules, or the
+flow's hierarchical mode (``BLOCKS``), in which laid-out submodules are
+placed as macros in their parent. Neither has been done.
+
+``syn/config.mk`` still lists ``abd_axi_slave_stage``, ``abd_axi_slave_wbuf``
+and ``abd_axi_slave_reorder``, so that each can be synthesized alone (the W
+buffer alone maps to 61,180 cells), but they are not meant for layout.
 
 The two lane units are single modules without a parameter. Their 18 lanes
 come from ``ABD_LANES`` in ``abd_defines.vh`` through local parameters, and
 most of their cells are the per-lane PRBS31 keystream and the lane map, both
 of which grow with the lane count. Neither can be made smaller without an
 RTL change, for example a lane-count parameter or a per-lane submodule for
-the scrambler. The packer and the AXI master have no configuration yet.
+the scrambler.
 
 A submodule laid out on its own gets the unit port budgets of the SDC on its
 ports, although inside the unit they face logic of the same unit. Its figures
 show that the submodule places, routes and closes timing as a block, not
 what the whole unit would do.
+
+Three parts already miss 3.0 ns in the pre-layout timing of their
+``synth-unit`` run, so their sign-off will fail on setup at the slow corner
+unless placement recovers the difference. Two of them fail on a path from
+port to port, which the budgets leave 1,150 ps (900 ps in, 900 ps out and the
+uncertainty).
+
+=========================  ==========  ==================================================  =====
+Design                     WC setup    Worst path                                          Depth
+=========================  ==========  ==================================================  =====
+``abd_packer_plan``        -660.3 ps   ``width8`` to ``grant_source_reg[1]``               57
+``abd_axi_master_awq``     -393.8 ps   ``written[8]`` to ``complete_end[9]``               30
+``abd_axi_slave_tags``     -97.8 ps    ``serve_tag[1]`` to ``pick_id[1]``                  25
+=========================  ==========  ==================================================  =====
+
+In the unit those ports connect to logic of the same unit instead of a
+budget, and both units meet timing as a whole (AXI master +739.5 ps, AXI
+slave +270.3 ps, Results). The AW queue's ``written`` input, for example,
+comes straight from a register of the AXI master. The planner misses in the unit as
+well (-520.4 ps, packer design). The other parts meet 3.0 ns before layout
+with +476 ps or more.
 
 Clock tree against the constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -731,5 +820,8 @@ Layout runs not made
   would have taken several hours next to a second layout run, and it was
   left for a quieter machine.
 * ``abd_lane_tx`` and ``abd_lane_rx`` in any form (see above).
-* ``abd_packer`` and ``abd_axi_master`` in any form.
-* ``abd_stream_tx`` and every AXI slave submodule but the tag table.
+* Every reduced configuration of the packer, the AXI master, the AXI slave,
+  the replay unit and the stream unit. ``abd_stream_rx`` was stopped (above),
+  and the others have not been started.
+* The parts of those units that have no configuration (Reduced
+  configurations, above).
