@@ -61,6 +61,8 @@ ABD_WRAPPERS = abd_packer_buf_wide abd_axi_master_awq abd_axi_master_arq
 ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_reorder  = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_wbuf     = abd_axi_slave.f
+ABD_LIST_abd_axi_master_rsp     = abd_axi_master.f
+ABD_LIST_abd_packer_copy        = abd_packer.f
 
 ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/$(ABD_LIST_$(ABD_UNIT)))
 ABD_SOURCES   := $(filter-out +%,$(ABD_FILE_LIST))

@@ -644,20 +644,22 @@ Unit                Design laid out           Parameters                     Cel
 ==================  ========================  =============================  ========  ==================================================
 
 The cells are those of ``make -C syn synth-unit UNIT=<design>`` on the design
-alone, macros and tie cells included. The AW queue has 6 ``fakeregfile_32x46``
-macros, the AR queue 4 ``fakeregfile_64x64``, the R beat unit 2
-``fakeregfile_64x64``, the W buffer banks 32 ``fakeram7_128x64`` and no flop,
-and each stream receive buffer 16 ``fakeregfile_64x64``. A part that the unit holds more than once, such as the
-stream buffers of the packer, is laid out once.
+alone, macros and tie cells included. The AW queue has 6
+``fakeregfile_32x46`` macros, the AR queue 4 ``fakeregfile_64x64``, the R
+beat unit 2 ``fakeregfile_64x64``, the W buffer banks 32 ``fakeram7_128x64``
+and no flop, and each stream receive buffer 16 ``fakeregfile_64x64``. A part
+that the unit holds more than once, such as the stream buffers of the packer,
+is laid out once.
 
 The parts below are past the limit on their own, and no parameter of theirs
-shrinks them, so they have no configuration. The cells of the packer and
-the two AXI units are those of the unit's own synthesis, which keeps the
-submodules, as given on its design page (for the AXI master, a run of
-231,618 cells). The replay figure is the unit less its two CRC engines, and
-the stream unit is flat, so its top level has no count of its own. The logic that a unit holds outside its submodules cannot be laid
-out apart from them, because a layout needs every instance to have a cell or
-macro view, and a black box has none.
+shrinks them, so they have no configuration. The cells of the packer and the
+two AXI units are those of the unit's own synthesis, which keeps the
+submodules, as given on its design page (for the AXI master, a run of 231,618
+cells). The replay figure is the unit less its two CRC engines, and the
+stream unit is flat, so its top level has no count of its own. The logic that
+a unit holds outside its submodules cannot be laid out apart from them,
+because a layout needs every instance to have a cell or macro view, and a
+black box has none.
 
 ==================  =================================================  ==============
 Unit                Not laid out                                       Cells in the
@@ -694,9 +696,13 @@ these parts out would need a finer split of their RTL into submodules, or the
 flow's hierarchical mode (``BLOCKS``), in which laid-out submodules are
 placed as macros in their parent. Neither has been done.
 
-``syn/config.mk`` still lists ``abd_axi_slave_stage``, ``abd_axi_slave_wbuf``
-and ``abd_axi_slave_reorder``, so that each can be synthesized alone (the W
-buffer alone maps to 61,180 cells), but they are not meant for layout.
+``syn/config.mk`` lists ``abd_packer_copy``, ``abd_axi_master_rsp``,
+``abd_axi_slave_stage``, ``abd_axi_slave_wbuf`` and ``abd_axi_slave_reorder``
+for synthesis only, so that each can be synthesized alone. On their own the
+copy stage maps to 42,679 cells (no flop, +137.0 ps) and the response stream
+to 42,161 (+1,363.3 ps), just past the 40,000 mark, and the AXI slave's W
+buffer to 61,180. The first two might route in a run of their own on a
+quieter machine, which has not been tried.
 
 The two lane units are single modules without a parameter. Their 18 lanes
 come from ``ABD_LANES`` in ``abd_defines.vh`` through local parameters, and
@@ -727,9 +733,9 @@ Design                     WC setup    Worst path                               
 In the unit those ports connect to logic of the same unit instead of a
 budget, and both units meet timing as a whole (AXI master +739.5 ps, AXI
 slave +270.3 ps, Results). The AW queue's ``written`` input, for example,
-comes straight from a register of the AXI master. The planner misses in the unit as
-well (-520.4 ps, packer design). The other parts meet 3.0 ns before layout
-with +476 ps or more.
+comes straight from a register of the AXI master. The planner misses in the
+unit as well (-520.4 ps, packer design). The other parts meet 3.0 ns before
+layout with +476 ps or more.
 
 Clock tree against the constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
