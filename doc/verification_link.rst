@@ -97,6 +97,35 @@ whether a source waited with credit in the three cycles up to its hand-over.
 The flit was planned before that, so such a flit only points at a possible
 case for the packer.
 
+That check sees the port offers only, so we also follow each flit to its
+closing decision. At 16 lanes a flit closes at the decision in the cycle the
+flit ahead of it is handed over, and that decision sees the slots taken up to
+the cycle before (Flit packing and credits, section Arbitration). The
+testbench counts the slots taken from each source (``pk_aw_ready``,
+``pk_ar_ready``, ``pk_w_take``, ``pk_rsp_take``) and the slots placed in each
+flit (``pk_cr_use`` at its hand-over), so the slots still buffered at the
+closing decision are the slots taken less those placed up to and including
+the flit. The usable credit is ``cr_avail`` of the cycle before less the
+flits not yet shown in it, as the section Credits gives it. The idle slots of
+each flit, control padding included, are then put down to the first of these
+that applies to some buffered source:
+
+#. A run of it was allowed and not placed. This is a case for the packer.
+#. It could only have been a third run, and its slots or its credit could not
+   fill the flit.
+#. It is source 0 and the flit already has a control run.
+#. The flit already has three runs.
+#. It is the source of the flit's last run, so it could only have grown that
+   run.
+#. Its class had no credit left after the planned flits.
+
+A flit with nothing buffered at its closing decision is put down to slots
+taken in that decision's own cycle, one cycle too late, or to no slot at all.
+The test also reports the descriptor and strobe slots of the window and, per
+cycle, the state of each host's W port and each far memory's R port. Every
+row goes to ``build/rate/flits_<case>_<die>.txt``. Stream and deterministic
+slots are not followed, and the judgement holds at 16 lanes only.
+
 The credit loop of the data and response classes is the time from the use of
 a unit to the return that gives the same buffer space back, that is the
 return that brings the count of returned units to the count of used units
@@ -297,6 +326,51 @@ of the section Payload ceiling, that accounts for most of the gap to the
 91.1% of full flits. In ``mixed`` the idle run slots were 154 in 20 flits a
 to b and 143 in 17 flits b to a. Credit held back no flit in any case.
 
+Followed to their closing decisions, the idle slots of ``axi_256`` fall as
+below, in points of raw. The descriptor rows come from the same window.
+
+======================================  ======  ======
+Cause                                   a to b  b to a
+======================================  ======  ======
+run allowed and not placed              0.47    0.23
+third run, source short of slots        1.00    0.62
+third run, source short of credit       0.31    0.11
+control run already in the flit         0.34    0.31
+three runs already                      0.16    0.05
+source of the last run                  0.22    0.07
+no response credit after planned flits  1.54    0.69
+slots taken one cycle late              1.43    1.16
+nothing buffered                        0.28    0.26
+idle slots in all                       5.74    3.50
+R descriptors                           2.72    2.73
+B descriptors                           0.63    0.62
+======================================  ======  ======
+
+The response source rarely found ``cr_avail`` at zero, but the flit ahead and
+the flit being built often used what it showed. Its credit loop had a median
+of 81 and 76 cycles, against 56 and 57 for the data class, while 320 units
+cover 75 cycles at 4.25 slots a cycle. The difference is about the time R
+data waited in the far staging buffer, which held 106 and 86 slots on average
+while the far host took one beat a cycle. The far memories' R ports were held by the adapter
+in 10.1% and 10.4% of the cycles. Host a's W port carried a beat in 79.2% of
+the cycles and had no write queued in 9.4%, 7.3% of them with 64 reads
+outstanding. The load generator keeps 140 requests in total, so waiting reads
+then take every place in it (host b 84.2%, 6.5% and 5.1%).
+
+In the window a to b carried 4,358 R descriptors for 4,493 reads (0.97 a
+read, 14.95 data slots each) and 1,001 B descriptors for 4,209 writes (4.2
+entries each), and b to a 4,369 for 4,481 and 985 for 3,961. With those rates
+even full flits give at most 91.11% x 31 / (31 + 0.97 + 0.24) = 87.7%, which
+is below 88%. Of the 88.3% that the section Payload ceiling allows, the
+descriptors the master side sent cost 0.6 points.
+
+Of the flits whose run was allowed and not placed, 85 of 92 a to b and 35 of
+48 b to a would have been short of response credit had the return of the
+cycle before been left out. No flit handed over two cycles after the one
+ahead placed more response slots than that one-cycle-older credit allows, so
+the packer seems to use a returned unit one cycle later than the section
+Credits says.
+
 In ``mixed`` the deterministic source sent a message about every 8 cycles each
 way, close to one for each reserved flit. Of the 2,500 messages a to b in the
 window, 2,467 went into reserved flits and 33 into other flits, and 3 of the
@@ -341,7 +415,10 @@ Known failures
 
 ``test_lanes_efficiency[axi_256]`` reaches 81.9% and 84.2% of raw against
 88% and is kept as an expected failure. Its flits leave in nearly every flit
-time but carry 3.4 to 5.5 points of raw in idle run slots (section Payload
+time but carry 5.7 and 3.5 points of raw in idle slots, of which 1.9 and 0.8
+are for want of response credit, 1.7 and 1.4 for want of slots at the closing
+decision and 2.2 and 1.3 under the packing rules. The descriptors the AXI
+master side sent cap the case at 87.7% even with full flits (section Payload
 efficiency).
 
 Not covered

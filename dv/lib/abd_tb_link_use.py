@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge
 
 from abd_tb_axi import Sig
 from abd_tb_flit import KIND_NULL, KIND_SEQ, KIND_TIME, LANE_MASK, FlitMonitor, header_fields
-from abd_tb_slots import RUN_IDLE, SLOTS, run_map
+from abd_tb_slots import RUN_CONTROL, RUN_IDLE, RUN_RESPONSE, RUN_WRITE, SLOTS, run_map
 
 CREDIT_BITS = 10
 USE_BITS = 5
@@ -22,6 +22,14 @@ SOURCE_CLASS = {"aw": 0, "ar": 1, "w": CLASS_DATA, "rsp": CLASS_RESPONSE,
                 "stream0": 4, "stream1": 5, "stream2": 6, "stream3": 7, "det": None}
 
 EMPTY = ("null", "filler")
+
+# Host W port and far memory R port states, one a cycle
+W_BEAT, W_HELD, W_GAP, W_AW_WAITS, W_AT_LIMIT, W_NONE, W_READS_AHEAD = range(7)
+R_BEAT, R_HELD, R_NONE = range(3)
+W_STATES = ("beat", "held by the adapter", "gap in an issued burst", "AW not yet accepted",
+            "writes outstanding at the host limit", "no write queued",
+            "no write queued, reads at the host limit")
+R_STATES = ("beat", "held by the adapter", "no beat from memory")
 
 
 class FlitTimeMonitor(FlitMonitor):
@@ -39,6 +47,7 @@ class FlitTimeMonitor(FlitMonitor):
         self.marks = []
         self.fresh_cycles = {}
         self.idle_slots = {}
+        self.headers = {}
         self.slot14 = []
         self.next_index = None
 
@@ -81,6 +90,7 @@ class FlitTimeMonitor(FlitMonitor):
         index = self.next_index + ahead
         self.fresh_cycles[index] = now
         self.idle_slots[index] = idle_run_slots(header)
+        self.headers[index] = header
         self.slot14.append((now, index, seq % 4 == 0, fields["det"]))
         self.next_index = index + 1
         return "seq"
@@ -142,6 +152,16 @@ class SourceProbe:
                  "pk_cr_use_valid", "pk_cr_use", "rx_cr_ret_valid", "rx_cr_ret_class", "rx_cr_ret_count",
                  "rcv_used", "ls_active", "pk_dt_ready")
         self.sig = {name: Sig(getattr(top, name)) for name in names}
+        takes = ("pk_aw_ready", "pk_ar_ready", "pk_w_take", "pk_rsp_take")
+        self.take_sig = [Sig(getattr(top, name)) for name in takes]
+        beats = ("s_axi_wvalid", "s_axi_wready", "m_axi_rvalid", "m_axi_rready")
+        self.beat_sig = [Sig(getattr(env.dut, f"{side}_{name}")) for name in beats]
+        self.host = env.hosts[side]
+
+        # Per cycle: slots taken so far, credit and the AXI port states
+        self.taken = [0, 0, 0, 0]
+        self.track = {}
+        self.uses = []
         self.waiting = {}
         self.blocked = {}
         self.full = {}
@@ -185,8 +205,10 @@ class SourceProbe:
             if s["ls_active"].get():
                 self.waiting[cycle], self.blocked[cycle] = self.sample()
                 self.full[cycle] = s["rp_full"].get()
+            self._follow(cycle)
             if s["pk_flit_valid"].get() and s["rp_flit_ready"].get() and s["pk_flit_kind"].get() == KIND_SEQ:
                 self.handovers.append(cycle)
+                self.uses.append(s["pk_cr_use"].get())
             if s["dt_valid"].get() and s["pk_dt_ready"].get():
                 self.det_accepts.append(cycle)
 
@@ -206,6 +228,32 @@ class SourceProbe:
             used = s["rcv_used"].get()
             for c in BUFFER_UNITS:
                 self.held[c].append((cycle, field(used, c, CREDIT_BITS)))
+
+    def _follow(self, cycle):
+        s = self.sig
+        aw_ready, ar_ready, w_take, rsp_take = (sig.get() for sig in self.take_sig)
+        taken = self.taken
+        taken[0] += aw_ready and s["as_aw_valid"].get()
+        taken[1] += ar_ready and s["as_ar_valid"].get()
+        taken[2] += w_take
+        taken[3] += rsp_take
+
+        # Host W beats and far memory R beats at this die's AXI ports
+        w_valid, w_ready, r_valid, r_ready = (sig.get() for sig in self.beat_sig)
+        if w_valid:
+            w_state = W_BEAT if w_ready else W_HELD
+        elif self.host.w_queue:
+            w_state = W_GAP
+        elif self.host.aw_drive:
+            w_state = W_AW_WAITS
+        elif self.host.writes_out >= self.host.max_writes:
+            w_state = W_AT_LIMIT
+        elif self.host.reads_out >= self.host.max_reads:
+            w_state = W_READS_AHEAD
+        else:
+            w_state = W_NONE
+        r_state = (R_BEAT if r_ready else R_HELD) if r_valid else R_NONE
+        self.track[cycle] = (tuple(taken), s["cr_avail"].get(), w_state, r_state)
 
     def source_shares(self, first, last):
         """Share of cycles in which each source waited with credit, and without."""
@@ -325,3 +373,119 @@ def part_filled(monitor, probe, first, last, cycles=3):
             waited += 1
             sources.update(name for bit, name in enumerate(SOURCES) if waiting >> bit & 1)
     return flits, slots, waited, sources
+
+
+# Idle slot causes, most telling first
+IDLE_CAUSES = (
+    "placeable, not placed",
+    "third run must fill, source short of slots",
+    "third run must fill, source short of credit",
+    "control run already in the flit",
+    "three runs already",
+    "waiting source has the last run",
+    "credit used by planned flits",
+    "slots taken in the closing decision",
+    "no slot buffered",
+)
+TRACKED = ("aw", "ar", "w", "rsp")
+RUN_OF = {2: RUN_WRITE, 3: RUN_RESPONSE}
+
+
+def flit_runs(header):
+    """Slot count N of a sequenced flit and its used runs as (type, length)."""
+    fields = run_map(header)
+    last = SLOTS - 1 if fields["det"] or fields["seq"] % 4 == 0 else SLOTS
+    starts = (0, fields["b0"], fields["b1"])
+    ends = (fields["b0"], fields["b1"], last)
+    runs = [(kind, end - start) for start, end, kind in zip(starts, ends, fields["types"])
+            if kind != RUN_IDLE and end > start]
+    return last, runs
+
+
+def idle_slot_causes(monitor, probe, first, last):
+    """Why the sequenced flits of the window left slots idle, judged at their closing decision.
+
+    At 16 lanes a flit closes at the decision in the cycle the flit ahead of it
+    is handed over, and that decision sees the slots taken up to the cycle
+    before. Slots still buffered then are those taken less those placed in this
+    flit and every earlier one, and the credit is ``cr_avail`` of the cycle
+    before less the flits not yet shown in it. Only the AW, AR, W and response
+    sources are followed, so stream and deterministic slots are not explained.
+    A flit closed later than that, behind a time flit or a marker, is judged at
+    the first decision that could have seen all its slots.
+    """
+    uses = probe.uses
+    track = probe.track
+    handovers = probe.handovers
+    total = [0, 0, 0, 0]
+    placed_to = []
+    for use in uses:
+        for k in range(4):
+            total[k] += field(use, k, USE_BITS)
+        placed_to.append(tuple(total))
+    slots = Counter()
+    flits = Counter()
+    rows = []
+    for index, cycle in sorted(monitor.fresh_cycles.items()):
+        if not first <= cycle <= last or not 0 < index < len(uses) or index not in monitor.headers:
+            continue
+        count, runs = flit_runs(monitor.headers[index])
+        placed = [field(uses[index], k, USE_BITS) for k in range(4)]
+        control = sum(length for kind, length in runs if kind == RUN_CONTROL)
+        idle = count - sum(length for kind, length in runs) + control - placed[0] - placed[1]
+
+        # Closing decision: the hand-over ahead, or one cycle after the last placed slot was taken
+        taken_by = placed_to[index]
+        decided = handovers[index - 1]
+        for k in range(4):
+            while placed[k] and track.get(decided - 1, ((1 << 30,) * 4,))[0][k] < taken_by[k]:
+                decided += 1
+        if decided - 1 not in track or decided not in track:
+            continue
+        buffered, avail = track[decided - 1][:2]
+        left = [buffered[k] - taken_by[k] for k in range(4)]
+        if idle <= 0:
+            rows.append((cycle, index, decided, runs, placed, idle, left, None, None))
+            continue
+        unseen = [uses[j] for j in range(max(0, index - 6), index + 1) if handovers[j] >= decided - 1]
+        credit = [field(avail, k, CREDIT_BITS) - sum(field(use, k, USE_BITS) for use in unseen) for k in range(4)]
+        cause = _idle_cause(idle, runs, left, credit, track[decided][0], taken_by)
+        slots[cause] += idle
+        flits[cause] += 1
+        rows.append((cycle, index, decided, runs, placed, idle, left, credit, cause))
+    return slots, flits, rows
+
+
+def _idle_cause(idle, runs, left, credit, taken_at_decision, taken_by):
+    kinds = [kind for kind, _ in runs]
+    found = set()
+    for k in (2, 3):
+        if left[k] <= 0:
+            continue
+        room = min(left[k], credit[k])
+        if credit[k] <= 0:
+            found.add("credit used by planned flits")
+        elif kinds and kinds[-1] == RUN_OF[k]:
+            found.add("waiting source has the last run")
+        elif len(runs) == 3:
+            found.add("three runs already")
+        elif len(runs) == 2 and room < idle:
+            found.add("third run must fill, source short of " + ("credit" if credit[k] < left[k] else "slots"))
+        else:
+            found.add("placeable, not placed")
+    for k in (0, 1):
+        if left[k] <= 0:
+            continue
+        if credit[k] <= 0:
+            found.add("credit used by planned flits")
+        elif RUN_CONTROL in kinds:
+            found.add("control run already in the flit")
+        elif len(runs) == 3:
+            found.add("three runs already")
+        else:
+            found.add("placeable, not placed")
+    if found:
+        return min(found, key=IDLE_CAUSES.index)
+    if any(taken_at_decision[k] > taken_by[k] for k in range(4)):
+        return "slots taken in the closing decision"
+    return "no slot buffered"

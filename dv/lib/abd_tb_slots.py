@@ -77,6 +77,7 @@ class SlotDecoder:
         self.burst_left = None
         self.counts = Counter()
         self.timeline = []
+        self.overhead = []
         self.flit_cycles = []
         self.errors = []
         self.flits = 0
@@ -157,7 +158,7 @@ class SlotDecoder:
                 elif kind == RUN_WRITE:
                     self.w_waiting.append(cycle)
                 elif kind == RUN_RESPONSE:
-                    payload += self._response(slot, where)
+                    payload += self._response(slot, where, cycle)
                 else:
                     count[f"stream{kind - 4}"] += 1
                     payload += 1
@@ -165,7 +166,7 @@ class SlotDecoder:
             self.error(f"seq {fields['seq']}: {aw} AW and {ar} AR in one flit, cycle {cycle}")
         self.timeline.append((cycle, payload))
 
-    def _response(self, slot, where):
+    def _response(self, slot, where, cycle):
         """One slot of a response run, 1 when it is R data."""
         if self.remaining:
             self.remaining -= 1
@@ -173,6 +174,8 @@ class SlotDecoder:
             return 1
         code = slot & 0xF
         entries = (slot >> 4) & 0xF
+        if code in (SLOT_BDESC, SLOT_RDESC):
+            self.overhead.append((cycle, "bdesc" if code == SLOT_BDESC else "rdesc"))
         if code == SLOT_BDESC:
             self.counts["bdesc"] += 1
             if not entries:
@@ -203,12 +206,17 @@ class SlotDecoder:
             else:
                 self.burst_left[1] -= 1
                 self.counts["wstrobe"] += 1
+                self.overhead.append((cycle, "wstrobe"))
             if self.burst_left == [0, 0]:
                 self.burst_left = None
 
     def payload_between(self, first, last):
         """Payload slots of the flits sent in cycles ``first`` to ``last``."""
         return sum(slots for cycle, slots in self.timeline if first <= cycle <= last)
+
+    def overhead_between(self, first, last):
+        """Descriptor and strobe slots of the flits sent in cycles ``first`` to ``last``."""
+        return Counter(kind for cycle, kind in self.overhead if first <= cycle <= last)
 
     def flits_between(self, first, last):
         return sum(1 for cycle in self.flit_cycles if first <= cycle <= last)

@@ -1,12 +1,13 @@
 """Payload efficiency of a saturated link, from the flit monitors and the statistics registers."""
+from collections import Counter
 from statistics import median
 
 import cocotb
 
 import tb_classes
 from abd_tb_env import SIDES, watchdog
-from abd_tb_link_use import (BUFFER_UNITS, CLASS_DATA, CLASS_RESPONSE, SOURCES, SourceProbe, empty_causes,
-                             part_filled, reserved_missed)
+from abd_tb_link_use import (BUFFER_UNITS, CLASS_DATA, CLASS_RESPONSE, IDLE_CAUSES, R_STATES, SOURCES, TRACKED,
+                             W_STATES, SourceProbe, empty_causes, idle_slot_causes, part_filled, reserved_missed)
 from abd_tb_rate import (PORT_BYTES_PER_CYCLE, RAW_BYTES_PER_CYCLE, AxiLoad, DetLoad, StreamLoad,
                          efficiency_report, lock_time, pair, payload_monitors, read_payload_stats, step_loads,
                          write_result)
@@ -67,6 +68,37 @@ def flit_time_lines(side, monitor, probe, first, last):
                  + ", ".join(f"{name} {offers[name][0]:.0%} {offers[name][1]:.0%}" for name in SOURCES
                              if offers[name][0] or offers[name][1]))
     return lines, causes, cases
+
+
+def points(slots, cycles):
+    return f"{100.0 * slots * SLOT_BYTES / (RAW_BYTES_PER_CYCLE * cycles):.2f}"
+
+
+def idle_lines(side, monitor, probe, first, last):
+    """Idle slots by cause, descriptor slots and the AXI ports that feed this direction."""
+    cycles = last - first + 1
+    slots, flits, rows = idle_slot_causes(monitor, probe, first, last)
+    lines = [f"{direction(side)} idle slots at the closing decision: {sum(slots.values())} "
+             f"({points(sum(slots.values()), cycles)} points of raw)"
+             + "".join(f", {cause} {slots[cause]} in {flits[cause]} flits ({points(slots[cause], cycles)})"
+                       for cause in IDLE_CAUSES if slots[cause])]
+    overhead = monitor.slots.overhead_between(first, last)
+    lines.append(f"{direction(side)} descriptor and strobe slots: "
+                 + ", ".join(f"{kind} {overhead[kind]} ({points(overhead[kind], cycles)})"
+                             for kind in ("rdesc", "bdesc", "wstrobe")))
+    w_ports = Counter(probe.track[c][2] for c in range(first, last + 1) if c in probe.track)
+    r_ports = Counter(probe.track[c][3] for c in range(first, last + 1) if c in probe.track)
+    lines.append(f"{side} host W port: " + ", ".join(f"{W_STATES[k]} {percent(n, cycles)}"
+                                                   for k, n in sorted(w_ports.items())))
+    lines.append(f"{side} far memory R port: " + ", ".join(f"{R_STATES[k]} {percent(n, cycles)}"
+                                                         for k, n in sorted(r_ports.items())))
+    trace = [f"{direction(side)}, one row a flit: PHY cycle, flit, closing decision, runs (type:length), "
+             f"placed {'/'.join(TRACKED)}, idle, buffered at the decision, credit and cause of an idle slot"]
+    for cycle, index, decided, runs, placed, idle, left, credit, cause in rows:
+        trace.append(f"{cycle} {index} {decided} {','.join(f'{kind}:{length}' for kind, length in runs) or '-'} "
+                     f"{'/'.join(map(str, placed))} {idle} {'/'.join(map(str, left))} "
+                     f"{'/'.join(map(str, credit)) if credit else '-'} {cause or ''}")
+    return lines, trace
 
 
 def credit_lines(side, probes, first, last):
@@ -168,6 +200,9 @@ async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES, ceili
         lines.append(f"{side} slots: {decoder.summary()}")
         use, causes, cases = flit_time_lines(side, monitors[side], probes[side], first, last)
         lines += use
+        idle, trace = idle_lines(side, monitors[side], probes[side], first, last)
+        lines += idle
+        write_result(f"flits_{name}_{side}", "\n".join(trace))
         waits = reserved_missed(monitors[side], probes[side], first, last)
         lines.append(f"{direction(side)} reserved slots sent empty while a deterministic message waited: "
                      f"{len(waits)}" + (f", accepted {min(waits)} to {max(waits)} cycles before the hand-over"

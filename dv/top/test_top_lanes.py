@@ -45,9 +45,9 @@ def test_lanes_retrain():
 
 
 AXI_256_SHORT = pytest.mark.xfail(
-    reason="payload 81.9% and 84.2% of raw against 88%, with a flit in nearly every flit time but 5.5 and 3.4 "
-           "points of raw in idle run slots, about half of them in flits handed over while the response source "
-           "waited with credit", strict=False)
+    reason="payload 81.9% and 84.2% of raw against 88%, with 5.7 and 3.5 points of raw in idle slots (response "
+           "credit 1.9 and 0.8, sources empty at the closing decision 1.7 and 1.4, packing rules 2.2 and 1.3), and "
+           "R and B descriptors that cap full flits at 87.7%", strict=False)
 
 
 @pytest.mark.parametrize("case", ["mixed", pytest.param("axi_256", marks=AXI_256_SHORT),
