@@ -367,9 +367,13 @@ descriptors the master side sent cost 0.6 points.
 Of the flits whose run was allowed and not placed, 85 of 92 a to b and 35 of
 48 b to a would have been short of response credit had the return of the
 cycle before been left out. No flit handed over two cycles after the one
-ahead placed more response slots than that one-cycle-older credit allows, so
-the packer seems to use a returned unit one cycle later than the section
-Credits says.
+ahead placed more response slots than that one-cycle-older credit allows.
+Of such flits that left slots idle and response slots buffered while a return
+had come in the cycle before, 134 a to b and 40 b to a stopped exactly where
+the older credit ran out, and 26 and 17 short of both. So a returned unit
+reaches a flit one cycle later than the sections Arbitration and Credits
+together give. The ports cannot tell whether the credit is a cycle old or the
+closing decision a cycle early with slots placed in the cycle they are taken.
 
 In ``mixed`` the deterministic source sent a message about every 8 cycles each
 way, close to one for each reserved flit. Of the 2,500 messages a to b in the
