@@ -374,6 +374,13 @@ the older credit ran out, and 26 and 17 short of both. So a returned unit
 reaches a flit one cycle later than the sections Arbitration and Credits
 together give. The ports cannot tell whether the credit is a cycle old or the
 closing decision a cycle early with slots placed in the cycle they are taken.
+The packer unit case ``credit_return_reaches_closing_decision`` (in
+``test_packer_review``) shows the same on the packer alone and is kept as an
+expected failure. With a flit every second cycle and the response class at
+zero, units that ``cr_avail`` first shows in the cycle before a closing
+decision were handed over after 5 cycles in 20 of 20 trials, where the rules
+give 3, and units it first shows in a closing decision's cycle after 4 cycles
+in 8 trials and 6 in 12, where the rules give 4.
 
 In ``mixed`` the deterministic source sent a message about every 8 cycles each
 way, close to one for each reserved flit. Of the 2,500 messages a to b in the

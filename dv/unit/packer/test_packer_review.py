@@ -653,6 +653,45 @@ async def three_runs_every_flit_time_8_lanes(dut):
     assert three >= 0.9 * len(steady), f"{three} of {len(steady)} flits with three runs"
 
 
+# Credit returned just before a closing decision
+
+@cocotb.test(expect_fail=True)
+async def credit_return_reaches_closing_decision(dut):
+    """16 lanes, a flit every second cycle with AW and AR only, the response source saturated and its class
+    at zero. Units that cr_avail first shows in the cycle before a closing decision go into the flit that
+    decision closes, three cycles later, and units it first shows in a closing decision's own cycle go into
+    the next flit, four cycles later. Expected to fail: the first are handed over after five cycles in
+    every trial and the second after four or six, so a returned unit can reach a flit one flit later than
+    the Credits and Arbitration rules give."""
+    credits = [1000] * CLASSES
+    credits[CC_RSP] = 0
+    cfg = review_config(saturate=sat(0, 2), credits=credits, rsp_data=(0, 4))
+    start_clock(dut)
+    env = ReviewEnv(dut, cfg, 23)
+    env.credits = HeldCredits(env.rng, credits, [CC_RSP])
+    await env.reset()
+    await env.run(cycles=60, drain=False)
+    assert env.used[CC_RSP] == 0, f"{env.used[CC_RSP]} response units used with none given"
+
+    # Hand-overs and so closing decisions fall in even cycles
+    delays = {1: Counter(), 0: Counter()}
+    for trial in range(40):
+        phase = trial % 2
+        await env.run(cycles=1 + (env.cycle + phase) % 2, drain=False)
+        shown = env.cycle + 1
+        flits = len(env.flits)
+        env.credits.give(CC_RSP, 4)
+        while not any(res.use[CC_RSP] for res in env.flits[flits:]):
+            assert env.cycle < shown + 20, f"units shown in cycle {shown} not used"
+            await env.run(cycles=1, drain=False)
+        delays[shown % 2][env.cycle - shown] += 1
+        await env.run(cycles=10, drain=False)
+    dut._log.info("cycles from cr_avail showing response units to their hand-over, shown in odd cycles %s, "
+                  "in even cycles %s", dict(delays[1]), dict(delays[0]))
+    assert set(delays[0]) == {4}, f"units shown in even cycles handed over after {dict(delays[0])} cycles"
+    assert set(delays[1]) == {3}, f"units shown in odd cycles handed over after {dict(delays[1])} cycles"
+
+
 # Finding 17: reserved slots at the full deterministic rate
 
 @cocotb.test()
