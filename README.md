@@ -279,10 +279,15 @@ weakness found by reasoning, with its reason.
   `st_index_reg`. Closing it needs the second run chosen a cycle ahead from
   registered figures, which is not built.
 - `test_lanes_efficiency[axi_256]` reaches 81.9% and 84.2% against 88%
-  (expected failure). Flit times are all used, but flits leave run slots
-  idle while the response source waits with credit, most likely because a
-  third run must fill the flit unless it is a control run (argued, not
-  traced).
+  (expected failure). Flit times are all used, but 5.7 and 3.5 points of raw
+  are idle slots. Traced to each flit's closing decision, 1.9 and 0.8 points
+  are for want of response credit (its loop runs about 80 cycles against the
+  75 that 320 units cover), 1.7 and 1.4 for want of slots, and 2.2 and 1.3
+  under the packing rules, of which the third-run rule is 1.0 and 0.6. The R
+  and B descriptors the AXI master side sends (0.97 a read, 4.2 writes a B
+  descriptor) cap full flits at 87.7%. A returned credit unit can reach a flit
+  one flit later than the packing specification gives
+  (`credit_return_reaches_closing_decision`, expected failure).
 - In the packer unit tests `three_runs_every_flit` places three runs in 834
   of 1,000 flits against 900, and `eight_lanes_late_slots` (a deterministic
   wait of 5 cycles against 4 at 8 lanes when slots arrive late) is unchanged;
