@@ -66,17 +66,14 @@ module abd_packer_plan (
   localparam integer SOURCES = 7;
   localparam integer CLASSES = `ABD_CC_NUM;
   localparam integer UW = `ABD_CR_USE_W;
-  localparam integer RW = `ABD_CR_W;
   localparam integer HW = 7;
   localparam [2:0] SRC_CTRL = 3'd0;
   localparam [2:0] SRC_W = 3'd1;
   localparam [2:0] SRC_RSP = 3'd2;
-  localparam integer SRC_ST0 = 3;
   localparam integer BUF_AW = 0;
   localparam integer BUF_AR = 1;
   localparam integer BUF_W = 2;
   localparam integer BUF_RSP = 3;
-  localparam integer BUF_ST0 = 4;
   localparam signed [8:0] DEBT_FLOOR = -9'sd64;
 
   // Flit being built
@@ -114,77 +111,28 @@ module abd_packer_plan (
   reg        [ SOURCES*4-1:0] correction_reg;
   reg        [           1:0] aw_correction_reg;
 
-  // Credit headroom, saturated at one flit. The run record holds the units of
-  // last cycle's decision, which held_reg takes only at the end of this cycle.
-  reg        [ CLASSES*4-1:0] headroom;
-  reg        [        RW-1:0] spent;
-  reg        [        RW-1:0] room_wide;
-  integer                     c;
-  always @* begin
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      spent = {{(RW - HW) {1'b0}}, held_reg[HW*c+:HW]} + {{(RW - UW) {1'b0}}, rec_use_reg[UW*c+:UW]};
-      room_wide = (credit[RW*c+:RW] > spent) ? credit[RW*c+:RW] - spent : {RW{1'b0}};
-      headroom[4*c+:4] = (room_wide > 10'd15) ? 4'd15 : room_wide[3:0];
-    end
-  end
+  // Room left in the flit being built, which an open flit keeps in a
+  // register of its own so that the loop does not subtract its position
+  reg        [           3:0] left_reg;
 
-  // The buffers take each decision's slots off their counts and read pointers
-  // a cycle late, from consume_reg, which keeps the decision out of the
-  // buffer counters. Here the registered decision is taken off instead.
-  reg [CLASSES*5-1:0] count_now;
-  reg [CLASSES*4-1:0] rd_ptr_now;
-  integer b;
-  always @* begin
-    for (b = 0; b < CLASSES; b = b + 1) begin
-      count_now[5*b+:5]  = count[5*b+:5] - consume_reg[5*b+:5];
-      rd_ptr_now[4*b+:4] = rd_ptr[4*b+:4] + consume_reg[5*b+:4];
-    end
-  end
+  // Availability of the next cycle, from the buffers and the credit headroom
+  wire       [CLASSES*4-1:0] rd_ptr_now;
+  wire       [SOURCES*4-1:0] avail_next;
+  wire       [          1:0] aw_avail_next;
+  abd_packer_plan_avail u_avail (
+      .credit       (credit),
+      .held         (held_reg),
+      .rec_use      (rec_use_reg),
+      .count        (count),
+      .rd_ptr       (rd_ptr),
+      .consume      (consume_reg),
+      .st_index     (st_index_reg),
+      .rd_ptr_now   (rd_ptr_now),
+      .avail_next   (avail_next),
+      .aw_avail_next(aw_avail_next)
+  );
 
-  // Slots each source could place, from buffered slots and credit. A stream
-  // message is charged at its first slot, so credit bounds message starts.
-  reg     [SOURCES*4-1:0] avail_next;
-  reg     [          1:0] aw_avail_next;
-  reg     [          1:0] ar_avail_next;
-  reg     [          4:0] count_value;
-  reg     [          2:0] credit_value;
-  reg     [          5:0] stream_limit;
-  reg     [          1:0] stream_head;
-  integer                 s;
-  always @* begin
-    count_value   = count_now[5*BUF_AW+:5];
-    aw_avail_next = (count_value > 5'd2) ? 2'd2 : count_value[1:0];
-    if (headroom[4*BUF_AW+:4] < {2'b00, aw_avail_next}) begin
-      aw_avail_next = headroom[4*BUF_AW+:2];
-    end
-    count_value   = count_now[5*BUF_AR+:5];
-    ar_avail_next = (count_value > 5'd2) ? 2'd2 : count_value[1:0];
-    if (headroom[4*BUF_AR+:4] < {2'b00, ar_avail_next}) begin
-      ar_avail_next = headroom[4*BUF_AR+:2];
-    end
-    avail_next = {(SOURCES * 4) {1'b0}};
-    avail_next[4*SRC_CTRL+:4] = {2'b00, aw_avail_next} + {2'b00, ar_avail_next};
-
-    count_value = count_now[5*BUF_W+:5];
-    count_value = (count_value > 5'd15) ? 5'd15 : count_value;
-    avail_next[4*SRC_W+:4] = (count_value[3:0] < headroom[4*BUF_W+:4]) ? count_value[3:0] :
-        headroom[4*BUF_W+:4];
-
-    count_value = count_now[5*BUF_RSP+:5];
-    count_value = (count_value > 5'd15) ? 5'd15 : count_value;
-    avail_next[4*SRC_RSP+:4] = (count_value[3:0] < headroom[4*BUF_RSP+:4]) ? count_value[3:0] :
-        headroom[4*BUF_RSP+:4];
-
-    for (s = 0; s < `ABD_STREAMS; s = s + 1) begin
-      stream_head = 2'd0 - st_index_reg[2*s+:2];
-      credit_value = (headroom[4*(BUF_ST0+s)+:4] > 4'd3) ? 3'd4 : headroom[4*(BUF_ST0+s)+:3];
-      stream_limit = {4'd0, stream_head} + {1'b0, credit_value, 2'b00};
-      count_value = count_now[5*(BUF_ST0+s)+:5];
-      count_value = (count_value > 5'd15) ? 5'd15 : count_value;
-      avail_next[4*(SRC_ST0+s)+:4] = ({1'b0, count_value} < stream_limit) ? count_value[3:0] :
-          (stream_limit > 6'd15) ? 4'd15 : stream_limit[3:0];
-    end
-  end
+  integer s;
 
   // Availability now: last cycle's figures less the run decided last cycle.
   // Takes and credit returns since then only add, so this never overstates.
@@ -197,20 +145,29 @@ module abd_packer_plan (
     aw_avail = aw_avail_reg - aw_correction_reg;
   end
 
+
   // Flit context of this cycle; a new flit opens with the cycle's first run.
-  // Slot 14 of a flit is settled when it opens, from registers.
+  // Slot 14 of a flit is settled when it opens, from registers. The room
+  // of a new flit and of an open one come from registers, and the planner
+  // works out the first run for both cases and picks one by open_reg, so no
+  // path runs from the position of an open flit through the deficit bound
+  // that only a new flit has.
   wire reserved = (seq_reg == 2'd0);
   wire first = !open_reg;
-  wire room14_now = open_reg ? room14_reg : (reserved || det_open_reg);
+  wire room14_new = reserved || det_open_reg;
+  wire room14_now = open_reg ? room14_reg : room14_new;
 
   // At 8 lanes the slot at position 14 of a full flit is tentative. Its source
   // keeps it until the flit is handed over, so that a message that comes
   // before then can take its place, and flits leave full when none does.
-  wire spare14_now = width8 && !room14_now;
+  wire spare14_new = width8 && !room14_new;
+  wire spare14_open = width8 && !room14_reg;
+  wire spare14_now = open_reg ? spare14_open : spare14_new;
   wire [3:0] room_now = room14_now ? 4'd14 : 4'd15;
+  wire [3:0] room_new = room14_new ? 4'd14 : 4'd15;
   wire [3:0] pos_now = open_reg ? pos_reg : 4'd0;
   wire [1:0] runs_now = open_reg ? runs_reg : 2'd0;
-  wire [3:0] room_left = room_now - pos_now;
+  wire [3:0] room_left = open_reg ? left_reg : room_new;
   wire ctrl_done_now = open_reg && ctrl_done_reg;
   wire [1:0] pending_limit = width8 ? 2'd0 : 2'd1;
 
@@ -283,32 +240,42 @@ module abd_packer_plan (
   wire [SOURCES-1:0] candidates = within_first ? turn_within :
       (open_reg && turn_fill != 7'd0) ? turn_fill : turn;
 
-  reg [2:0] pick;
-  reg [2:0] distance[0:SOURCES-1];
-  reg [2:0] pick_distance;
-  reg [SOURCES-1:0] passed;
-  reg found;
-  integer k;
+  // Round-robin order starts behind the pointer: the sources above it in
+  // ascending order, then the others. The choice is the lowest candidate
+  // above the pointer, else the lowest candidate, and a source is passed
+  // over when it comes before the choice in that order.
+  reg [SOURCES-1:0] above;
   always @* begin
     for (s = 0; s < SOURCES; s = s + 1) begin
-      distance[s] = (s[2:0] > pointer_reg) ? s[2:0] - pointer_reg - 3'd1 :
-          s[2:0] + 3'd6 - pointer_reg;
+      above[s] = (s[2:0] > pointer_reg);
     end
+  end
+  wire [SOURCES-1:0] high = candidates & above;
+  wire any_high = (high != 7'd0);
+  reg [SOURCES-1:0] pick_onehot;
+  reg [SOURCES-1:0] earlier;
+  reg [SOURCES-1:0] pass_cond;
+  reg [SOURCES-1:0] passed;
+  reg [2:0] pick;
+  reg none_high;
+  reg none_any;
+  always @* begin
+    none_high = 1'b1;
+    none_any = 1'b1;
     pick = 3'd0;
-    pick_distance = 3'd7;
-    found = 1'b0;
-    for (k = 0; k < SOURCES; k = k + 1) begin
-      for (s = 0; s < SOURCES; s = s + 1) begin
-        if (!found && distance[s] == k[2:0] && candidates[s]) begin
-          pick = s[2:0];
-          pick_distance = k[2:0];
-          found = 1'b1;
-        end
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      pick_onehot[s] = any_high ? (high[s] && none_high) : (candidates[s] && none_any);
+      none_high = none_high && !high[s];
+      none_any = none_any && !candidates[s];
+      earlier[s] = any_high ? (above[s] && none_high) : (above[s] || none_any);
+      if (pick_onehot[s]) begin
+        pick = s[2:0];
       end
     end
     for (s = 0; s < SOURCES; s = s + 1) begin
-      passed[s] = ((((set_clear != 7'd0) || skip_round) && set_debt[s] && in_debt[s]) ||
-          (within_first && turn_fill[s] && !fill_within[s])) && (distance[s] < pick_distance);
+      pass_cond[s] = (((set_clear != 7'd0) || skip_round) && set_debt[s] && in_debt[s]) ||
+          (within_first && turn_fill[s] && !fill_within[s]);
+      passed[s] = pass_cond[s] && (!any_candidate || earlier[s]);
     end
   end
 
@@ -334,43 +301,60 @@ module abd_packer_plan (
   wire open_now = !open_reg && can_open;
   wire decide = active && !link_init && (open_reg || can_open) && any_candidate;
 
+
   // Run length of every source as if it were the one chosen, so that the
   // choice only selects among them. The deficit bounds the first run of a
   // flit while some other source could fill what that leaves, and later runs
   // fill. A control run never ends at position 14 of a flit whose slot 14 may
   // go to a message, because its two buffers cannot take a slot back.
+  //
+  // Each source's first run is worked out twice, for a new flit from the
+  // room that its slot 14 gives it and for an open flit from left_reg, and
+  // open_reg picks one. The deficit bound and a control run ahead apply to a
+  // new flit only.
+  reg [SOURCES-1:0] trial_others;
+  reg [SOURCES*4-1:0] open_length;
+  reg [SOURCES*4-1:0] new_length;
+  reg [SOURCES*4-1:0] trial_length;
   reg signed [8:0] trial_deficit;
   reg [3:0] trial_limit;
   reg [3:0] trial_rest;
   reg [3:0] trial_room;
   reg [3:0] trial_avail;
   reg trial_fill;
-  reg [SOURCES*4-1:0] trial_length;
-  reg [SOURCES-1:0] trial_others;
   integer x;
   always @* begin
     for (x = 0; x < SOURCES; x = x + 1) begin
-      trial_deficit = (first && grant_valid_reg && grant_source_reg == x[2:0]) ? deficit_reg :
-          skip_round ? skip_value[x] : start_value[x];
-      trial_limit = (trial_deficit < 9'sd1) ? 4'd1 : (trial_deficit > 9'sd15) ? 4'd15 :
-          trial_deficit[3:0];
-      trial_rest = (trial_limit < room_left) ? room_left - trial_limit : 4'd0;
-      trial_fill = 1'b0;
       trial_others[x] = 1'b0;
       for (s = 0; s < SOURCES; s = s + 1) begin
         if (s != x && allowed[s]) begin
           trial_others[x] = 1'b1;
-          if (avail[4*s+:4] >= trial_rest || s[2:0] == SRC_CTRL) begin
-            trial_fill = 1'b1;
-          end
         end
       end
-      trial_room = (spare14_now && x[2:0] == SRC_CTRL) ? room_left - 4'd1 : room_left;
       trial_avail = avail[4*x+:4];
-      trial_length[4*x+:4] = (trial_avail < trial_room) ? trial_avail : trial_room;
-      if (!open_reg && trial_fill && trial_limit < trial_length[4*x+:4]) begin
-        trial_length[4*x+:4] = trial_limit;
+
+      // Open flit: fill it as far as the source can
+      trial_room = (spare14_open && x[2:0] == SRC_CTRL) ? left_reg - 4'd1 : left_reg;
+      open_length[4*x+:4] = (trial_avail < trial_room) ? trial_avail : trial_room;
+
+      // New flit: bounded by the deficit while another source could fill the rest
+      trial_deficit = (grant_valid_reg && grant_source_reg == x[2:0]) ? deficit_reg :
+          skip_round ? skip_value[x] : start_value[x];
+      trial_limit = (trial_deficit < 9'sd1) ? 4'd1 : (trial_deficit > 9'sd15) ? 4'd15 :
+          trial_deficit[3:0];
+      trial_rest = (trial_limit < room_new) ? room_new - trial_limit : 4'd0;
+      trial_fill = 1'b0;
+      for (s = 0; s < SOURCES; s = s + 1) begin
+        if (s != x && allowed[s] && (avail[4*s+:4] >= trial_rest || s[2:0] == SRC_CTRL)) begin
+          trial_fill = 1'b1;
+        end
       end
+      trial_room = (spare14_new && x[2:0] == SRC_CTRL) ? room_new - 4'd1 : room_new;
+      new_length[4*x+:4] = (trial_avail < trial_room) ? trial_avail : trial_room;
+      if (trial_fill && trial_limit < new_length[4*x+:4]) begin
+        new_length[4*x+:4] = trial_limit;
+      end
+      trial_length[4*x+:4] = open_reg ? open_length[4*x+:4] : new_length[4*x+:4];
     end
   end
 
@@ -381,128 +365,103 @@ module abd_packer_plan (
   // first run meets control in its round-robin turn instead, which leaves the
   // flit's two later runs free to be of other sources.
   wire [3:0] control_avail = avail[4*SRC_CTRL+:4];
-  wire [3:0] control_room = room_now - 4'd1;
+  wire [3:0] control_room = room_new - 4'd1;
   wire [2:0] control_length = (control_avail < control_room) ? control_avail[2:0] : control_room[2:0];
   wire control_turn = (set_clear != 7'd0) ? set_clear[SRC_CTRL] : set_debt[SRC_CTRL];
-  wire ahead_possible = continuing && control_turn && (trial_length[4*SRC_CTRL+:4] != 4'd0) &&
+  wire ahead_possible = continuing && control_turn && (new_length[4*SRC_CTRL+:4] != 4'd0) &&
       !skip_round;
 
-  // Second run of the decision, for every source as the first. It goes right
-  // behind the first run and is chosen as a later run would be in the next
-  // cycle, from the state at the start of this one. The thresholds compare
-  // what the first run and a control run ahead take rather than the rest, so
-  // that the first run's length feeds one compare per pair.
+  // What the first run of each source and a control run ahead of it take,
+  // the room they leave and the runs the flit then has, for a new flit and
+  // for an open one
+  reg [SOURCES*4-1:0] taken;
+  reg [SOURCES*4-1:0] rest;
+  reg [SOURCES*2-1:0] lead_runs;
+  reg [SOURCES-1:0] lead_ahead;
+  reg [3:0] trial_ahead;
+  reg [3:0] trial_lead;
+  reg [3:0] new_taken;
+  always @* begin
+    for (x = 0; x < SOURCES; x = x + 1) begin
+      trial_ahead = (ahead_possible && x[2:0] != SRC_CTRL) ? {1'b0, control_length} : 4'd0;
+      trial_lead = (new_length[4*x+:4] < room_new - trial_ahead) ? new_length[4*x+:4] :
+          room_new - trial_ahead;
+      new_taken = trial_ahead + trial_lead;
+      if (open_reg) begin
+        taken[4*x+:4] = open_length[4*x+:4];
+        rest[4*x+:4] = left_reg - open_length[4*x+:4];
+        lead_runs[2*x+:2] = runs_reg + {1'b0, (x[2:0] != last_run_source_reg)};
+        lead_ahead[x] = 1'b0;
+      end else begin
+        taken[4*x+:4] = new_taken;
+        rest[4*x+:4] = room_new - new_taken;
+        lead_runs[2*x+:2] = 2'd1 + {1'b0, (trial_ahead != 4'd0)};
+        lead_ahead[x] = (trial_ahead != 4'd0);
+      end
+    end
+  end
+
+  // Second run of the decision, for every source as the first, in
+  // abd_packer_plan_second. The thresholds are formed here once for all.
   reg [SOURCES*4-1:0] need_fill;
   reg [SOURCES*4-1:0] need_within;
   reg [SOURCES-1:0] has_slots;
+  reg [SOURCES*9-1:0] start_flat;
+  reg [SOURCES*9-1:0] skip_flat;
   always @* begin
     for (s = 0; s < SOURCES; s = s + 1) begin
       has_slots[s] = (avail[4*s+:4] != 4'd0);
       need_fill[4*s+:4] = (avail[4*s+:4] >= room_left) ? 4'd0 : room_left - avail[4*s+:4];
       need_within[4*s+:4] = (start_value[s] >= $signed({5'd0, room_left})) ?
           4'd0 : (start_value[s] < 9'sd1) ? room_left : room_left - start_value[s][3:0];
+      start_flat[9*s+:9] = start_value[s];
+      skip_flat[9*s+:9] = skip_value[s];
     end
   end
   wire weighted_slots = ((has_slots & weighted_now_reg) != 7'd0);
 
-  reg [3:0] trial_ahead;
-  reg [3:0] trial_lead;
-  reg [3:0] taken;
-  reg [3:0] rest;
-  reg [1:0] lead_runs;
-  reg third;
-  reg [SOURCES-1:0] second_fill;
-  reg [SOURCES-1:0] second_within;
-  reg [SOURCES-1:0] second_eligible;
-  reg [SOURCES-1:0] second_clear;
-  reg [SOURCES-1:0] second_debt;
-  reg [SOURCES-1:0] second_zero;
-  reg [SOURCES-1:0] second_turn;
-  reg [SOURCES-1:0] second_turn_fill;
-  reg [SOURCES-1:0] second_turn_within;
-  reg [SOURCES-1:0] second_candidates;
-  reg [2:0] second_pick;
-  reg [2:0] second_distance;
-  reg second_found;
-  reg [3:0] second_room;
-  reg [3:0] second_avail;
-  reg [SOURCES-1:0] trial_second;
-  reg [SOURCES*3-1:0] trial_second_source;
-  reg [SOURCES*4-1:0] trial_second_length;
-  reg [SOURCES*SOURCES-1:0] trial_second_passed;
-  reg signed [8:0] second_base;
-  reg signed [8:0] second_left;
-  reg signed [8:0] second_quantum;
-  reg [SOURCES*9-1:0] trial_second_left;
-  reg [SOURCES*9-1:0] trial_second_start;
-  integer y;
-  always @* begin
-    for (x = 0; x < SOURCES; x = x + 1) begin
-      trial_ahead = (ahead_possible && x[2:0] != SRC_CTRL) ? {1'b0, control_length} : 4'd0;
-      trial_lead = (trial_length[4*x+:4] < room_left - trial_ahead) ? trial_length[4*x+:4] :
-          room_left - trial_ahead;
-      taken = trial_ahead + trial_lead;
-      rest = room_left - taken;
-      lead_runs = runs_now + {1'b0, (first || x[2:0] != last_run_source_reg)} +
-          {1'b0, (trial_ahead != 4'd0)};
-      third = (lead_runs == 2'd2);
-
-      for (y = 0; y < SOURCES; y = y + 1) begin
-        second_fill[y] = (taken >= need_fill[4*y+:4]);
-        second_within[y] = second_fill[y] && (taken >= need_within[4*y+:4]);
-        second_eligible[y] = has_slots[y] && (y != x) &&
-            (!third || second_fill[y] || y[2:0] == SRC_CTRL);
-      end
-      if (ctrl_done_now || x[2:0] == SRC_CTRL || trial_ahead != 4'd0 || (spare14_now && rest == 4'd1)) begin
-        second_eligible[SRC_CTRL] = 1'b0;
-      end
-
-      // The same candidate sets as for the first run, without its source
-      second_clear = second_eligible & weighted_now_reg & ~in_debt;
-      second_debt = second_eligible & weighted_now_reg;
-      second_zero = weighted_slots ? 7'd0 : (second_eligible & ~weighted_now_reg);
-      second_turn = (second_clear != 7'd0) ? second_clear : (second_debt != 7'd0) ? second_debt :
-          second_zero;
-      second_turn_fill = second_turn & second_fill;
-      second_turn_within = second_turn_fill & second_within;
-      second_candidates = (second_turn_within != 7'd0) ? second_turn_within :
-          (second_turn_fill != 7'd0) ? second_turn_fill : second_turn;
-
-      second_pick = 3'd0;
-      second_distance = 3'd7;
-      second_found = 1'b0;
-      for (k = 0; k < SOURCES; k = k + 1) begin
-        for (y = 0; y < SOURCES; y = y + 1) begin
-          if (!second_found && distance[y] == k[2:0] && second_candidates[y]) begin
-            second_pick = y[2:0];
-            second_distance = k[2:0];
-            second_found = 1'b1;
-          end
-        end
-      end
-      for (y = 0; y < SOURCES; y = y + 1) begin
-        trial_second_passed[SOURCES*x+y] = (((second_clear != 7'd0) && second_debt[y] && in_debt[y]) ||
-            ((second_turn_within != 7'd0) && second_turn_fill[y] && !second_within[y])) &&
-            (distance[y] < second_distance);
-      end
-
-      second_room = (second_pick == SRC_CTRL && spare14_now) ? rest - 4'd1 : rest;
-      second_avail = avail[4*second_pick+:4];
-      trial_second[x] = second_found && (rest != 4'd0) && (lead_runs != 2'd3);
-      trial_second_source[3*x+:3] = second_pick;
-      trial_second_length[4*x+:4] = (second_avail < second_room) ? second_avail : second_room;
-
-      // Deficit left and next start value of the second run's source, here
-      // rather than behind the selection
-      second_base = (!continuing && !extending && passed[second_pick]) ? skip_value[second_pick] :
-          start_value[second_pick];
-      second_left = second_base - $signed({5'd0, trial_second_length[4*x+:4]});
-      second_quantum = $signed({1'b0, quantum[8*second_pick+:8]});
-      trial_second_left[9*x+:9] = second_left;
-      trial_second_start[9*x+:9] = (second_left >= 9'sd0) ? second_quantum :
-          (second_left < DEBT_FLOOR) ? second_quantum + DEBT_FLOOR : second_quantum + second_left;
+  wire [SOURCES-1:0] trial_second;
+  wire [SOURCES*3-1:0] trial_second_source;
+  wire [SOURCES*4-1:0] trial_second_length;
+  wire [SOURCES*SOURCES-1:0] trial_second_passed;
+  wire [SOURCES*9-1:0] trial_second_left;
+  wire [SOURCES*9-1:0] trial_second_start;
+  genvar g;
+  generate
+    for (g = 0; g < SOURCES; g = g + 1) begin : g_second
+      // A first run of g starts a new round unless it goes on from the last
+      // flit or from the last run
+      wire new_round_g = !continuing && !(open_reg && last_run_source_reg == g);
+      abd_packer_plan_second #(
+          .X(g)
+      ) u_second (
+          .taken         (taken[4*g+:4]),
+          .rest          (rest[4*g+:4]),
+          .lead_runs     (lead_runs[2*g+:2]),
+          .ahead         (lead_ahead[g]),
+          .new_round     (new_round_g),
+          .avail         (avail),
+          .need_fill     (need_fill),
+          .need_within   (need_within),
+          .weighted      (weighted_now_reg),
+          .in_debt       (in_debt),
+          .weighted_slots(weighted_slots),
+          .ctrl_done     (ctrl_done_now),
+          .spare14       (spare14_now),
+          .above         (above),
+          .pass_cond     (pass_cond),
+          .start_value   (start_flat),
+          .skip_value    (skip_flat),
+          .quantum       (quantum),
+          .second        (trial_second[g]),
+          .source        (trial_second_source[3*g+:3]),
+          .length        (trial_second_length[4*g+:4]),
+          .passed        (trial_second_passed[SOURCES*g+:SOURCES]),
+          .left          (trial_second_left[9*g+:9]),
+          .start         (trial_second_start[9*g+:9])
+      );
     end
-  end
+  endgenerate
 
   // First run and the control run ahead of it
   wire control_ahead = decide && ahead_possible && (source != SRC_CTRL);
@@ -689,6 +648,7 @@ module abd_packer_plan (
     if (!rst_n || flush) begin
       open_reg            <= 1'b0;
       pos_reg             <= 4'd0;
+      left_reg            <= 4'd15;
       room14_reg          <= 1'b0;
       runs_reg            <= 2'd0;
       decisions_reg       <= 2'd0;
@@ -700,6 +660,7 @@ module abd_packer_plan (
       open_reg      <= !close;
       room14_reg    <= room14_now;
       pos_reg       <= decide ? pos_final : pos_now;
+      left_reg      <= decide ? room_now - pos_final : room_now - pos_now;
       runs_reg      <= decide ? runs_final : runs_now;
       decisions_reg <= decide ? decisions_next : (open_reg ? decisions_reg : 2'd0);
       run_start_reg <= run_start_next;

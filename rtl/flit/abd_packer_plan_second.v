@@ -1,0 +1,150 @@
+// Packer planner: second run of a decision, for one possible first source
+//
+// The planner has one instance for each of the seven sources that the first
+// run may go to, and the first run's choice selects among their results. The
+// second run goes right behind the first run and is chosen as a later run
+// would be in the next cycle, from the state at the start of this one. The
+// thresholds compare what the first run and a control run ahead take rather
+// than the rest, so that the first run's length feeds one compare per pair.
+//
+// Everything here is worked out as if X were the first run's source: the
+// sources the first run's round passed over, and so whether the second run's
+// source starts one quantum up, are the ones ahead of X in round-robin order.
+`include "abd_defines.vh"
+module abd_packer_plan_second #(
+    parameter integer X = 0
+) (
+    // first run of source X, and the room it leaves
+    input  wire [          3:0] taken,
+    input  wire [          3:0] rest,
+    input  wire [          1:0] lead_runs,
+    input  wire                 ahead,
+    // whether a first run of X would start a new round
+    input  wire                 new_round,
+    // the state at the start of the cycle
+    input  wire [      7*4-1:0] avail,
+    input  wire [      7*4-1:0] need_fill,
+    input  wire [      7*4-1:0] need_within,
+    input  wire [        7-1:0] weighted,
+    input  wire [        7-1:0] in_debt,
+    input  wire                 weighted_slots,
+    input  wire                 ctrl_done,
+    input  wire                 spare14,
+    input  wire [        7-1:0] above,
+    input  wire [        7-1:0] pass_cond,
+    input  wire [      7*9-1:0] start_value,
+    input  wire [      7*9-1:0] skip_value,
+    input  wire [      7*8-1:0] quantum,
+    // the second run
+    output reg                  second,
+    output reg  [          2:0] source,
+    output reg  [          3:0] length,
+    output reg  [        7-1:0] passed,
+    output reg  signed [   8:0] left,
+    output reg  signed [   8:0] start
+);
+
+  localparam integer SOURCES = 7;
+  localparam integer SRC_CTRL = 0;
+  localparam signed [8:0] DEBT_FLOOR = -9'sd64;
+
+  // Round-robin order starts behind the pointer: the sources above it in
+  // ascending order, then the others. A source is ahead of X when it comes
+  // before X in that order.
+  reg [SOURCES-1:0] ahead_of_x;
+  integer y;
+  always @* begin
+    for (y = 0; y < SOURCES; y = y + 1) begin
+      ahead_of_x[y] = above[X] ? (above[y] && (y < X)) : (above[y] || (y < X));
+    end
+  end
+  wire [SOURCES-1:0] first_passed = pass_cond & ahead_of_x;
+
+  wire third = (lead_runs == 2'd2);
+  reg [SOURCES-1:0] fill;
+  reg [SOURCES-1:0] covers;
+  reg [SOURCES-1:0] eligible;
+  reg [SOURCES-1:0] has_slots;
+  always @* begin
+    for (y = 0; y < SOURCES; y = y + 1) begin
+      has_slots[y] = (avail[4*y+:4] != 4'd0);
+      fill[y] = (taken >= need_fill[4*y+:4]);
+      covers[y] = fill[y] && (taken >= need_within[4*y+:4]);
+      eligible[y] = has_slots[y] && (y != X) && (!third || fill[y] || y == SRC_CTRL);
+    end
+    if (ctrl_done || X == SRC_CTRL || ahead || (spare14 && rest == 4'd1)) begin
+      eligible[SRC_CTRL] = 1'b0;
+    end
+  end
+
+  // The same candidate sets as for the first run, without its source
+  wire [SOURCES-1:0] set_clear = eligible & weighted & ~in_debt;
+  wire [SOURCES-1:0] set_debt = eligible & weighted;
+  wire [SOURCES-1:0] set_zero = weighted_slots ? 7'd0 : (eligible & ~weighted);
+  wire [SOURCES-1:0] turn = (set_clear != 7'd0) ? set_clear : (set_debt != 7'd0) ? set_debt : set_zero;
+  wire [SOURCES-1:0] turn_fill = turn & fill;
+  wire [SOURCES-1:0] turn_within = turn_fill & covers;
+  wire [SOURCES-1:0] candidates = (turn_within != 7'd0) ? turn_within :
+      (turn_fill != 7'd0) ? turn_fill : turn;
+
+  // Round-robin choice: the lowest candidate above the pointer, else the
+  // lowest candidate. A source is passed over when it comes before the
+  // choice in that order.
+  wire [SOURCES-1:0] high = candidates & above;
+  wire any_high = (high != 7'd0);
+  wire found = (candidates != 7'd0);
+  reg [SOURCES-1:0] pick_onehot;
+  reg [SOURCES-1:0] earlier;
+  reg [2:0] pick;
+  reg none_high;
+  reg none_any;
+  always @* begin
+    none_high = 1'b1;
+    none_any = 1'b1;
+    pick = 3'd0;
+    for (y = 0; y < SOURCES; y = y + 1) begin
+      pick_onehot[y] = any_high ? (high[y] && none_high) : (candidates[y] && none_any);
+      none_high = none_high && !high[y];
+      none_any = none_any && !candidates[y];
+      earlier[y] = any_high ? (above[y] && none_high) : (above[y] || none_any);
+      if (pick_onehot[y]) begin
+        pick = y[2:0];
+      end
+    end
+  end
+
+  always @* begin
+    for (y = 0; y < SOURCES; y = y + 1) begin
+      passed[y] = (((set_clear != 7'd0) && set_debt[y] && in_debt[y]) ||
+          ((turn_within != 7'd0) && turn_fill[y] && !covers[y])) && (!found || earlier[y]);
+    end
+  end
+
+  // Length, deficit left and next start value of the second run's source,
+  // here rather than behind the first run's choice
+  reg [3:0] room;
+  reg [3:0] pick_avail;
+  reg signed [8:0] base;
+  reg signed [8:0] pick_quantum;
+  always @* begin
+    room = (pick_onehot[SRC_CTRL] && spare14) ? rest - 4'd1 : rest;
+    pick_avail = 4'd0;
+    base = 9'sd0;
+    pick_quantum = 9'sd0;
+    for (y = 0; y < SOURCES; y = y + 1) begin
+      if (pick_onehot[y]) begin
+        pick_avail = avail[4*y+:4];
+        base = (new_round && first_passed[y]) ? $signed(skip_value[9*y+:9]) :
+            $signed(start_value[9*y+:9]);
+        pick_quantum = $signed({1'b0, quantum[8*y+:8]});
+      end
+    end
+    second = found && (rest != 4'd0) && (lead_runs != 2'd3);
+    source = pick;
+    length = (pick_avail < room) ? pick_avail : room;
+    left = base - $signed({5'd0, length});
+    start = (left >= 9'sd0) ? pick_quantum : (left < DEBT_FLOOR) ? pick_quantum + DEBT_FLOOR :
+        pick_quantum + left;
+  end
+
+endmodule
