@@ -424,8 +424,14 @@ module abd_packer_plan (
   wire [SOURCES*3-1:0] trial_second_source;
   wire [SOURCES*4-1:0] trial_second_length;
   wire [SOURCES*SOURCES-1:0] trial_second_passed;
+  wire [SOURCES*4-1:0] trial_second_used;
+  wire [SOURCES-1:0] trial_second_ends;
+  wire [SOURCES-1:0] trial_second_tent;
+  wire [SOURCES*5-1:0] trial_second_starts;
   wire [SOURCES*9-1:0] trial_second_left;
+  wire [SOURCES*9-1:0] trial_second_carry;
   wire [SOURCES*9-1:0] trial_second_start;
+  wire [SOURCES-1:0] trial_second_grant;
   genvar g;
   generate
     for (g = 0; g < SOURCES; g = g + 1) begin : g_second
@@ -453,12 +459,19 @@ module abd_packer_plan (
           .start_value   (start_flat),
           .skip_value    (skip_flat),
           .quantum       (quantum),
+          .st_index      (st_index_reg),
           .second        (trial_second[g]),
           .source        (trial_second_source[3*g+:3]),
           .length        (trial_second_length[4*g+:4]),
           .passed        (trial_second_passed[SOURCES*g+:SOURCES]),
+          .used          (trial_second_used[4*g+:4]),
+          .ends          (trial_second_ends[g]),
+          .tent          (trial_second_tent[g]),
+          .starts        (trial_second_starts[5*g+:5]),
           .left          (trial_second_left[9*g+:9]),
-          .start         (trial_second_start[9*g+:9])
+          .carry         (trial_second_carry[9*g+:9]),
+          .start         (trial_second_start[9*g+:9]),
+          .grant         (trial_second_grant[g])
       );
     end
   endgenerate
@@ -495,9 +508,18 @@ module abd_packer_plan (
   // Flit after both runs of the decision
   wire [3:0] pos_final = pos_next + length_b;
   wire [1:0] runs_final = runs_next + {1'b0, second};
-  wire flit_end = (pos_final == room_now);
-  wire tent_b = second && spare14_now && (source_b != SRC_CTRL) && (pos_final == 4'd15);
-  wire [3:0] used_b = length_b - {3'd0, tent_b};
+  // Whether the decision ends the flit, and the second run's tentative
+  // slot and the slots it uses, come from the second run's instance of the
+  // first run's source, worked out before the choice
+  reg [SOURCES-1:0] trial_end;
+  always @* begin
+    for (x = 0; x < SOURCES; x = x + 1) begin
+      trial_end[x] = trial_second[x] ? trial_second_ends[x] : (rest[4*x+:4] == 4'd0);
+    end
+  end
+  wire flit_end = trial_end[source];
+  wire tent_b = second && trial_second_tent[source];
+  wire [3:0] used_b = second ? trial_second_used[4*source+:4] : 4'd0;
   wire [1:0] aw_count_b = ({2'b00, aw_avail} < length_b) ? aw_avail : length_b[1:0];
   wire [2:0] ar_count_b = length_b[2:0] - {1'b0, aw_count_b};
 
@@ -536,7 +558,6 @@ module abd_packer_plan (
   reg [CLASSES*5-1:0] consume_now;
   reg [1:0] phase;
   reg [4:0] starts;
-  reg [1:0] phase_b;
   reg [4:0] starts_b;
   integer source_class;
   integer source_class_b;
@@ -547,8 +568,7 @@ module abd_packer_plan (
     tent_buffer = {29'd0, tent_source_reg} + 1;
     phase = st_index_reg[2*stream+:2] - 2'd1;
     starts = ({1'b0, used} + {3'b000, phase}) >> 2;
-    phase_b = st_index_reg[2*stream_b+:2] - 2'd1;
-    starts_b = ({1'b0, used_b} + {3'b000, phase_b}) >> 2;
+    starts_b = trial_second_starts[5*source+:5];
     use_now = {(CLASSES * UW) {1'b0}};
     consume_now = {(CLASSES * 5) {1'b0}};
     if (second) begin
@@ -727,7 +747,7 @@ module abd_packer_plan (
   wire signed [8:0] deficit_left = deficit - length_signed;
   wire signed [8:0] debt_kept = (deficit_left < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left;
   wire signed [8:0] deficit_left_b = $signed(trial_second_left[9*source+:9]);
-  wire signed [8:0] debt_kept_b = (deficit_left_b < DEBT_FLOOR) ? DEBT_FLOOR : deficit_left_b;
+  wire signed [8:0] debt_kept_b = $signed(trial_second_carry[9*source+:9]);
   // A source passed over in both rounds of a decision is credited once
   wire [SOURCES-1:0] credited = (new_round ? passed : 7'd0) | passed_b;
 
@@ -777,13 +797,13 @@ module abd_packer_plan (
 
       // Second run
       if (second) begin
-        if (flit_end && deficit_left_b > 9'sd0) begin
+        if (trial_second_grant[source]) begin
           grant_valid_reg          <= 1'b1;
           grant_source_reg         <= source_b;
           deficit_reg              <= deficit_left_b;
           carry_reg[9*source_b+:9] <= 9'd0;
         end else begin
-          carry_reg[9*source_b+:9] <= (deficit_left_b < 9'sd0) ? debt_kept_b : 9'sd0;
+          carry_reg[9*source_b+:9] <= debt_kept_b;
         end
         if (source_b >= 3'd3) begin
           st_index_reg[2*stream_b+:2] <= st_index_reg[2*stream_b+:2] + used_b[1:0];

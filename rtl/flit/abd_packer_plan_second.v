@@ -35,13 +35,20 @@ module abd_packer_plan_second #(
     input  wire [      7*9-1:0] start_value,
     input  wire [      7*9-1:0] skip_value,
     input  wire [      7*8-1:0] quantum,
+    input  wire [          7:0] st_index,
     // the second run
     output reg                  second,
     output reg  [          2:0] source,
     output reg  [          3:0] length,
     output reg  [        7-1:0] passed,
+    output reg  [          3:0] used,
+    output reg                  ends,
+    output reg                  tent,
+    output reg  [          4:0] starts,
     output reg  signed [   8:0] left,
-    output reg  signed [   8:0] start
+    output reg  signed [   8:0] carry,
+    output reg  signed [   8:0] start,
+    output reg                  grant
 );
 
   localparam integer SOURCES = 7;
@@ -120,31 +127,74 @@ module abd_packer_plan_second #(
     end
   end
 
-  // Length, deficit left and next start value of the second run's source,
-  // here rather than behind the first run's choice
+  // Length, deficit left and next start value of every source as if it were
+  // the second run's, worked out beside the choice, which then only selects
+  // among them. The run ends the flit when its source can fill the rest, and
+  // at 8 lanes its slot at position 14 is then tentative.
+  reg [SOURCES*4-1:0] each_length;
+  reg [SOURCES*4-1:0] each_used;
+  reg [SOURCES-1:0] each_ends;
+  reg [SOURCES-1:0] each_tent;
+  reg [SOURCES*5-1:0] each_starts;
+  reg [SOURCES*9-1:0] each_left;
+  reg [SOURCES*9-1:0] each_carry;
+  reg [SOURCES*9-1:0] each_start;
+  reg [SOURCES-1:0] each_grant;
   reg [3:0] room;
-  reg [3:0] pick_avail;
+  reg [3:0] run_length;
+  reg [3:0] run_used;
+  reg [1:0] phase;
   reg signed [8:0] base;
-  reg signed [8:0] pick_quantum;
+  reg signed [8:0] run_left;
+  reg signed [8:0] run_quantum;
   always @* begin
-    room = (pick_onehot[SRC_CTRL] && spare14) ? rest - 4'd1 : rest;
-    pick_avail = 4'd0;
-    base = 9'sd0;
-    pick_quantum = 9'sd0;
     for (y = 0; y < SOURCES; y = y + 1) begin
-      if (pick_onehot[y]) begin
-        pick_avail = avail[4*y+:4];
-        base = (new_round && first_passed[y]) ? $signed(skip_value[9*y+:9]) :
-            $signed(start_value[9*y+:9]);
-        pick_quantum = $signed({1'b0, quantum[8*y+:8]});
-      end
+      room = (y == SRC_CTRL && spare14) ? rest - 4'd1 : rest;
+      run_length = (avail[4*y+:4] < room) ? avail[4*y+:4] : room;
+      each_length[4*y+:4] = run_length;
+      each_ends[y] = fill[y] && !(y == SRC_CTRL && spare14);
+      each_tent[y] = spare14 && (y != SRC_CTRL) && fill[y];
+      run_used = run_length - {3'd0, each_tent[y]};
+      each_used[4*y+:4] = run_used;
+      phase = st_index[2*((y+1)%4)+:2] - 2'd1;
+      each_starts[5*y+:5] = ({1'b0, run_used} + {3'b000, phase}) >> 2;
+      base = (new_round && first_passed[y]) ? $signed(skip_value[9*y+:9]) :
+          $signed(start_value[9*y+:9]);
+      run_left = base - $signed({5'd0, run_length});
+      run_quantum = $signed({1'b0, quantum[8*y+:8]});
+      each_left[9*y+:9] = run_left;
+      each_carry[9*y+:9] = (run_left >= 9'sd0) ? 9'sd0 : (run_left < DEBT_FLOOR) ? DEBT_FLOOR : run_left;
+      each_start[9*y+:9] = (run_left >= 9'sd0) ? run_quantum :
+          (run_left < DEBT_FLOOR) ? run_quantum + DEBT_FLOOR : run_quantum + run_left;
+      each_grant[y] = each_ends[y] && (run_left > 9'sd0);
     end
+  end
+
+  always @* begin
     second = found && (rest != 4'd0) && (lead_runs != 2'd3);
     source = pick;
-    length = (pick_avail < room) ? pick_avail : room;
-    left = base - $signed({5'd0, length});
-    start = (left >= 9'sd0) ? pick_quantum : (left < DEBT_FLOOR) ? pick_quantum + DEBT_FLOOR :
-        pick_quantum + left;
+    length = 4'd0;
+    used = 4'd0;
+    ends = 1'b0;
+    tent = 1'b0;
+    starts = 5'd0;
+    left = 9'sd0;
+    carry = 9'sd0;
+    start = 9'sd0;
+    grant = 1'b0;
+    for (y = 0; y < SOURCES; y = y + 1) begin
+      if (pick_onehot[y]) begin
+        length = each_length[4*y+:4];
+        used = each_used[4*y+:4];
+        ends = each_ends[y];
+        tent = each_tent[y];
+        starts = each_starts[5*y+:5];
+        left = $signed(each_left[9*y+:9]);
+        carry = $signed(each_carry[9*y+:9]);
+        start = $signed(each_start[9*y+:9]);
+        grant = each_grant[y];
+      end
+    end
   end
 
 endmodule
