@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/flit/abd_packer_buf.v
 rtl/flit/abd_packer_plan_avail.v
-rtl/flit/abd_packer_plan_second.v
 rtl/flit/abd_packer_plan.v
 rtl/flit/abd_packer_copy.v
 rtl/flit/abd_packer_out.v

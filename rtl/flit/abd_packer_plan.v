@@ -435,44 +435,194 @@ module abd_packer_plan (
   genvar g;
   generate
     for (g = 0; g < SOURCES; g = g + 1) begin : g_second
-      // A first run of g starts a new round unless it goes on from the last
-      // flit or from the last run
-      wire new_round_g = !continuing && !(open_reg && last_run_source_reg == g);
-      abd_packer_plan_second #(
-          .X(g)
-      ) u_second (
-          .taken         (taken[4*g+:4]),
-          .rest          (rest[4*g+:4]),
-          .lead_runs     (lead_runs[2*g+:2]),
-          .ahead         (lead_ahead[g]),
-          .new_round     (new_round_g),
-          .avail         (avail),
-          .need_fill     (need_fill),
-          .need_within   (need_within),
-          .weighted      (weighted_now_reg),
-          .in_debt       (in_debt),
-          .weighted_slots(weighted_slots),
-          .ctrl_done     (ctrl_done_now),
-          .spare14       (spare14_now),
-          .above         (above),
-          .pass_cond     (pass_cond),
-          .start_value   (start_flat),
-          .skip_value    (skip_flat),
-          .quantum       (quantum),
-          .st_index      (st_index_reg),
-          .second        (trial_second[g]),
-          .source        (trial_second_source[3*g+:3]),
-          .length        (trial_second_length[4*g+:4]),
-          .passed        (trial_second_passed[SOURCES*g+:SOURCES]),
-          .used          (trial_second_used[4*g+:4]),
-          .ends          (trial_second_ends[g]),
-          .tent          (trial_second_tent[g]),
-          .starts        (trial_second_starts[5*g+:5]),
-          .left          (trial_second_left[9*g+:9]),
-          .carry         (trial_second_carry[9*g+:9]),
-          .start         (trial_second_start[9*g+:9]),
-          .grant         (trial_second_grant[g])
-      );
+      wire [          3:0] s2_taken = taken[4*g+:4];
+      wire [          3:0] s2_rest = rest[4*g+:4];
+      wire [          1:0] s2_lead_runs = lead_runs[2*g+:2];
+      wire  s2_ahead = lead_ahead[g];
+      wire  s2_new_round = !continuing && !(open_reg && last_run_source_reg == g);
+      wire [      7*4-1:0] s2_avail = avail;
+      wire [      7*4-1:0] s2_need_fill = need_fill;
+      wire [      7*4-1:0] s2_need_within = need_within;
+      wire [        7-1:0] s2_weighted = weighted_now_reg;
+      wire [        7-1:0] s2_in_debt = in_debt;
+      wire  s2_weighted_slots = weighted_slots;
+      wire  s2_ctrl_done = ctrl_done_now;
+      wire  s2_spare14 = spare14_now;
+      wire [        7-1:0] s2_above = above;
+      wire [        7-1:0] s2_pass_cond = pass_cond;
+      wire [      7*9-1:0] s2_start_value = start_flat;
+      wire [      7*9-1:0] s2_skip_value = skip_flat;
+      wire [      7*8-1:0] s2_quantum = quantum;
+      wire [          7:0] s2_st_index = st_index_reg;
+      reg  s2_second;
+      assign trial_second[g] = s2_second;
+      reg [          2:0] s2_source;
+      assign trial_second_source[3*g+:3] = s2_source;
+      reg [          3:0] s2_length;
+      assign trial_second_length[4*g+:4] = s2_length;
+      reg [        7-1:0] s2_passed;
+      assign trial_second_passed[SOURCES*g+:SOURCES] = s2_passed;
+      reg [          3:0] s2_used;
+      assign trial_second_used[4*g+:4] = s2_used;
+      reg  s2_ends;
+      assign trial_second_ends[g] = s2_ends;
+      reg  s2_tent;
+      assign trial_second_tent[g] = s2_tent;
+      reg [          4:0] s2_starts;
+      assign trial_second_starts[5*g+:5] = s2_starts;
+      reg signed [   8:0] s2_left;
+      assign trial_second_left[9*g+:9] = s2_left;
+      reg signed [   8:0] s2_carry;
+      assign trial_second_carry[9*g+:9] = s2_carry;
+      reg signed [   8:0] s2_start;
+      assign trial_second_start[9*g+:9] = s2_start;
+      reg  s2_grant;
+      assign trial_second_grant[g] = s2_grant;
+
+
+      // Round-robin order starts behind the pointer: the sources above it in
+      // ascending order, then the others. A source is ahead of g when it comes
+      // before g in that order.
+      reg [SOURCES-1:0] s2_ahead_of_x;
+      integer s2_y;
+      always @* begin
+        for (s2_y = 0; s2_y < SOURCES; s2_y = s2_y + 1) begin
+          s2_ahead_of_x[s2_y] = s2_above[g] ? (s2_above[s2_y] && (s2_y < g)) : (s2_above[s2_y] || (s2_y < g));
+        end
+      end
+      wire [SOURCES-1:0] s2_first_passed = s2_pass_cond & s2_ahead_of_x;
+
+      wire s2_third = (s2_lead_runs == 2'd2);
+      reg [SOURCES-1:0] s2_fill;
+      reg [SOURCES-1:0] s2_covers;
+      reg [SOURCES-1:0] s2_eligible;
+      reg [SOURCES-1:0] s2_has_slots;
+      always @* begin
+        for (s2_y = 0; s2_y < SOURCES; s2_y = s2_y + 1) begin
+          s2_has_slots[s2_y] = (s2_avail[4*s2_y+:4] != 4'd0);
+          s2_fill[s2_y] = (s2_taken >= s2_need_fill[4*s2_y+:4]);
+          s2_covers[s2_y] = s2_fill[s2_y] && (s2_taken >= s2_need_within[4*s2_y+:4]);
+          s2_eligible[s2_y] = s2_has_slots[s2_y] && (s2_y != g) && (!s2_third || s2_fill[s2_y] || s2_y[2:0] == SRC_CTRL);
+        end
+        if (s2_ctrl_done || g == SRC_CTRL || s2_ahead || (s2_spare14 && s2_rest == 4'd1)) begin
+          s2_eligible[SRC_CTRL] = 1'b0;
+        end
+      end
+
+      // The same candidate sets as for the first run, without its source
+      wire [SOURCES-1:0] s2_set_clear = s2_eligible & s2_weighted & ~s2_in_debt;
+      wire [SOURCES-1:0] s2_set_debt = s2_eligible & s2_weighted;
+      wire [SOURCES-1:0] s2_set_zero = s2_weighted_slots ? 7'd0 : (s2_eligible & ~s2_weighted);
+      wire [SOURCES-1:0] s2_turn = (s2_set_clear != 7'd0) ? s2_set_clear : (s2_set_debt != 7'd0) ? s2_set_debt : s2_set_zero;
+      wire [SOURCES-1:0] s2_turn_fill = s2_turn & s2_fill;
+      wire [SOURCES-1:0] s2_turn_within = s2_turn_fill & s2_covers;
+      wire [SOURCES-1:0] s2_candidates = (s2_turn_within != 7'd0) ? s2_turn_within :
+          (s2_turn_fill != 7'd0) ? s2_turn_fill : s2_turn;
+
+      // Round-robin choice: the lowest candidate above the pointer, else the
+      // lowest candidate. A source is passed over when it comes before the
+      // choice in that order.
+      wire [SOURCES-1:0] s2_high = s2_candidates & s2_above;
+      wire s2_any_high = (s2_high != 7'd0);
+      wire s2_found = (s2_candidates != 7'd0);
+      reg [SOURCES-1:0] s2_pick_onehot;
+      reg [SOURCES-1:0] s2_earlier;
+      reg [2:0] s2_pick;
+      reg s2_none_high;
+      reg s2_none_any;
+      always @* begin
+        s2_none_high = 1'b1;
+        s2_none_any = 1'b1;
+        s2_pick = 3'd0;
+        for (s2_y = 0; s2_y < SOURCES; s2_y = s2_y + 1) begin
+          s2_pick_onehot[s2_y] = s2_any_high ? (s2_high[s2_y] && s2_none_high) : (s2_candidates[s2_y] && s2_none_any);
+          s2_none_high = s2_none_high && !s2_high[s2_y];
+          s2_none_any = s2_none_any && !s2_candidates[s2_y];
+          s2_earlier[s2_y] = s2_any_high ? (s2_above[s2_y] && s2_none_high) : (s2_above[s2_y] || s2_none_any);
+          if (s2_pick_onehot[s2_y]) begin
+            s2_pick = s2_y[2:0];
+          end
+        end
+      end
+
+      always @* begin
+        for (s2_y = 0; s2_y < SOURCES; s2_y = s2_y + 1) begin
+          s2_passed[s2_y] = (((s2_set_clear != 7'd0) && s2_set_debt[s2_y] && s2_in_debt[s2_y]) ||
+              ((s2_turn_within != 7'd0) && s2_turn_fill[s2_y] && !s2_covers[s2_y])) && (!s2_found || s2_earlier[s2_y]);
+        end
+      end
+
+      // Length, deficit left and next start value of every source as if it were
+      // the second run's, worked out beside the choice, which then only selects
+      // among them. The run ends the flit when its source can fill the rest, and
+      // at 8 lanes its slot at position 14 is then tentative.
+      reg [SOURCES*4-1:0] s2_each_length;
+      reg [SOURCES*4-1:0] s2_each_used;
+      reg [SOURCES-1:0] s2_each_ends;
+      reg [SOURCES-1:0] s2_each_tent;
+      reg [SOURCES*5-1:0] s2_each_starts;
+      reg [SOURCES*9-1:0] s2_each_left;
+      reg [SOURCES*9-1:0] s2_each_carry;
+      reg [SOURCES*9-1:0] s2_each_start;
+      reg [SOURCES-1:0] s2_each_grant;
+      reg [3:0] s2_room;
+      reg [3:0] s2_run_length;
+      reg [3:0] s2_run_used;
+      reg [1:0] s2_phase;
+      reg signed [8:0] s2_base;
+      reg signed [8:0] s2_run_left;
+      reg signed [8:0] s2_run_quantum;
+      always @* begin
+        for (s2_y = 0; s2_y < SOURCES; s2_y = s2_y + 1) begin
+          s2_room = (s2_y[2:0] == SRC_CTRL && s2_spare14) ? s2_rest - 4'd1 : s2_rest;
+          s2_run_length = (s2_avail[4*s2_y+:4] < s2_room) ? s2_avail[4*s2_y+:4] : s2_room;
+          s2_each_length[4*s2_y+:4] = s2_run_length;
+          s2_each_ends[s2_y] = s2_fill[s2_y] && !(s2_y[2:0] == SRC_CTRL && s2_spare14);
+          s2_each_tent[s2_y] = s2_spare14 && (s2_y[2:0] != SRC_CTRL) && s2_fill[s2_y];
+          s2_run_used = s2_run_length - {3'd0, s2_each_tent[s2_y]};
+          s2_each_used[4*s2_y+:4] = s2_run_used;
+          s2_phase = s2_st_index[2*((s2_y+1)%4)+:2] - 2'd1;
+          s2_each_starts[5*s2_y+:5] = ({1'b0, s2_run_used} + {3'b000, s2_phase}) >> 2;
+          s2_base = (s2_new_round && s2_first_passed[s2_y]) ? $signed(s2_skip_value[9*s2_y+:9]) :
+              $signed(s2_start_value[9*s2_y+:9]);
+          s2_run_left = s2_base - $signed({5'd0, s2_run_length});
+          s2_run_quantum = $signed({1'b0, s2_quantum[8*s2_y+:8]});
+          s2_each_left[9*s2_y+:9] = s2_run_left;
+          s2_each_carry[9*s2_y+:9] = (s2_run_left >= 9'sd0) ? 9'sd0 : (s2_run_left < DEBT_FLOOR) ? DEBT_FLOOR : s2_run_left;
+          s2_each_start[9*s2_y+:9] = (s2_run_left >= 9'sd0) ? s2_run_quantum :
+              (s2_run_left < DEBT_FLOOR) ? s2_run_quantum + DEBT_FLOOR : s2_run_quantum + s2_run_left;
+          s2_each_grant[s2_y] = s2_each_ends[s2_y] && (s2_run_left > 9'sd0);
+        end
+      end
+
+      always @* begin
+        s2_second = s2_found && (s2_rest != 4'd0) && (s2_lead_runs != 2'd3);
+        s2_source = s2_pick;
+        s2_length = 4'd0;
+        s2_used = 4'd0;
+        s2_ends = 1'b0;
+        s2_tent = 1'b0;
+        s2_starts = 5'd0;
+        s2_left = 9'sd0;
+        s2_carry = 9'sd0;
+        s2_start = 9'sd0;
+        s2_grant = 1'b0;
+        for (s2_y = 0; s2_y < SOURCES; s2_y = s2_y + 1) begin
+          if (s2_pick_onehot[s2_y]) begin
+            s2_length = s2_each_length[4*s2_y+:4];
+            s2_used = s2_each_used[4*s2_y+:4];
+            s2_ends = s2_each_ends[s2_y];
+            s2_tent = s2_each_tent[s2_y];
+            s2_starts = s2_each_starts[5*s2_y+:5];
+            s2_left = $signed(s2_each_left[9*s2_y+:9]);
+            s2_carry = $signed(s2_each_carry[9*s2_y+:9]);
+            s2_start = $signed(s2_each_start[9*s2_y+:9]);
+            s2_grant = s2_each_grant[s2_y];
+          end
+        end
+      end
+
+
     end
   endgenerate
 
