@@ -21,6 +21,7 @@ rtl/flit/abd_packer_buf.v
 rtl/flit/abd_packer_copy.v
 rtl/flit/abd_packer_out.v
 rtl/flit/abd_packer_plan_avail.v
+rtl/flit/abd_packer_plan_count.v
 rtl/flit/abd_packer_plan.v
 rtl/flit/abd_replay.v
 rtl/flit/abd_rxcheck.v

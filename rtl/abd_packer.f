@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/flit/abd_packer_buf.v
 rtl/flit/abd_packer_plan_avail.v
+rtl/flit/abd_packer_plan_count.v
 rtl/flit/abd_packer_plan.v
 rtl/flit/abd_packer_copy.v
 rtl/flit/abd_packer_out.v

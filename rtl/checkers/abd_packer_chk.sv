@@ -332,7 +332,7 @@ bind abd_packer abd_packer_chk u_abd_packer_chk (
     .width8            (u_plan.width8),
     .since_handover_reg(u_plan.since_handover_reg),
     .det_wait_reg      (det_wait_reg),
-    .held_reg          (u_plan.held_reg),
+    .held_reg          (u_plan.u_avail.held_reg),
     .credit_reg        (credit_reg),
     .start_reg         (u_plan.start_reg),
     .carry_reg         (u_plan.carry_reg),

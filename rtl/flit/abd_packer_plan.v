@@ -66,7 +66,6 @@ module abd_packer_plan (
   localparam integer SOURCES = 7;
   localparam integer CLASSES = `ABD_CC_NUM;
   localparam integer UW = `ABD_CR_USE_W;
-  localparam integer HW = 7;
   localparam [2:0] SRC_CTRL = 3'd0;
   localparam [2:0] SRC_W = 3'd1;
   localparam [2:0] SRC_RSP = 3'd2;
@@ -86,10 +85,10 @@ module abd_packer_plan (
   reg                         ctrl_done_reg;
   reg        [       2*4-1:0] run_start_reg;
   reg        [       3*3-1:0] run_type_reg;
-  reg        [           1:0] seq_reg;
-  reg        [           1:0] pending_reg;
-  reg                         det_open_reg;
-  reg        [           2:0] det_age_reg;
+  wire       [           1:0] seq_reg;
+  wire       [           1:0] pending_reg;
+  wire                        det_open_reg;
+  wire       [           1:0] since_handover_reg;
 
   // Arbitration state
   reg                         grant_valid_reg;
@@ -102,8 +101,6 @@ module abd_packer_plan (
   reg        [   SOURCES-1:0] weighted_now_reg;
   reg        [           7:0] st_index_reg;
 
-  // Credits held by flits planned and not yet handed over
-  reg        [CLASSES*HW-1:0] held_reg;
 
   // Availability a cycle ahead, and the run that it does not yet count
   reg        [ SOURCES*4-1:0] avail_reg;
@@ -120,8 +117,12 @@ module abd_packer_plan (
   wire       [SOURCES*4-1:0] avail_next;
   wire       [          1:0] aw_avail_next;
   abd_packer_plan_avail u_avail (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .link_init    (link_init),
       .credit       (credit),
-      .held         (held_reg),
+      .handed_use   (handed_use),
       .rec_use      (rec_use_reg),
       .count        (count),
       .rd_ptr       (rd_ptr),
@@ -300,6 +301,30 @@ module abd_packer_plan (
       (any_candidate || det_open_reg || (credit_wait && pending_reg == 2'd0));
   wire open_now = !open_reg && can_open;
   wire decide = active && !link_init && (open_reg || can_open) && any_candidate;
+
+  // Flit count, flits on their way and slot 14 of the next flit
+  abd_packer_plan_count u_count (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .link_init         (link_init),
+      .width8            (width8),
+      .open_reg          (open_reg),
+      .open_now          (open_now),
+      .room14_now        (room14_now),
+      .spare14_now       (spare14_now),
+      .rec_valid_reg     (rec_valid_reg),
+      .rec_room14_reg    (rec_room14_reg),
+      .rec_spare14_reg   (rec_spare14_reg),
+      .det_accept        (det_accept),
+      .det_pending       (det_pending),
+      .det_home          (det_home),
+      .seq_handover      (seq_handover),
+      .seq_reg           (seq_reg),
+      .pending_reg       (pending_reg),
+      .det_open_reg      (det_open_reg),
+      .since_handover_reg(since_handover_reg)
+  );
 
 
   // Run length of every source as if it were the one chosen, so that the
@@ -677,16 +702,6 @@ module abd_packer_plan (
   // meets the next hand-over at 16 lanes, and at 8 lanes the one two cycles
   // after a hand-over. Closing there sends a flit short rather than a flit
   // time empty, and keeps a waiting deterministic message within its bound.
-  reg [1:0] since_handover_reg;
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      since_handover_reg <= 2'd3;
-    end else if (seq_handover) begin
-      since_handover_reg <= 2'd1;
-    end else if (since_handover_reg != 2'd3) begin
-      since_handover_reg <= since_handover_reg + 2'd1;
-    end
-  end
   wire deadline = width8 ? (since_handover_reg >= 2'd2) : (seq_handover && ahead != 2'd0);
   wire [1:0] decisions_next = (open_reg ? decisions_reg : 2'd0) + 2'd1;
 
@@ -847,49 +862,6 @@ module abd_packer_plan (
     end
   end
 
-  // Flit count for the reserved slot, and flits opened and not handed over
-  wire [1:0] seq_next = seq_reg + {1'b0, open_now};
-  wire [1:0] pending_next = pending_reg + {1'b0, open_now} - {1'b0, seq_handover};
-
-  always @(posedge clk) begin
-    if (!rst_n || flush || link_init) begin
-      seq_reg <= 2'd0;
-    end else begin
-      seq_reg <= seq_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      pending_reg <= 2'd0;
-    end else begin
-      pending_reg <= pending_next;
-    end
-  end
-
-  // Slot 14 of the next flit to open. A waiting message opens a flit with slot
-  // 14 free unless a flit on its way has it free, and at 16 lanes also unless
-  // the next reserved flit leaves within 8 cycles of the acceptance. That flit
-  // is reckoned to leave at the latest four cycles after the flit opening now,
-  // plus two cycles for each flit between them.
-  wire [2:0] det_age_next = det_accept ? 3'd1 : (det_age_reg == 3'd7) ? 3'd7 : det_age_reg + 3'd1;
-  wire [1:0] to_reserved = 2'd0 - seq_next;
-  wire reserved_late = (to_reserved[1] || det_age_next >= 3'd3);
-  wire det_home_next = det_home || (rec_valid_reg && (rec_room14_reg || rec_spare14_reg)) ||
-      ((open_reg || open_now) && (room14_now || spare14_now));
-  wire det_open_next = det_pending && !det_home_next && (width8 || pending_next == 2'd0 ||
-      to_reserved == 2'd0 || reserved_late);
-
-  always @(posedge clk) begin
-    if (!rst_n || flush || link_init) begin
-      det_open_reg <= 1'b0;
-      det_age_reg  <= 3'd0;
-    end else begin
-      det_open_reg <= det_open_next;
-      det_age_reg  <= det_age_next;
-    end
-  end
-
   // Arbitration state
   wire arbitrate = decide && !(tent_take && tent_source_reg >= 3'd3);
   wire new_round = arbitrate && !continuing && !extending;
@@ -1010,25 +982,6 @@ module abd_packer_plan (
     end
   end
 
-  // Credits held, updated from the run record a cycle after the decision, and
-  // with the hand-over of last cycle, which is when cr_avail drops
-  integer h;
-  reg [CLASSES*HW-1:0] held_less;
-  always @* begin
-    for (h = 0; h < CLASSES; h = h + 1) begin
-      held_less[HW*h+:HW] = held_reg[HW*h+:HW] - {2'b00, handed_use[UW*h+:UW]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush || link_init) begin
-      held_reg <= {(CLASSES * HW) {1'b0}};
-    end else begin
-      for (h = 0; h < CLASSES; h = h + 1) begin
-        held_reg[HW*h+:HW] <= held_less[HW*h+:HW] + {2'b00, rec_use_reg[UW*h+:UW]};
-      end
-    end
-  end
 
   // Availability register and its correction by the runs of this decision
   always @(posedge clk) begin

@@ -1,4 +1,4 @@
-// Packer planner: slots each source could place a cycle ahead
+// Packer planner: credits held, and slots each source could place a cycle ahead
 //
 // The buffers take each decision's slots off their counts and read pointers
 // a cycle late, from consume_reg, so here the registered decision is taken
@@ -10,8 +10,12 @@
 // decides.
 `include "abd_defines.vh"
 module abd_packer_plan_avail (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             flush,
+    input  wire                             link_init,
     input  wire [`ABD_CC_NUM*`ABD_CR_W-1:0] credit,
-    input  wire [         `ABD_CC_NUM*7-1:0] held,
+    input  wire [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] handed_use,
     input  wire [`ABD_CC_NUM*`ABD_CR_USE_W-1:0] rec_use,
     input  wire [         `ABD_CC_NUM*5-1:0] count,
     input  wire [         `ABD_CC_NUM*4-1:0] rd_ptr,
@@ -37,6 +41,28 @@ module abd_packer_plan_avail (
   localparam integer BUF_RSP = 3;
   localparam integer BUF_ST0 = 4;
 
+  // Credits held by flits planned and not yet handed over, updated from the
+  // run record a cycle after the decision, and with the hand-over of last
+  // cycle, which is when cr_avail drops
+  reg [CLASSES*HW-1:0] held_reg;
+  integer h;
+  reg [CLASSES*HW-1:0] held_less;
+  always @* begin
+    for (h = 0; h < CLASSES; h = h + 1) begin
+      held_less[HW*h+:HW] = held_reg[HW*h+:HW] - {2'b00, handed_use[UW*h+:UW]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || link_init) begin
+      held_reg <= {(CLASSES * HW) {1'b0}};
+    end else begin
+      for (h = 0; h < CLASSES; h = h + 1) begin
+        held_reg[HW*h+:HW] <= held_less[HW*h+:HW] + {2'b00, rec_use[UW*h+:UW]};
+      end
+    end
+  end
+
   // Credit headroom, saturated at one flit
   reg     [CLASSES*4-1:0] headroom;
   reg     [       RW-1:0] spent;
@@ -44,7 +70,7 @@ module abd_packer_plan_avail (
   integer                 c;
   always @* begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      spent = {{(RW - HW) {1'b0}}, held[HW*c+:HW]} + {{(RW - UW) {1'b0}}, rec_use[UW*c+:UW]};
+      spent = {{(RW - HW) {1'b0}}, held_reg[HW*c+:HW]} + {{(RW - UW) {1'b0}}, rec_use[UW*c+:UW]};
       room_wide = (credit[RW*c+:RW] > spent) ? credit[RW*c+:RW] - spent : {RW{1'b0}};
       headroom[4*c+:4] = (room_wide > 10'd15) ? 4'd15 : room_wide[3:0];
     end
