@@ -62,11 +62,22 @@ the 4,096-bit limit, so all of them are flops.
 Planner
 -------
 
-``abd_packer_plan`` keeps the flit being built (position, runs, run starts and
-types, decisions made) and the arbitration state (grant holder and its
-deficit, a signed carry per source with its start value, round-robin pointer,
-stream message index). Each cycle it makes at most one decision, which places
-a first run and, when another source can go right behind it, a second run:
+``abd_packer_plan`` keeps the flit being built (position, room left, runs, run
+starts and types, decisions made) and the arbitration state (grant holder and
+its deficit, a signed carry per source with its start value, round-robin
+pointer, stream message index). Two submodules hold what does not depend on
+the decision of the cycle: ``abd_packer_plan_avail`` keeps the credits held
+(``held_reg``) and works out the availability of the next cycle from the
+buffer counts and the credit headroom, and ``abd_packer_plan_count`` keeps the
+flit count, the flits on their way, the cycles since the last hand-over and
+whether the next flit to open leaves slot 14 free (``det_open_reg``), all read
+by the planner as registers. The second run's choice for each possible first
+source is a generate block of the planner (``g_second``) rather than a module:
+the flow keeps every module above 1,000 gates as a boundary that ABC maps on
+its own, and with the second run in its own module the unit missed 3.0 ns by
+264 ps, where the same logic inside the planner meets it (see Area and
+timing). Each cycle the planner makes at most one decision, which places a
+first run and, when another source can go right behind it, a second run:
 
 #. Availability comes from a register loaded in the previous cycle, less the
    runs decided in the previous cycle (``correction_reg``, at most three
@@ -80,9 +91,9 @@ a first run and, when another source can go right behind it, a second run:
 #. The first run is bounded by the deficit while another source could fill
    the rest of the flit, later runs fill it.
 #. The second run is worked out for each of the seven possible first sources
-   at once, from the room that source's run would leave, with the same
-   candidate sets and round-robin order as a later run. The first run's choice
-   then selects one of the seven.
+   at once (``g_second[x]``), from the room that source's run would
+   leave, with the same candidate sets and round-robin order as a later run.
+   The first run's choice then selects one of the seven.
 #. When a grant carries on into a new flit and control could go in that round,
    the control messages go in positions 0 to 3 ahead of it.
 #. The flit closes when it is full, has three runs, after three decisions, or
@@ -161,9 +172,11 @@ decides which source gets the next run, so the path from the planner's state
 through the choice and the lengths back into its state has to close in one
 cycle. We keep everything else off that path:
 
-* The loop starts from registers only. The room of the flit comes from
-  ``room14_reg``, or for a new flit from ``seq_reg`` and ``det_open_reg``,
-  and the availability from ``avail_reg`` less ``correction_reg``.
+* The loop starts from registers only. The room left in an open flit is
+  ``left_reg``, kept beside ``pos_reg`` so that the loop does not subtract
+  the position from the room. A new flit's room comes from ``seq_reg`` and
+  ``det_open_reg``, and the availability from ``avail_reg`` less
+  ``correction_reg``.
 * ``start_reg`` holds each source's quantum plus its carry, the deficit that a
   new grant starts from, and ``skip_value`` adds one more quantum for a round
   that every source sits out. The start values are formed at the end of the
@@ -171,10 +184,29 @@ cycle. We keep everything else off that path:
   planner follows ``cfg_arb_weight`` one cycle after ``abd_packer`` registers
   it.
 * The first run's length is formed for all seven sources at once, each as if
-  it were the one chosen. For each of them the second run's tests compare
-  what the first run takes against per-source thresholds formed from
-  registers (``need_fill``, ``need_within``), one 4-bit compare per pair, and
-  the second run's round-robin choice runs on those results.
+  it were the one chosen, and twice over: for a new flit (``new_length``),
+  with the deficit bound and the control run ahead that only a new flit has,
+  from the room its slot 14 gives it, and for an open flit (``open_length``)
+  from ``left_reg``. ``open_reg`` then picks one. Formed once for both
+  cases, the deficit bound's test of whether another source could fill the
+  rest sat behind the open flit's position, on a path that no decision ever
+  takes but that timing counts.
+* For each first source the second run's tests compare what the first run
+  takes against per-source thresholds formed from registers
+  (``need_fill``, ``need_within``), one 4-bit compare per pair, and the
+  second run's round-robin choice runs on those results. The sources that
+  the first run's round passes over, and so whether the second run's source
+  starts a quantum up, are taken as the ones ahead of that first source, so
+  the second run does not wait for the first run's choice.
+* Beside the second run's choice, each ``g_second`` block works out for every
+  candidate source the run's length, the slots it uses, whether it ends the
+  flit and its slot 14 is tentative, the stream messages it starts, the
+  deficit left, the carry, the next start value and whether its grant goes
+  on into the next flit. The choice, one-hot, then only selects among them,
+  and the first run's choice selects among the seven blocks.
+* A round-robin choice is the lowest candidate above the pointer, else the
+  lowest candidate, two priority encoders on masks of the pointer, and a
+  source is passed over when it comes before the choice in that order.
 * A stream message is charged at its first slot. With ``phase`` one less than
   the stream's message index (mod 4), a run of ``n`` slots starts
   ``(n + phase) / 4`` messages, one 5-bit add.
@@ -218,41 +250,59 @@ CORES=2``, which runs the ORFS flow of ``syn/`` (Yosys with slang and ABC,
 ASAP7 RVT slow corner, the unit's submodules kept) and times the netlist
 before placement with ``syn/sta.tcl`` at 3.0 ns on data pins only, with the
 port budgets of ``syn/abd.sdc``. There is no placement, clock tree or routing
-behind these figures. The first run is of the planner with the buffers
-taking each decision in its own cycle, the second of the planner as built.
+behind these figures. The last run is of the planner as it is now, the run
+before of the planner before the restructuring (one formula for the first
+run of a new and an open flit, the second run's figures formed behind its
+choice).
 
 ==========================================  ============  ==============================================
 Figure                                      Value         Note
 ==========================================  ============  ==============================================
-cells after mapping                         202,938       200,108 in the first run
-flops                                       18,741        18,699 in the first run
-worst setup slack at 3.0 ns                 -520 ps       ``u_plan`` ``pos_reg`` to ``st_index_reg``,
+cells after mapping                         206,277       202,938 before
+flops                                       18,746        18,741 before
+worst setup slack at 3.0 ns                 +217 ps       ``ls_active`` to ``pk_rsp_take[2]``, port to
+                                                          port through the response buffer, 18 cells
+worst setup slack in the planner            +298 ps       ``u_plan`` ``correction_reg`` to
+                                                          ``deficit_reg``, 52 cells deep
+worst setup slack before                    -520 ps       ``u_plan`` ``pos_reg`` to ``st_index_reg``,
                                                           69 cells deep
-worst setup slack, first run                -655 ps       ``u_plan`` ``room14_reg`` to the W buffer's
-                                                          ``data_count_reg``, 73 cells deep
-copy stages                                 84,982        two instances of 42,491
-planner                                     16,885        14,065 in the first run
-flit registers (``u_out``)                  22,753
-input buffers                               67,453        W and response 14,495 each, streams 9,616
+second run in a module of its own           -264 ps       ``u_plan`` ``start_reg`` to ``st_index_reg``,
+                                                          64 cells deep, 208,401 cells
+copy stages                                 84,897        two instances of 42,452 and 42,445
+planner                                     20,289        16,885 before, ``u_avail`` 1,977 of it
+flit registers (``u_out``)                  22,772
+input buffers                               67,454        W and response 14,495 each, streams 9,616
 ``abd_packer`` itself                       10,865        merge of the two copies, AW and AR buffers
 ==========================================  ============  ==============================================
 
-The unit misses 3.0 ns. Every path that ends behind a whole decision, from
+The unit meets 3.0 ns with 217 ps to spare, and its worst path is no longer
+in the planner. Before, every path that ended behind a whole decision, from
 the flit's room through the first run's choice, the second run selected by
-it and its length, is about 3.3 ns long at the slow corner. In the first run
-the worst were the buffers' unplanned counts and read pointers, which
-subtracted the decision in the same cycle (-655 ps). The planner as built
-hands the decision to the buffers from a register (``consume_reg``) and
-takes it off their counts and pointers on its own side, outside the loop,
-and forms the second run's next start value for every first source before
-the selection. That removed the buffer paths, and what is left is the
-planner's own loop: in the second run ``st_index_reg`` -520 ps,
-``grant_source_reg`` and ``start_reg`` -487 ps, all from the flit position
-or room through both choices (the first run had ``start_reg`` at -387 ps,
-so the mapping of the loop varies by about 100 ps from run to run). To close
-the loop, the second run's choice would have to come off it, for example by
-choosing it one cycle ahead from registered per-source figures, which we
-have not done.
+it and its length, was about 3.3 ns long at the slow corner (``st_index_reg``
+-520 ps, ``grant_source_reg`` and ``start_reg`` -487 ps). Two changes took
+that off, and neither changes a decision:
+
+* The worst paths went from ``pos_reg`` through the deficit bound of the
+  first run, which only a new flit has and whose room does not depend on the
+  position, so no decision ever took them. With the first run worked out
+  for a new and an open flit apart and the open flit's room in ``left_reg``,
+  the second run's tests no longer wait for that bound. Planner alone, flat,
+  this moved the worst register path from -409 ps to -132 ps.
+* Behind the second run's choice there were still a selection of the
+  candidate's availability and deficit, a subtract, the clamps to the debt
+  floor, the test of the flit's end and the tentative slot, all after the
+  first run's selection. Worked out for every candidate beside the choice,
+  they leave two one-hot selections after it, and planner alone the worst
+  register path went to +307 ps.
+
+A module boundary in the loop costs about 450 ps: with the second run's
+choice in a module of its own, which the flow keeps because it is above
+1,000 gates, ABC maps both sides of the boundary on their own and the unit
+missed 3.0 ns by 264 ps. The second run's choice is therefore a generate
+block of the planner, and the submodules hold only logic outside the loop.
+``abd_packer_plan_count`` is under 1,000 gates and the flow flattens it into
+the planner. The restructuring costs 3,339 cells, most of them in the
+figures worked out for every pair of first and second source.
 
 Verification
 ------------
@@ -272,6 +322,14 @@ decision is of another source than the runs ahead of it, the slot 14 rules
 14 empty or holding a message) and, at 16 lanes with a replay slot in every
 two cycles, that a message is handed over at most 8 cycles after it is
 accepted.
+
+The restructured planner (new and open flit worked out apart, ``left_reg``,
+the second run's figures worked out for every candidate source, the two
+submodules) makes the same decisions as the planner before it in every
+cycle. We checked that with the previous planner bound beside the new one in
+the three packer test modules, comparing every output and the arbitration
+and flit state each cycle, and no cycle of any test differed. That check is
+not part of the testbench.
 
 =================================  =======  ===========================================
 Test                               Result   Covers

@@ -355,13 +355,13 @@ slots filled, all seven sources saturated            over 97%      100.0%       
 share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.0002              ``weights_honoured``
 payload of raw, mixed traffic, each way              88%           90.6% and 90.6%     ``test_lanes_efficiency[mixed]``
 reserved slots sent empty, same test, each way       none          99 and 95           ``test_lanes_efficiency[mixed]``
-worst setup slack at 3.0 ns, slow corner             positive      -520 ps             ``synth-unit UNIT=abd_packer``
-cells after mapping                                  200,000       202,938             ``synth-unit UNIT=abd_packer``
+worst setup slack at 3.0 ns, slow corner             positive      +217 ps             ``synth-unit UNIT=abd_packer``
+cells after mapping                                  200,000       206,277             ``synth-unit UNIT=abd_packer``
 ===================================================  ============  ==================  =========================================
 
 The synthesis rows come from ``make -C syn synth-unit UNIT=abd_packer
-CORES=2``, and the packer design page gives the worst paths. The unit misses
-3.0 ns in its planner loop. The mixed
+CORES=2``, and the packer design page gives the worst paths. The unit meets
+3.0 ns and misses the cell target by 6,277 cells. The mixed
 efficiency test ran 20,000 cycles each way with flits in 98.8% of the cycles
 and no empty flit time. The bursty and short-of-credit rows include messages
 that came while no flit was on its way, which the bound does not cover (see

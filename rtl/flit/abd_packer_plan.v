@@ -6,6 +6,16 @@
 // possible first source, and the first decision of a flit can put a control
 // run ahead of both. Two decisions place any flit, and the loop from the
 // arbitration state back to itself starts from registers only.
+//
+// The first run of every source is worked out for a new flit and for an open
+// one apart, and the second run's length, deficit and grant for every
+// candidate source beside its choice, so that the choices only select. The
+// second run's choice is a generate block (g_second) and not a module,
+// because a module boundary in the loop costs the planner about 450 ps in the
+// flow's hierarchical synthesis. Logic outside the loop is in
+// abd_packer_plan_avail (credits held, availability of the next cycle) and
+// abd_packer_plan_count (flit count, flits on their way, slot 14 of the next
+// flit).
 `include "abd_defines.vh"
 module abd_packer_plan (
     input  wire                                 clk,
