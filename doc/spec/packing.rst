@@ -354,7 +354,7 @@ flits handed over in 1,500 cycles, same test         750           748          
 slots filled, all seven sources saturated            over 97%      100.0%              ``weights_honoured``
 share error, weights 1,3,2,1,2,4,3, largest          20% of share  0.0002              ``weights_honoured``
 payload of raw, mixed traffic, each way              88%           90.6% and 90.6%     ``test_lanes_efficiency[mixed]``
-reserved slots sent empty, same test, each way       none          99 and 95           ``test_lanes_efficiency[mixed]``
+reserved slots sent empty, same test, each way       none          3 and 0             ``test_lanes_efficiency[mixed]``
 worst setup slack at 3.0 ns, slow corner             positive      +217 ps             ``synth-unit UNIT=abd_packer``
 cells after mapping                                  200,000       206,277             ``synth-unit UNIT=abd_packer``
 ===================================================  ============  ==================  =========================================
@@ -385,5 +385,5 @@ At 16 lanes a reserved flit whose slot 14 no message takes goes out with it
 empty. Under load that happens when the message went into an earlier flit
 opened for it, because the next reserved flit would have left more than 8
 cycles after the acceptance, for example behind a time flit. The mixed
-efficiency test sends 99 and 95 of about 2,470 reserved flits each way with
+efficiency test sends 3 and 0 of about 2,470 reserved flits each way with
 slot 14 empty.
