@@ -69,7 +69,7 @@ def results_name(test_module, testcase=None):
     return f"results_{test_module}_{case_name(testcase)}.xml"
 
 
-def model_dir(toplevel, sources, incdirs, parameters, build_args, timescale):
+def model_dir(toplevel, sources, incdirs, parameters, build_args, timescale, public_all=True):
     """Folder of one model, named by everything that goes into the build.
 
     Tests that build the same top from the same sources with the same options
@@ -77,7 +77,7 @@ def model_dir(toplevel, sources, incdirs, parameters, build_args, timescale):
     """
     key = "\n".join([toplevel, *map(str, sources), *map(str, incdirs),
                       *(f"{name}={value}" for name, value in sorted(parameters.items())),
-                      *build_args, *timescale])
+                      *build_args, *timescale, *([] if public_all else ["public from control file"])])
     return ROOT / "build" / "models" / f"{toplevel}_{zlib.crc32(key.encode()):08x}"
 
 
@@ -112,8 +112,14 @@ class Verilator(cocotb_tools.runner.Verilator):
     another, such as a mutant's.
     """
 
+    public_all = True
+
     def _build_command(self):
         verilate, compile_cpp = super()._build_command()
+        # Every signal writable from VPI puts nearly all logic in the input region, which then runs
+        # on every evaluation. A build whose control file names what the tests reach leaves it out.
+        if not self.public_all:
+            verilate = [argument for argument in verilate if argument != "--public-flat-rw"]
         return [[tree_relative(argument) for argument in verilate], compile_cpp]
 
 
@@ -130,8 +136,12 @@ def use_ccache():
 
 
 def build(toplevel, filelists, build_name, extra_sources=(), parameters=None,
-          extra_args=(), timescale=("1ns", "1ps")):
-    """Build a model once for all the tests that ask for it and return its folder."""
+          extra_args=(), timescale=("1ns", "1ps"), public_all=True):
+    """Build a model once for all the tests that ask for it and return its folder.
+
+    With ``public_all`` off only the signals that a Verilator control file among
+    the sources marks public are visible to the tests.
+    """
     sources, incdirs = [], []
     for fl in filelists:
         s, i = read_filelist(fl)
@@ -142,7 +152,7 @@ def build(toplevel, filelists, build_name, extra_sources=(), parameters=None,
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                   "--x-assign", "unique", "--x-initial", "unique",
                   "-O2", *coverage_build_args(), *extra_args]
-    build_dir = model_dir(toplevel, sources, incdirs, parameters, build_args, timescale)
+    build_dir = model_dir(toplevel, sources, incdirs, parameters, build_args, timescale, public_all)
     build_dir.mkdir(parents=True, exist_ok=True)
 
     # The lock is taken per model, so tests of several build names wait for one build
@@ -150,7 +160,9 @@ def build(toplevel, filelists, build_name, extra_sources=(), parameters=None,
         fcntl.flock(lock, fcntl.LOCK_EX)
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = usable_cores()
         use_ccache()
-        Verilator().build(
+        verilator = Verilator()
+        verilator.public_all = public_all
+        verilator.build(
             sources=sources,
             includes=incdirs,
             hdl_toplevel=toplevel,

@@ -29,7 +29,8 @@ def build_name():
 
 def build_top():
     return abd_runner.build("abd_tb_top", ["abd.f"], build_name(),
-                            extra_sources=testbench_sources(), timescale=TIMESCALE)
+                            extra_sources=testbench_sources(), timescale=TIMESCALE,
+                            public_all=False)
 
 
 def run_top(test_module, testcase=None, seed=1):

@@ -1,3 +1,10 @@
 `verilator_config
+// Ports writable, and readable inside each die only what the monitors sample
+public_flat_rw -module "abd_tb_top" -var "*"
+public_flat_rd -module "abd_top" -var "*"
+
 // The malformed-descriptor tests force the response offer at the packer's port
+public_flat_rd -module "abd_packer" -var "am_rsp_*"
+public_flat_rd -module "abd_packer" -var "pk_rsp_take"
+public_flat_rw -module "abd_packer" -var "am_rsp_slots"
 forceable -module "abd_packer" -var "am_rsp_slots"
