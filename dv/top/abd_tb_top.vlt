@@ -1,5 +1,5 @@
 `verilator_config
-// Ports writable, and readable inside each die only what the monitors sample
+// Ports writable, the nets of each die readable
 public_flat_rw -module "abd_tb_top" -var "*"
 public_flat_rd -module "abd_top" -var "*"
 

@@ -110,14 +110,14 @@ reports them, so `taskset -c 0,1 bash .ci/run` runs on two cores.
 the same top from the same sources with the same options share one model
 under `build/models`, and `build/<name>` points at it. The two-adapter
 testbench is built without `--public-flat-rw`. Its control file
-`dv/top/abd_tb_top.vlt` makes the ports writable and inside each die only
-the signals that the monitors read visible, because a model in which every
-signal can be written from VPI evaluates nearly all of its logic again on
-every evaluation. A test that reaches a new internal signal must add it
-there. The mutant copies are built as `make test` builds the tree and
-compile through ccache, so only the modules a mutant changes are compiled
-again. `make formal` runs the tasks of every proof side by side, longest
-first.
+`dv/top/abd_tb_top.vlt` makes the ports writable and only the nets of
+`abd_top` and the packer's response port readable inside each die, because a
+model in which every signal can be written from VPI evaluates nearly all of
+its logic again on every evaluation. A test that reaches a new internal
+signal must add it there. The mutant copies are built as `make test` builds
+the tree and compile through ccache, so only the modules a mutant changes
+are compiled again. `make formal` runs the tasks of every proof side by
+side, longest first.
 
 `.ci/run` on a fresh clone of this tree with an empty home took 55 minutes
 on 8 cores (48 of them in `make test`, 139 passed and 2 expected failures,
