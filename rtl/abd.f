@@ -5,7 +5,11 @@ rtl/common/abd_ram_sp.v
 rtl/common/abd_sync.v
 rtl/lane/abd_deskew.v
 rtl/lane/abd_lane_rx.v
+rtl/lane/abd_lane_rx_lane.v
+rtl/lane/abd_lane_rx_unmap.v
 rtl/lane/abd_lane_tx.v
+rtl/lane/abd_lane_tx_lane.v
+rtl/lane/abd_lane_tx_map.v
 rtl/link/abd_link.v
 rtl/link/abd_ltsm.v
 rtl/link/abd_ltsm_map.v

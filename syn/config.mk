@@ -44,6 +44,11 @@ ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_reorder  = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_wbuf     = abd_axi_slave.f
 ABD_LIST_abd_axi_slave_tags     = abd_axi_slave.f
+# A lane module is laid out as lane 0. The lane number only sets constants.
+ABD_LIST_abd_lane_tx_map        = abd_lane.f
+ABD_LIST_abd_lane_tx_lane       = abd_lane.f
+ABD_LIST_abd_lane_rx_unmap      = abd_lane.f
+ABD_LIST_abd_lane_rx_lane       = abd_lane.f
 
 ABD_FILE_LIST := $(shell cat $(ABD_ROOT)/rtl/$(ABD_LIST_$(ABD_UNIT)))
 ABD_SOURCES   := $(filter-out +%,$(ABD_FILE_LIST))

@@ -6,7 +6,9 @@
 // damaged filler word never shifts the pairing of the beats after it. A second
 // beat goes out only behind the first beat of its own slot, and one that follows
 // a filler first beat is dropped and counted. In TEST mode we count the one bits
-// of every descrambled word per lane.
+// of every descrambled word per lane. Each lane's descrambler and counter is
+// one abd_lane_rx_lane, the unmap is two 32-bit slices of abd_lane_rx_unmap,
+// and the lane select and beat assembly are here.
 `include "abd_defines.vh"
 module abd_lane_rx (
     input  wire                     clk,
@@ -37,22 +39,15 @@ module abd_lane_rx (
   localparam integer HALF_W = `ABD_WORD4_W;
   localparam integer BEAT_W = `ABD_BEAT_W;
   localparam integer TIME_W = `ABD_TIME_W;
-  localparam integer STATE_W = 31;
-  localparam integer ID_W = 5;
-  localparam integer SEL_W = 5;
   localparam integer ERR_W = 16;
-  localparam integer ONES_W = 7;
+  localparam integer SEL_W = 5;
   localparam integer LOGICAL = 16;
-  localparam [30:0] SEED_BASE = 31'h4B3C_2D1E;
-  localparam [ID_W-1:0] LANE_LAST = 5'd17;
-  localparam [ERR_W-1:0] ERR_SAT = 16'hFFFF;
+  localparam integer SLICE_W = 32;
+  localparam integer SLICES = LANE_W / SLICE_W;
 
-  `include "lane/abd_lane_prbs.vh"
-
-  reg  [LANES*STATE_W-1:0] state_reg;
-  reg  [   LANES*ID_W-1:0] test_id_reg;
-  reg  [        LANES-1:0] test_id_valid_reg;
   reg  [LOGICAL*SEL_W-1:0] sel_reg;
+  reg  [LOGICAL*SEL_W-1:0] sel_comb;
+  reg  [        SEL_W-1:0] rank_count;
 
   // Beat assembly
   reg                      half_reg;
@@ -68,32 +63,38 @@ module abd_lane_rx (
   reg                      beat_first_reg;
   reg  [       TIME_W-1:0] beat_stamp_reg;
 
-  // Lane test pipeline
-  reg  [   `ABD_PHY_W-1:0] test_word_reg;
-  reg  [        LANES-1:0] test_word_valid_reg;
-  reg  [ LANES*ONES_W-1:0] ones_reg;
-  reg  [        LANES-1:0] ones_valid_reg;
-  reg  [  LANES*ERR_W-1:0] err_reg;
-
-  reg  [ LANES*LANE_W-1:0] keystream;
-  reg  [LANES*STATE_W-1:0] state_step;
-  reg  [LANES*STATE_W-1:0] state_next;
-  reg  [   `ABD_PHY_W-1:0] plain;
-  reg  [LOGICAL*SEL_W-1:0] sel_comb;
-  reg  [       BEAT_W-1:0] logical_word;
-  reg  [ LANES*ONES_W-1:0] ones_comb;
-  reg  [  LANES*ERR_W-1:0] err_next;
-  reg  [         ID_W-1:0] seed_id;
-  reg  [        SEL_W-1:0] rank_count;
-  reg  [       ONES_W-1:0] ones_count;
-  reg  [          ERR_W:0] err_sum;
-
+  wire [   `ABD_PHY_W-1:0] plain;
+  wire [       BEAT_W-1:0] logical_word;
+  wire [        LANES-1:0] test_word_valid;
 
   wire                     mode_test = (ls_rx_mode == `ABD_LMODE_TEST);
   wire                     mode_data = (ls_rx_mode == `ABD_LMODE_DATA);
   wire                     mode_group = (ls_rx_mode == `ABD_LMODE_ALIGN) || mode_data;
   wire                     group_marker = dk_valid && mode_group && (|dk_marker);
   wire                     group_word = dk_valid && mode_group && !(|dk_marker);
+
+  // Lanes
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      abd_lane_rx_lane #(
+          .LANE(lane)
+      ) u_lane (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .dk_valid       (dk_valid),
+          .marker         (dk_marker[lane]),
+          .data           (dk_data[lane*LANE_W+:LANE_W]),
+          .mode_test      (mode_test),
+          .reverse        (ls_rx_reverse),
+          .test_clear     (ls_test_clear),
+          .plain          (plain[lane*LANE_W+:LANE_W]),
+          .ones_load      (|test_word_valid),
+          .test_word_valid(test_word_valid[lane]),
+          .test_err       (lr_test_err[lane*ERR_W+:ERR_W])
+      );
+    end
+  endgenerate
 
   // Logical lane i reads the i-th mapped lane counted from lane 0
   always @(*) begin : unmap_select
@@ -122,67 +123,32 @@ module abd_lane_rx (
     end
   end
 
-  // Descramblers
-  always @(*) begin : prbs_step
-    integer l;
+  // Unmap, in bit slices
+  genvar slice;
+  genvar word;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [  LANES*SLICE_W-1:0] plain_slice;
+      wire [LOGICAL*SLICE_W-1:0] logical_slice;
 
-    for (l = 0; l < LANES; l = l + 1) begin
-      {state_step[l*STATE_W+:STATE_W], keystream[l*LANE_W+:LANE_W]} =
-          prbs31_step(state_reg[l*STATE_W+:STATE_W]);
-    end
-  end
-
-  always @(*) begin : reseed
-    integer l;
-
-    plain      = dk_data ^ keystream;
-    state_next = state_reg;
-    for (l = 0; l < LANES; l = l + 1) begin
-      if (mode_test) begin
-        seed_id = test_id_valid_reg[l] ? test_id_reg[l*ID_W+:ID_W] : dk_data[l*LANE_W+16+:ID_W];
-      end else begin
-        seed_id = ls_rx_reverse ? LANE_LAST - l[ID_W-1:0] : l[ID_W-1:0];
+      for (word = 0; word < LANES; word = word + 1) begin : g_lane_word
+        assign plain_slice[word*SLICE_W+:SLICE_W] = plain[word*LANE_W+slice*SLICE_W+:SLICE_W];
       end
-      if (dk_marker[l]) begin
-        state_next[l*STATE_W+:STATE_W] = SEED_BASE ^ {1'b0, {6{seed_id}}};
-      end else begin
-        state_next[l*STATE_W+:STATE_W] = state_step[l*STATE_W+:STATE_W];
+
+      for (word = 0; word < LOGICAL; word = word + 1) begin : g_word
+        assign logical_word[word*LANE_W+slice*SLICE_W+:SLICE_W] =
+            logical_slice[word*SLICE_W+:SLICE_W];
       end
+
+      abd_lane_rx_unmap #(
+          .SLICE_W(SLICE_W)
+      ) u_unmap (
+          .plain       (plain_slice),
+          .sel         (sel_reg),
+          .logical_word(logical_slice)
+      );
     end
-  end
-
-  always @(posedge clk) begin
-    if (dk_valid) begin
-      state_reg <= state_next;
-    end
-  end
-
-  // Lane numbers seen in TEST mode
-  always @(posedge clk) begin : test_ids
-    integer l;
-
-    if (!rst_n || !mode_test) begin
-      test_id_valid_reg <= {LANES{1'b0}};
-      test_id_reg       <= {(LANES * ID_W) {1'b0}};
-    end else if (dk_valid) begin
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (dk_marker[l] && !test_id_valid_reg[l]) begin
-          test_id_valid_reg[l]      <= 1'b1;
-          test_id_reg[l*ID_W+:ID_W] <= dk_data[l*LANE_W+16+:ID_W];
-        end
-      end
-    end
-  end
-
-  // Unmap
-  always @(*) begin : unmap
-    integer i;
-
-    logical_word = {BEAT_W{1'b0}};
-    for (i = 0; i < LOGICAL; i = i + 1) begin
-      logical_word[i*LANE_W+:LANE_W] = plain[sel_reg[i*SEL_W+:SEL_W]*LANE_W+:LANE_W];
-    end
-  end
+  endgenerate
 
   wire lower_zero = ~|logical_word[HALF_W-1:0];
   wire upper_zero = ~|logical_word[BEAT_W-1:HALF_W];
@@ -248,58 +214,10 @@ module abd_lane_rx (
     end
   end
 
-  // Lane test: descrambled word, one count, saturating sum
-  always @(*) begin : ones_count_calc
-    integer l;
-    integer b;
-
-    ones_comb = {(LANES * ONES_W) {1'b0}};
-    for (l = 0; l < LANES; l = l + 1) begin
-      ones_count = {ONES_W{1'b0}};
-      for (b = 0; b < LANE_W; b = b + 1) begin
-        ones_count = ones_count + {{(ONES_W - 1) {1'b0}}, test_word_reg[l*LANE_W+b]};
-      end
-      ones_comb[l*ONES_W+:ONES_W] = ones_count;
-    end
-  end
-
-  always @(*) begin : error_sum
-    integer l;
-
-    err_next = err_reg;
-    for (l = 0; l < LANES; l = l + 1) begin
-      err_sum = {1'b0, err_reg[l*ERR_W+:ERR_W]} + {{(ERR_W + 1 - ONES_W) {1'b0}},
-          ones_reg[l*ONES_W+:ONES_W]};
-      if (ones_valid_reg[l]) begin
-        err_next[l*ERR_W+:ERR_W] = err_sum[ERR_W] ? ERR_SAT : err_sum[ERR_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || ls_test_clear) begin
-      test_word_valid_reg <= {LANES{1'b0}};
-      ones_valid_reg      <= {LANES{1'b0}};
-      err_reg             <= {(LANES * ERR_W) {1'b0}};
-    end else begin
-      test_word_valid_reg <= (dk_valid && mode_test) ? (test_id_valid_reg & ~dk_marker) :
-          {LANES{1'b0}};
-      ones_valid_reg <= test_word_valid_reg;
-      err_reg <= err_next;
-    end
-    if (dk_valid && mode_test) begin
-      test_word_reg <= plain;
-    end
-    if (|test_word_valid_reg) begin
-      ones_reg <= ones_comb;
-    end
-  end
-
   assign lr_beat_valid = rst_n && beat_valid_reg;
   assign lr_beat_data  = beat_data_reg;
   assign lr_beat_first = beat_first_reg;
   assign lr_beat_stamp = beat_stamp_reg;
-  assign lr_test_err   = err_reg;
 
   assign ev_beat_drop  = rst_n && drop_reg;
 

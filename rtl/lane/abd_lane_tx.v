@@ -1,8 +1,11 @@
 // Lane transmit: lane map, scrambler, markers and the PRBS test pattern. All
 // 18 lanes run one frame, a marker word followed by 16 words (TEST, ALIGN) or
-// cfg_marker_period words (DATA). We build each PHY word one cycle ahead in
-// word_reg and move on only when the PHY takes it. Flits fill DATA frames in
-// whole flit slots, and a slot with no beat offered goes out as filler.
+// cfg_marker_period words (DATA). We build each PHY word one cycle ahead in the
+// word register of each lane and move on only when the PHY takes it. Flits
+// fill DATA frames in whole flit slots, and a slot with no beat offered goes
+// out as filler. The frame control is here, the lane map is two 32-bit slices
+// of abd_lane_tx_map and each lane's scrambler and word register is one
+// abd_lane_tx_lane.
 `include "abd_defines.vh"
 module abd_lane_tx (
     input  wire                   clk,
@@ -30,31 +33,25 @@ module abd_lane_tx (
 
   localparam integer LANES = `ABD_LANES;
   localparam integer LANE_W = `ABD_LANE_W;
-  localparam integer HALF_W = `ABD_WORD4_W;
-  localparam integer STATE_W = 31;
   localparam integer SEL_W = 5;
+  localparam integer SLICE_W = 32;
+  localparam integer SLICES = LANE_W / SLICE_W;
   localparam [15:0] SHORT_LEN = `ABD_MARKER_PERIOD_TRN;
   localparam [15:0] MIN_LEN = 16'd4;
-  localparam [30:0] SEED_BASE = 31'h4B3C_2D1E;
   localparam [SEL_W-1:0] WIDTH_FULL = 5'd16;
   localparam [SEL_W-1:0] WIDTH_HALF = 5'd8;
 
-  `include "lane/abd_lane_prbs.vh"
-
   // Frame state
-  reg [`ABD_PHY_W-1:0] word_reg;
   reg marker_next_reg;
   reg data_frame_reg;
   reg [15:0] pos_reg;
   reg [7:0] count_reg;
   reg [1:0] flit_word_reg;
   reg live_reg;
-  reg [HALF_W-1:0] upper_reg;
   reg upper_valid_reg;
   reg time_word_reg;
   reg stamp_valid_reg;
   reg [`ABD_TIME_W-1:0] stamp_reg;
-  reg [LANES*STATE_W-1:0] state_reg;
 
   // Lane map and width, taken with every marker
   reg [LANES*SEL_W-1:0] sel_reg;
@@ -64,11 +61,8 @@ module abd_lane_tx (
   reg [LANES-1:0] used_comb;
   reg [SEL_W-1:0] rank_count;
 
-  reg [LANES*LANE_W-1:0] keystream;
-  reg [LANES*STATE_W-1:0] state_next;
-  reg [`ABD_PHY_W-1:0] word_next;
-  reg [LANES*STATE_W-1:0] seeds;
-
+  wire [`ABD_PHY_W-1:0] lane_data;
+  wire [`ABD_PHY_W-1:0] lane_word;
 
   // Mode and frame length
   wire mode_off = (ls_tx_mode == `ABD_LMODE_OFF);
@@ -121,49 +115,59 @@ module abd_lane_tx (
     end
   end
 
-  // Scramblers
-  always @(*) begin : prbs_step
-    integer p;
+  // Lane map, in bit slices
+  genvar slice;
+  genvar word;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [16*SLICE_W-1:0] beat_slice;
+      wire [LANES*SLICE_W-1:0] lane_slice;
 
-    for (p = 0; p < LANES; p = p + 1) begin
-      {state_next[p*STATE_W+:STATE_W], keystream[p*LANE_W+:LANE_W]} =
-          prbs31_step(state_reg[p*STATE_W+:STATE_W]);
-    end
-  end
-
-  // Next word
-  always @(*) begin : word_build
-    integer p;
-
-    word_next = {`ABD_PHY_W{1'b0}};
-    seeds     = {(LANES * STATE_W) {1'b0}};
-    for (p = 0; p < LANES; p = p + 1) begin
-      seeds[p*STATE_W+:STATE_W] = SEED_BASE ^ {1'b0, {6{p[4:0]}}};
-      if (marker_next_reg) begin
-        word_next[p*LANE_W+:LANE_W] = {
-          `ABD_MK_MAGIC_HI, count_reg, 3'b000, p[4:0], `ABD_MK_MAGIC_LO
-        };
-      end else if (used_reg[p] && beat_here) begin
-        if (!width8_reg) begin
-          word_next[p*LANE_W+:LANE_W] = rp_beat_data[sel_reg[p*SEL_W+:4]*LANE_W+:LANE_W] ^
-              keystream[p*LANE_W+:LANE_W];
-        end else if (!flit_word_reg[0]) begin
-          word_next[p*LANE_W+:LANE_W] = rp_beat_data[sel_reg[p*SEL_W+:3]*LANE_W+:LANE_W] ^
-              keystream[p*LANE_W+:LANE_W];
-        end else begin
-          word_next[p*LANE_W+:LANE_W] = upper_reg[sel_reg[p*SEL_W+:3]*LANE_W+:LANE_W] ^
-              keystream[p*LANE_W+:LANE_W];
-        end
-      end else begin
-        word_next[p*LANE_W+:LANE_W] = keystream[p*LANE_W+:LANE_W];
+      for (word = 0; word < 16; word = word + 1) begin : g_word
+        assign beat_slice[word*SLICE_W+:SLICE_W] = rp_beat_data[word*LANE_W+slice*SLICE_W+:SLICE_W];
       end
+
+      for (word = 0; word < LANES; word = word + 1) begin : g_lane_word
+        assign lane_data[word*LANE_W+slice*SLICE_W+:SLICE_W] = lane_slice[word*SLICE_W+:SLICE_W];
+      end
+
+      abd_lane_tx_map #(
+          .SLICE_W(SLICE_W)
+      ) u_map (
+          .clk       (clk),
+          .take      (take),
+          .beat_data (beat_slice),
+          .width8    (width8_reg),
+          .upper_word(flit_word_reg[0]),
+          .sel       (sel_reg),
+          .lane_data (lane_slice)
+      );
     end
-  end
+  endgenerate
+
+  // Lanes
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      abd_lane_tx_lane #(
+          .LANE(lane)
+      ) u_lane (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .phy_tx_ready(phy_tx_ready),
+          .mode_off    (mode_off),
+          .marker_next (marker_next_reg),
+          .marker_count(count_reg),
+          .send        (used_reg[lane] && beat_here),
+          .data        (lane_data[lane*LANE_W+:LANE_W]),
+          .word        (lane_word[lane*LANE_W+:LANE_W])
+      );
+    end
+  endgenerate
 
   // Frame sequencing, one step per word taken
   always @(posedge clk) begin
     if (!rst_n) begin
-      word_reg        <= {`ABD_PHY_W{1'b0}};
       marker_next_reg <= 1'b1;
       data_frame_reg  <= 1'b0;
       pos_reg         <= 16'd0;
@@ -174,7 +178,6 @@ module abd_lane_tx (
       time_word_reg   <= 1'b0;
     end else if (phy_tx_ready) begin
       if (mode_off) begin
-        word_reg        <= {`ABD_PHY_W{1'b0}};
         marker_next_reg <= 1'b1;
         data_frame_reg  <= 1'b0;
         pos_reg         <= 16'd0;
@@ -183,7 +186,6 @@ module abd_lane_tx (
         upper_valid_reg <= 1'b0;
         time_word_reg   <= 1'b0;
       end else if (marker_next_reg) begin
-        word_reg        <= word_next;
         marker_next_reg <= 1'b0;
         data_frame_reg  <= mode_data;
         pos_reg         <= 16'd0;
@@ -193,7 +195,6 @@ module abd_lane_tx (
         upper_valid_reg <= 1'b0;
         time_word_reg   <= 1'b0;
       end else begin
-        word_reg        <= word_next;
         marker_next_reg <= frame_end;
         pos_reg         <= pos_inc;
         flit_word_reg   <= (flit_word_reg == flit_last) ? 2'd0 : flit_word_reg + 2'd1;
@@ -205,16 +206,6 @@ module abd_lane_tx (
         end
         time_word_reg <= take && rp_beat_first && rp_beat_time;
       end
-    end
-  end
-
-  // Scrambler state and upper half of an 8-lane beat
-  always @(posedge clk) begin
-    if (phy_tx_ready && !mode_off) begin
-      state_reg <= marker_next_reg ? seeds : state_next;
-    end
-    if (take) begin
-      upper_reg <= rp_beat_data[`ABD_BEAT_W-1:HALF_W];
     end
   end
 
@@ -232,7 +223,7 @@ module abd_lane_tx (
   end
 
   assign lt_beat_ready       = rst_n && ready_int;
-  assign phy_tx_data         = rst_n ? word_reg : {`ABD_PHY_W{1'b0}};
+  assign phy_tx_data         = rst_n ? lane_word : {`ABD_PHY_W{1'b0}};
   assign lt_time_stamp_valid = rst_n && stamp_valid_reg;
   assign lt_time_stamp       = stamp_reg;
 
