@@ -1,22 +1,52 @@
 Lane and deskew design
 ======================
 
-The lane layer is three modules. ``abd_lane_tx`` builds the 18 lane words of
+The lane layer is three units. ``abd_lane_tx`` builds the 18 lane words of
 each cycle, ``abd_deskew`` lines up the received lanes, and ``abd_lane_rx``
 descrambles, unmaps and hands beats to rxcheck. The PRBS31 step they share is
-a function in ``rtl/lane/abd_lane_prbs.vh``, included by the transmit and the
-receive module. The formats and rules are in the lane specification (Lanes and
-deskew). This page explains how the logic does it.
+a function in ``rtl/lane/abd_lane_prbs.vh``, included by the per-lane modules
+of the transmitter and the receiver. The formats and rules are in the lane
+specification (Lanes and deskew). This page explains how the logic does it.
+
+Structure
+---------
+
+The transmit and receive units are each built from one module per lane and a
+lane map cut into two bit slices. The unit module itself keeps the frame or
+beat control and the lane ranks. We split them this way so that every piece
+can be laid out on its own, because a whole lane unit is past the size that
+routes here. Deskew is one flat module.
+
+=====================  =========  ==================================================
+Module                 Instances  Contents
+=====================  =========  ==================================================
+``abd_lane_tx``        1          frame sequencing, lane ranks (``sel_reg``,
+                                  ``used_reg``), flit slot state, departure stamp
+``abd_lane_tx_lane``   18         scrambler state, marker word, ``word_reg``
+``abd_lane_tx_map``    2          32 bits of every lane's beat word select and of
+                                  ``upper_reg``
+``abd_lane_rx``        1          lane select (``sel_reg``), beat assembly
+``abd_lane_rx_lane``   18         descrambler state, lane number in ``TEST``,
+                                  lane test pipeline and error counter
+``abd_lane_rx_unmap``  2          32 bits of every logical lane's select
+=====================  =========  ==================================================
+
+A lane module gets its physical lane number as the parameter ``LANE``, which
+sets only constants (the lane field of the marker and the scrambler seed).
+Slice ``s`` of a map carries bits ``32*s`` to ``32*s+31`` of every lane word,
+so the two slices are the same module with the same select inputs. The unit
+ports and their cycle behaviour are those of the flat modules before the
+split.
 
 Transmit
 --------
 
-The transmitter is one register stage. ``word_reg`` drives ``phy_tx_data``
-directly, and in a cycle where ``phy_tx_ready`` is high we build the next word
-from the current inputs and load it. Because ``lt_beat_ready`` is the only
-combinational output and it depends on ``phy_tx_ready`` and a few state bits,
-the replay unit sees a plain valid/ready handshake and the PHY sees a
-registered word.
+The transmitter is one register stage. The ``word_reg`` of each lane module
+drives its part of ``phy_tx_data`` directly, and in a cycle where
+``phy_tx_ready`` is high we build the next word from the current inputs and
+load it. Because ``lt_beat_ready`` is the only combinational output and it
+depends on ``phy_tx_ready`` and a few state bits, the replay unit sees a plain
+valid/ready handshake and the PHY sees a registered word.
 
 The frame state is small: ``marker_next_reg`` (the next word is a marker),
 ``pos_reg`` (data words built in this frame), ``data_frame_reg``, the 8-bit
@@ -36,9 +66,11 @@ The lane map is turned into a 5-bit logical index per physical lane
 (``sel_reg``) and a used bit. The rank of a lane is a popcount over the lanes
 below it (or above it with reversal), computed combinationally from
 ``ls_tx_map`` and registered only when a marker is built, so a frame never
-sees two maps. The data mux per physical lane is then a 16:1 (or 8:1) select
-of 64-bit beat words. At 8 lanes the upper half of the beat waits one word in
-``upper_reg`` (512 bits).
+sees two maps. At 8 lanes the upper half of the beat waits one word in
+``upper_reg`` (512 bits). On the second word of such a beat, ``upper_reg``
+takes the place of the lower eight beat words at the input of the map, so every
+physical lane has a single 16:1 select of 64-bit words, with the top index bit
+held low at 8 lanes.
 
 The departure stamp of a time flit needs one flag bit on the word in
 ``word_reg``. When the PHY takes a flagged word we register ``tm_mono`` and
@@ -82,13 +114,13 @@ one into the taps and one out of the select.
 Receive
 -------
 
-``abd_lane_rx`` holds the descrambler state of each lane and reseeds it at
-every marker. The XOR with the keystream, the 18:1 unmap mux per logical lane
-and the zero test of the beat all fit in one cycle, and ``beat_data_reg`` is
-the only register on the path, so a beat leaves one cycle after its last word
-leaves deskew. At 8 lanes the first half waits in ``lower_reg`` with its zero
-flag and stamp. The first-beat flag comes from a one-bit counter of beat words
-since the marker, filler included, so it follows the flit slots of the
+Each ``abd_lane_rx_lane`` holds the descrambler state of its lane and reseeds
+it at every marker. The XOR with the keystream, the 18:1 unmap mux per logical
+lane and the zero test of the beat all fit in one cycle, and ``beat_data_reg``
+is the only register on the path, so a beat leaves one cycle after its last
+word leaves deskew. At 8 lanes the first half waits in ``lower_reg`` with its
+zero flag and stamp. The first-beat flag comes from a one-bit counter of beat
+words since the marker, filler included, so it follows the flit slots of the
 transmitter and a damaged filler word cannot shift the labels of later beats.
 
 At the first beat word of each slot we also note whether that beat was
@@ -160,8 +192,8 @@ beat mux and an XOR.
 
 The table gives the longest path in two-input gates after generic synthesis of
 each module alone (Yosys ``synth``, ``abc -g`` to two-input gates, ``ltp``).
-There is no make target for this yet, and the lane layer has not been through
-the ASAP7 flow, so no slack is known.
+There is no make target for this yet. The transmit and receive figures are
+those of the flat modules before they were split into submodules.
 
 ===============  ============  ======
 Module           Longest path  Cells

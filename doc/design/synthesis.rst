@@ -345,7 +345,7 @@ Results
 -------
 
 The unit figures come from the ``make synth`` run on this RTL, before
-layout, at the slow corner with a 3,000 ps clock and data pins only. Cell
+layout (the two lane units before their split into submodules), at the slow corner with a 3,000 ps clock and data pins only. Cell
 counts include macros and tie cells, and the macros are fakeram7 (``ram``)
 and fakeregfile (``regfile``) shapes. The AXI master and packer netlists
 come from ``make -C syn synth-unit`` runs of the same RTL made just before
@@ -616,8 +616,15 @@ Unit                 Cells    Laid out as                                   Cell
                               64 tags (the unit holds two, one for writes
                               and one in the read reorder engine)
 ``abd_replay``       58,675   ``abd_crc32``, one of the two CRC engines     8,639
-``abd_lane_tx``      63,874   none, see below
-``abd_lane_rx``      57,946   none, see below
+``abd_lane_tx``      63,874   ``abd_lane_tx_map``, one 32-bit slice of the  15,441
+                              lane map with its half of ``upper_reg`` (two
+                              per unit)
+``abd_lane_tx``      63,874   ``abd_lane_tx_lane``, the scrambler and word  539
+                              register of one lane (18 per unit)
+``abd_lane_rx``      57,946   ``abd_lane_rx_unmap``, one 32-bit slice of    15,306
+                              the unmap (two per unit)
+``abd_lane_rx``      57,946   ``abd_lane_rx_lane``, the descrambler and     1,039
+                              lane test counter of one lane (18 per unit)
 ``abd_packer``       146,387  none yet
 ``abd_axi_master``   271,916  none yet
 ===================  =======  ============================================  =======
@@ -630,12 +637,15 @@ AXI slave's larger submodules are past the limit themselves. The W buffer
 alone synthesizes to 61,180 cells, so those parts of the AXI slave need a
 finer split before they can be laid out.
 
-The two lane units are single modules without a parameter. Their 18 lanes
-come from ``ABD_LANES`` in ``abd_defines.vh`` through local parameters, and
-most of their cells are the per-lane PRBS31 keystream and the lane map, both
-of which grow with the lane count. Neither can be made smaller without an
-RTL change, for example a lane-count parameter or a per-lane submodule for
-the scrambler. The packer and the AXI master have no configuration yet.
+The two lane units are built from one module per lane and two bit slices of
+the lane map (lane design, Structure). Most of their cells are in the map,
+which is why it is sliced. A lane module is synthesized and laid out as lane
+0, because the lane number of the other 17 changes only constants. The unit
+counts in the table are those of the flat modules before the split. The
+split transmit map has one 16:1 select per lane where the flat module had a
+16:1 and two 8:1 selects, so the transmit unit is smaller now, but neither
+lane unit has been synthesized whole since. The packer and the AXI master
+have no configuration yet.
 
 A submodule laid out on its own gets the unit port budgets of the SDC on its
 ports, although inside the unit they face logic of the same unit. Its figures
@@ -730,6 +740,7 @@ Layout runs not made
 * ``abd_deskew`` (35,357 cells), whole. At the pace of the runs above it
   would have taken several hours next to a second layout run, and it was
   left for a quieter machine.
-* ``abd_lane_tx`` and ``abd_lane_rx`` in any form (see above).
+* ``abd_lane_tx`` and ``abd_lane_rx`` in any form. Their submodules can be
+  laid out now but have not been.
 * ``abd_packer`` and ``abd_axi_master`` in any form.
 * ``abd_stream_tx`` and every AXI slave submodule but the tag table.
