@@ -49,6 +49,12 @@ ABD_LIST_abd_packer_buf         = abd_packer.f
 ABD_LIST_abd_packer_plan        = abd_packer.f
 ABD_LIST_abd_packer_out         = abd_packer.f
 
+# A lane module is laid out as lane 0. The lane number only sets constants.
+ABD_LIST_abd_lane_tx_map        = abd_lane.f
+ABD_LIST_abd_lane_tx_lane       = abd_lane.f
+ABD_LIST_abd_lane_rx_unmap      = abd_lane.f
+ABD_LIST_abd_lane_rx_lane       = abd_lane.f
+
 # A submodule that its unit instantiates with more than one parameter set
 # is laid out through a wrapper of syn/abd_reduced.v, named after the
 # instance, that gives it the unit's parameters

@@ -345,8 +345,8 @@ Results
 -------
 
 The unit figures come from the ``make synth`` run on this RTL, before
-layout, at the slow corner with a 3,000 ps clock and data pins only. Cell
-counts include macros and tie cells, and the macros are fakeram7 (``ram``)
+layout (the two lane units before their split into submodules), at the slow
+corner with a 3,000 ps clock and data pins only. Cell counts include macros and tie cells, and the macros are fakeram7 (``ram``)
 and fakeregfile (``regfile``) shapes. The AXI master and packer netlists
 come from ``make -C syn synth-unit`` runs of the same RTL made just before
 the join, and ``make synth`` found them up to date.
@@ -641,6 +641,20 @@ Unit                Design laid out           Parameters                     Cel
 \                   ``abd_stream_tx``, the    none                           8,623     ``make -C syn pnr PNR_UNITS=abd_stream_tx``
                     transmit side of each
                     class
+``abd_lane_tx``     ``abd_lane_tx_map``,      ``SLICE_W`` 32 (default)       15,441    ``make -C syn pnr PNR_UNITS=abd_lane_tx_map``
+                    one 32-bit slice of the
+                    lane map (two per unit)
+\                   ``abd_lane_tx_lane``,     ``LANE`` 0                     539       ``make -C syn pnr PNR_UNITS=abd_lane_tx_lane``
+                    the scrambler and word
+                    register of one lane
+                    (18 per unit)
+``abd_lane_rx``     ``abd_lane_rx_unmap``,    ``SLICE_W`` 32 (default)       15,306    ``make -C syn pnr PNR_UNITS=abd_lane_rx_unmap``
+                    one 32-bit slice of the
+                    unmap (two per unit)
+\                   ``abd_lane_rx_lane``,     ``LANE`` 0                     1,039     ``make -C syn pnr PNR_UNITS=abd_lane_rx_lane``
+                    the descrambler and lane
+                    test counter of one lane
+                    (18 per unit)
 ==================  ========================  =============================  ========  ==================================================
 
 The cells are those of ``make -C syn synth-unit UNIT=<design>`` on the design
@@ -704,12 +718,14 @@ to 42,161 (+1,363.3 ps), just past the 40,000 mark, and the AXI slave's W
 buffer to 61,180. The first two might route in a run of their own on a
 quieter machine, which has not been tried.
 
-The two lane units are single modules without a parameter. Their 18 lanes
-come from ``ABD_LANES`` in ``abd_defines.vh`` through local parameters, and
-most of their cells are the per-lane PRBS31 keystream and the lane map, both
-of which grow with the lane count. Neither can be made smaller without an
-RTL change, for example a lane-count parameter or a per-lane submodule for
-the scrambler.
+The two lane units are built from one module per lane and two bit slices of
+the lane map (lane design, Structure). Most of their cells are in the map,
+which is why it is sliced. A lane module is synthesized and laid out as lane
+0, because the lane number of the other 17 changes only constants. The
+split transmit map has one 16:1 select per lane where the flat module had a
+16:1 and two 8:1 selects, so ``make -C syn synth-unit UNIT=abd_lane_tx`` now
+gives 49,897 cells (2,409 flops, +827.5 ps of setup slack). The receive unit
+gives 57,475 cells (4,020 flops, +1,051.2 ps).
 
 A submodule laid out on its own gets the unit port budgets of the SDC on its
 ports, although inside the unit they face logic of the same unit. Its figures
@@ -825,7 +841,8 @@ Layout runs not made
 * ``abd_deskew`` (35,357 cells), whole. At the pace of the runs above it
   would have taken several hours next to a second layout run, and it was
   left for a quieter machine.
-* ``abd_lane_tx`` and ``abd_lane_rx`` in any form (see above).
+* ``abd_lane_tx`` and ``abd_lane_rx`` whole. Their submodules can be laid
+  out now.
 * Every reduced configuration of the packer, the AXI master, the AXI slave,
   the replay unit and the stream unit. ``abd_stream_rx`` was stopped (above),
   and the others have not been started.
