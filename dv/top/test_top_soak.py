@@ -1,0 +1,19 @@
+"""Every class under random load with a seeded schedule of link events."""
+import pytest
+
+from abd_tb_run import run_top_case
+
+TIME_REQ_IN_RETRAIN = ("a software retrain from a, about 300 cycles after a lane repair, fires the time "
+                       "checker a_req_needs_link on die b as b enters RETRAIN (cycle 30,262)")
+TIME_APART_AT_8_LANES = ("after lanes from a degrade to 8 lanes while b to a stays at 16, b's time base "
+                         "settles 0.9 ns behind a's with a shared clock, so b releases a deterministic "
+                         "message one cycle after its cycle without the late flag")
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param("soak_701", marks=pytest.mark.xfail(strict=True, reason=TIME_REQ_IN_RETRAIN)),
+    "soak_702",
+    pytest.param("soak_703", marks=pytest.mark.xfail(strict=True, reason=TIME_APART_AT_8_LANES)),
+])
+def test_top_soak(case):
+    run_top_case("tb_soak", case)
