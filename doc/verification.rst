@@ -406,7 +406,35 @@ test_top_reset_classes               Each die reset alone while AXI, all four st
 test_top_cover_states                Response staging above 200 slots at the slave side, and a
                                      flit lost again in its replay (a second nak for the same
                                      number), three times.
+test_top_soak                        Every class at once on both dies: random AXI from both hosts
+                                     (IDs 0 to 7, every size), the four stream classes, the
+                                     deterministic class at its full rate and time sync. A seeded
+                                     schedule of 14 link events, every kind at least once and one
+                                     at a time: a single bit error, a burst of 2 to 16 damaged
+                                     words, 320 to 420 damaged words so the far sender times out,
+                                     a mapped lane failing (stuck at 0, stuck at 1 or noisy), a
+                                     software retrain, and a software retrain that loses one
+                                     sideband frame. Seed 703 fails three lanes from one die, so
+                                     that direction ends at 8 lanes. See below.
 ===================================  ============================================================
+
+In ``test_top_soak`` the statistics of both dies are read before and after
+every event, and each window must match its event. A single bit error gives
+at most one CRC error and exactly one nak per CRC error and no timeout. Every
+error event counts at least one CRC or marker error, and never more than the
+words damaged, and no retrain. The long bursts give the far sender at least
+one replay timeout. Every lane, retrain and sideband event counts one retrain
+on each die, and a lane event one repair on its receiver only. Training
+failures, refused retrains and response errors stay at 0 throughout, a
+replay is never counted without a nak or a timeout behind it, and nothing at
+all is counted while the classes drain at the end. The AXI model, the stream
+ports and the deterministic model check every delivery as in the tests
+above. A deterministic message may be late only with ``m_det_late`` set, and
+``STAT_DET_LATE`` must equal the late releases seen. At the end every model is
+empty, the retrain and repair totals match the schedule, both dies report
+time locked and ``tp_locked`` never fell after lock, and the width bits in
+STATUS follow the lanes lost in each direction. The watchdog is 110,000
+cycles.
 
 The case ``read_reset_requester`` covers the review row F2 at the top level,
 and the link-kept cases cover row F5.
