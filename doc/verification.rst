@@ -432,9 +432,17 @@ ports and the deterministic model check every delivery as in the tests
 above. A deterministic message may be late only with ``m_det_late`` set, and
 ``STAT_DET_LATE`` must equal the late releases seen. At the end every model is
 empty, the retrain and repair totals match the schedule, both dies report
-time locked and ``tp_locked`` never fell after lock, and the width bits in
-STATUS follow the lanes lost in each direction. The watchdog is 110,000
-cycles.
+time locked and ``tp_locked`` never fell after lock, the visible times of the
+two dies are equal (the clock is shared) after every event, and the width
+bits in STATUS follow the lanes lost in each direction. The watchdog is
+110,000 cycles. A case takes about 63 s on one core (seed 702, 43,500 cycles).
+
+Two of the three seeds are expected failures. In seed 701 a software retrain
+fires the time checker ``a_req_needs_link`` on b as b enters RETRAIN. In seed
+703 only the direction from a runs at 8 lanes after the third lane failure,
+and b's visible time settles 0.9 ns behind a's. b then releases a
+deterministic message one cycle after its cycle, without the late flag. Seed
+702 passes with every event kind.
 
 The case ``read_reset_requester`` covers the review row F2 at the top level,
 and the link-kept cases cover row F5.

@@ -108,7 +108,10 @@ class Soak:
             delta = {s: stat_delta(before[s], after[s]) for s in SIDES}
             env.log.info("event %d %s from %s at cycle %d, %d cycles, %s; a %s; b %s", index, kind, side,
                          start, env.cycles["a"] - start, note, delta["a"], delta["b"])
-            env.log.info("tp_time b less a %.3f ns", self.time_apart())
+            apart = self.time_apart()
+            if apart:
+                self.problems.append(f"event {index} {kind} from {side}: tp_time b less a {apart:.3f} ns "
+                                     f"with the shared clock")
             if kind in ("lane", "retrain", "sideband"):
                 env.log.info("sideband frames from a %s, from b %s", self.sideband["a"].since(start),
                              self.sideband["b"].since(start))
@@ -286,6 +289,8 @@ class Soak:
                                      f"{sent} sent")
 
         # Time sync held through every event
+        if self.time_apart():
+            self.problems.append(f"tp_time b less a {self.time_apart():.3f} ns at the end with the shared clock")
         for side in SIDES:
             status = await env.read_reg(side, R_STATUS)
             if not status & STATUS_LOCKED:
