@@ -296,6 +296,16 @@ weakness found by reasoning, with its reason.
   them). L = 96 holds with at least 16 cycles of slack. At 8 lanes about
   three quarters of the reserved slots go out empty at the full
   deterministic rate.
+- With only one direction at 8 lanes, the slave's time base settles about
+  0.9 ns behind the master's with a shared clock, most likely because the
+  time-flit stamps see a path delay that depends on the lane width. The far
+  die then releases some deterministic messages one cycle after their cycle
+  without the late flag (`test_top_soak[soak_703]`, expected failure).
+- A software retrain fires the time checker `a_req_needs_link` on the far
+  die as it enters RETRAIN in `test_top_soak[soak_701]` (expected failure).
+  Other retrains pass, so it looks like a one-cycle race between the end of
+  a sync interval and the fall of `ls_active`. Whether the checker or the
+  time unit is wrong has not been decided.
 - An AW in slot 14 at 16 lanes is rare with the two-run planner (about 2 in
   1,500 flits), so the review test for it aims its messages at such flits.
 - Layout (`make pnr`) passes sign-off for `abd_credit`, `abd_det_tx`,
