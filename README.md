@@ -305,7 +305,8 @@ weakness found by reasoning, with its reason.
   die as it enters RETRAIN in `test_top_soak[soak_701]` (expected failure).
   Other retrains pass, so it looks like a one-cycle race between the end of
   a sync interval and the fall of `ls_active`. Whether the checker or the
-  time unit is wrong has not been decided.
+  time unit is wrong has not been decided. Built without the checkers, the
+  same seed passes every port-level check of the soak.
 - An AW in slot 14 at 16 lanes is rare with the two-run planner (about 2 in
   1,500 flits), so the review test for it aims its messages at such flits.
 - Layout (`make pnr`) passes sign-off for `abd_credit`, `abd_det_tx`,
