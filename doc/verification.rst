@@ -439,9 +439,10 @@ bits in STATUS follow the lanes lost in each direction. The watchdog is
 
 Two of the three seeds are expected failures. In seed 701 a software retrain
 fires the time checker ``a_req_needs_link`` on b as b enters RETRAIN. In seed
-703 only the direction from a runs at 8 lanes after the third lane failure,
-and b's visible time settles 0.9 ns behind a's. b then releases a
-deterministic message one cycle after its cycle, without the late flag. Seed
+703 the direction from a runs at 8 lanes after the third lane failure, and a
+burst of errors then loses a's time flits. b measures an offset of about
+13.5 ns with the shared clock and slews its base, and it releases a
+deterministic message one cycle after its cycle without the late flag. Seed
 702 passes with every event kind.
 
 The case ``read_reset_requester`` covers the review row F2 at the top level,

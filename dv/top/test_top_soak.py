@@ -5,9 +5,9 @@ from abd_tb_run import run_top_case
 
 TIME_REQ_IN_RETRAIN = ("a software retrain written on a fires the time checker a_req_needs_link on die b "
                        "as b enters RETRAIN (cycle 30,262)")
-TIME_APART_AT_8_LANES = ("after lanes from a degrade to 8 lanes while b to a stays at 16, b's time base "
-                         "settles 0.9 ns behind a's with a shared clock, so b releases a deterministic "
-                         "message one cycle after its cycle without the late flag")
+TIME_APART_AT_8_LANES = ("after a burst that loses a's time flits on a to b at 8 lanes, b measures an "
+                         "offset of about 13.5 ns with a shared clock and slews its base, so it releases "
+                         "a deterministic message one cycle after its cycle without the late flag")
 
 
 @pytest.mark.parametrize("case", [

@@ -296,11 +296,11 @@ weakness found by reasoning, with its reason.
   them). L = 96 holds with at least 16 cycles of slack. At 8 lanes about
   three quarters of the reserved slots go out empty at the full
   deterministic rate.
-- With only one direction at 8 lanes, the slave's time base settles about
-  0.9 ns behind the master's with a shared clock, most likely because the
-  time-flit stamps see a path delay that depends on the lane width. The far
-  die then releases some deterministic messages one cycle after their cycle
-  without the late flag (`test_top_soak[soak_703]`, expected failure).
+- After a burst of errors loses the master's time flits on a direction at
+  8 lanes, the slave measures an offset of about 13.5 ns with a shared
+  clock and slews its base. It then releases a deterministic message one
+  cycle after its cycle without the late flag (`test_top_soak[soak_703]`,
+  expected failure). The same bursts at 16 lanes move nothing.
 - A software retrain fires the time checker `a_req_needs_link` on the far
   die as it enters RETRAIN in `test_top_soak[soak_701]` (expected failure).
   Other retrains pass, so it looks like a one-cycle race between the end of
