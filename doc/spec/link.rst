@@ -456,6 +456,18 @@ rest of a frame that was already on our line. With the default marker period
 and lane fail limit and a bit time of 4, the far die only goes through FAILED
 when such a frame delays the request.
 
+The replay unit pulses ``rp_link_fail`` when its retrains make no progress
+(replay specification, Acting on acks and naks). A retrain cannot cure such
+a fault, so the link unit handles ``rp_link_fail`` exactly like
+``as_rsp_err``. In ACTIVE or RETRAIN the die enters RESET in the next cycle,
+pulses ``ls_flush``, drops ``ls_link_up`` and trains again from SBINIT, and
+its SBINIT request (``heard`` = 0) takes the far die down too. The pulse takes
+priority over a retrain cause in the same cycle, it is ignored in every other
+state, and the die counts neither a retrain nor a training failure for it.
+It is counted in STAT_LINK_FAIL instead (Registers, section Statistics
+counters). The new training runs the lane test again. When both pulses come
+in one cycle they act as one.
+
 Note that ``ls_flush`` follows ``as_rsp_err`` by one cycle, so a response
 ahead of the malformed descriptor that the AXI slave side has not yet
 applied by then ends with SLVERR, as at any flush (AXI slave specification,
@@ -492,6 +504,9 @@ far die reset alone                                SBINIT request arrives, link 
 ``as_rsp_err`` in ACTIVE or RETRAIN                link lost, our SBINIT request takes the
                                                    far die down, both train from SBINIT
 ``as_rsp_err`` in any other state                  ignored
+``rp_link_fail`` in ACTIVE or RETRAIN              as ``as_rsp_err``, link lost, both train
+                                                   from SBINIT
+``rp_link_fail`` in any other state                ignored
 both dies reset together                           both train from SBINIT
 fewer than 8 good lanes in LANETEST or RETRAIN     FAILED, error message to the far die
 mapped lane dies during RETRAIN                    no alignment, the retrain times out and
@@ -552,6 +567,9 @@ Port                   Dir   Width  Meaning
 ``as_rsp_err``         in    1      one-cycle pulse when the AXI slave side cannot
                                     parse the response stream, drops the link in
                                     ACTIVE and RETRAIN
+``rp_link_fail``       in    1      one-cycle pulse when the replay unit's retrains
+                                    make no progress, drops the link in ACTIVE and
+                                    RETRAIN
 ``rg_rw_req_*``        in           remote register request (valid, write, addr,
                                     wdata)
 ``sb_rw_req_ready``    out   1      the request is taken

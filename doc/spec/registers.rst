@@ -96,6 +96,8 @@ Offset  Name                Access  Reset       Fields
 0x234   STAT_RSP_ERR        RO      00000000    entries into the response error state
 0x238   STAT_BEAT_DROP      RO      00000000    second beats dropped by the lane receiver
 0x23C   STAT_RETRAIN_DROP   RO      00000000    retrain requests refused outside ACTIVE
+0x240   STAT_LINK_FAIL      RO      00000000    links taken down after retrains without
+                                                progress
 0x2FC   STAT_CLEAR          WO      00000000    any write clears every counter
 0x300   REMOTE_ADDR         RW      00000000    [11:0] far-die register address
 0x304   REMOTE_WDATA        RW      00000000    [31:0] data for a remote write
@@ -210,6 +212,14 @@ STAT_RETRAIN_DROP   ``CTRL[1]`` retrain request that the link refuses. The
                     when the ltsm is not in ACTIVE then, or leaves ACTIVE for
                     RESET in that cycle (link specification, Retrain and
                     repair)
+STAT_LINK_FAIL      ``rp_link_fail`` pulse of the replay unit, which asks the
+                    link unit to take the link down after ``RETRAIN_LIMIT``
+                    retrains without progress (replay specification, Acting
+                    on acks and naks). The link is then lost and trains
+                    again from SBINIT, which counts in neither STAT_RETRAIN
+                    nor STAT_TRAIN_FAIL. The loss sets ``IRQ_STATUS[1]``
+                    through ``ls_link_up`` falling, and there is no
+                    interrupt bit of its own
 ==================  ==========================================================
 
 ``STAT_DET_SLACK`` reads the smallest slack of the deterministic class, as

@@ -231,8 +231,36 @@ ask for a third. The replay started by the return never pulses
 ``rp_retrain_req`` itself, so a limit of 0 asks for a retrain at every nak or
 timer replay but never straight after a retrain.
 
+**Retrains without progress.** Some errors survive a retrain, for example a
+lane whose markers and lane test pass while its data words are corrupted.
+Every sequenced flit then fails its CRC, and the retrains would go on for
+ever. The replay unit therefore also counts the retrain requests it has made
+since ``A`` last moved. This count is kept through a retrain. It starts at
+zero on ``rst_n``, ``ls_flush`` and ``ls_link_init``, and again in every cycle
+in which an ack moves ``A``, whether the link is up or down at the time.
+
+When a replay starts in the case above (``cfg_replay_limit`` replays already
+started since ``A`` last moved) and the retrain count is below the parameter
+``RETRAIN_LIMIT``, ``rp_retrain_req`` pulses and the retrain count goes up by
+one. When the retrain count has already reached ``RETRAIN_LIMIT``,
+``rp_link_fail`` pulses for one cycle instead and ``rp_retrain_req`` stays low.
+The link unit takes the link down on that pulse (link specification, Link
+loss, far reset and failure). In both cases the replay count starts again
+from zero. ``RETRAIN_LIMIT`` is 3, so the fourth replay-limit request in a row
+without progress takes the link down. Both pulses come in the cycle after
+the replay starts, with ``ev_replay``.
+
+For example, with the default limit of 8 and a fault that no retrain cures,
+the link goes through four rounds of 9 replays each (the first round starts
+with a nak or a timer replay, the next three with the return from a
+retrain). The first three rounds end in a retrain and the fourth in a link
+loss, after which both dies train again from SBINIT with a new lane test.
+Every outstanding AXI slave-side request then ends with SLVERR, as at any
+flush. If the fault is still there after the new training, the same cycle
+runs again, and each round ends in a flush.
+
 ``rst_n``, ``ls_flush`` and ``ls_link_init`` clear all replay and receive
-state, the response count included. The numbers start at 0, nothing is
+state, the response count and both counts without progress included. The numbers start at 0, nothing is
 outstanding, both hand-over slots are empty, the remembered and the sent nak
 id are 0 and no nak is outstanding. ``rp_flit_ready`` is low in the cycle
 after any of them. On ``ls_flush`` the flit being sent is dropped except for a
@@ -281,6 +309,9 @@ acks lost for a while                      replay after each timeout, the
 ack outside the window                     ignored
 RAM full                                   ``rp_full``, the packer waits
 replays without progress past the limit    ``rp_retrain_req``
+replays without progress past the limit    ``rp_link_fail`` in place of
+after ``RETRAIN_LIMIT`` retrain requests   ``rp_retrain_req``, the link is
+without progress                           lost
 time flit with a bad CRC                   lost, no replay of it
 =========================================  ====================================
 
@@ -294,6 +325,8 @@ Signal               Dir  Meaning
 ``rp_flit_ready``    out  a flit offered by the packer is taken, a register
 ``rp_beat_*``        out  beats to lane transmit, ``valid`` held until ready
 ``rp_retrain_req``   out  one-cycle request for a retrain
+``rp_link_fail``     out  one-cycle request to take the link down, after
+                          ``RETRAIN_LIMIT`` retrains without progress
 ``ev_replay``        out  one pulse per replay started
 ``ev_timeout``       out  one pulse per timer expiry that started a replay
 ``ev_flit_sent``     out  one pulse per sequenced flit whose first beat the
@@ -309,7 +342,8 @@ Signal               Dir  Meaning
 ===================  ===  ===================================================
 
 ``cfg_replay_timeout`` (16 bits, cycles) and ``cfg_replay_limit`` (8 bits) come
-from the register map, where they reset to 256 and 8. A timeout must exceed the
+from the register map, where they reset to 256 and 8. ``RETRAIN_LIMIT`` is a
+parameter of the replay unit, 3 by default. A timeout must exceed the
 link round trip, about 40 cycles with the standard 8-cycle channel, and 256
 leaves room for 8 lanes and PHY gaps. While ``rst_n`` is low every valid and
 ready output of both units is low.

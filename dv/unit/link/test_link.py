@@ -93,6 +93,7 @@ class Pair:
             d.write("cfg_retrain_req", 0)
             d.write("rp_retrain_req", 0)
             d.write("as_rsp_err", 0)
+            d.write("rp_link_fail", 0)
             d.write("lr_test_err", 0)
             d.write("dk_aligned", 0)
             d.write("dk_lane_seen", 0)

@@ -168,13 +168,25 @@ async def sbinit_reply_dropped_behind_error_message(dut):
 FULL_TRAINING = [STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW, STATE_ACTIVE]
 
 
-async def response_error_in_flight(pair, die):
-    """Pulse ``as_rsp_err`` on a die whose flit layer is up and follow both dies through a
-    full training. Returns the cycles from the pulse to both dies in ACTIVE."""
+async def pulse_together(pair, die, ports):
+    """Raise several request inputs of one die for the same single cycle."""
+    clock = pair.dut.clk if die is pair.a else pair.dut.clk_b
+    for port in ports:
+        die.write(port, 1)
+    await RisingEdge(clock)
+    await FallingEdge(clock)
+    for port in ports:
+        die.write(port, 0)
+
+
+async def response_error_in_flight(pair, die, ports=("as_rsp_err",), drops=0):
+    """Pulse ``as_rsp_err`` (or the given inputs together) on a die whose flit layer is up and
+    follow both dies through a full training. Returns the cycles from the pulse to both dies
+    in ACTIVE."""
     other = pair.b if die is pair.a else pair.a
     marks = {d.name: (len(d.states), dict(d.counts)) for d in (pair.a, pair.b)}
     start = pair.cycle
-    await pulse(pair, die, "as_rsp_err")
+    await pulse_together(pair, die, ports)
     await pair.until(lambda: die.counts["flush"] > marks[die.name][1]["flush"], 3, "flush")
     assert die.status["state"] == STATE_RESET and die.status["link_up"] == 0
     await pair.until(lambda: other.counts["flush"] > marks[other.name][1]["flush"], 2000,
@@ -188,7 +200,8 @@ async def response_error_in_flight(pair, die):
         visited = [s for _, s in d.states[first:]]
         assert visited == FULL_TRAINING, (d.name, visited)
         for name, step in (("flush", 1), ("link_init", 1), ("ev_retrain", 0),
-                           ("ev_train_fail", 0), ("ev_repair", 0)):
+                           ("ev_train_fail", 0), ("ev_repair", 0),
+                           ("ev_retrain_drop", drops if d is die else 0)):
             assert d.counts[name] == counts[name] + step, (d.name, name)
     pair.check_active_maps(list(range(16)), list(range(16)))
     return taken
@@ -237,6 +250,73 @@ async def response_error_ignored_in_failed(dut):
     entered = len(b.states)
     await pair.cycles(10)
     await pulse(pair, b, "as_rsp_err")
+    await pair.cycles(10)
+    assert b.status["state"] == STATE_FAILED and len(b.states) == entered
+    assert b.counts["flush"] == 0 and b.counts["ev_train_fail"] == 1
+    ab.dead.clear()
+    await train(pair, limit=3 * TRAIN_LIMIT)
+    assert b.counts["flush"] == 0 and b.counts["link_init"] == 1
+
+
+@cocotb.test()
+async def link_fail_takes_link_down(dut):
+    """``rp_link_fail`` acts as ``as_rsp_err``: ignored in RESET and training, in ACTIVE and
+    RETRAIN the die goes to RESET with ``ls_flush`` and its SBINIT request takes the far die
+    down, both train again from SBINIT, and no retrain or training failure is counted. With a
+    replay and a software retrain request in the same cycle the link still goes to RESET, and
+    the software request is refused."""
+    pair = Pair(dut, seed=20)
+    await pair.start(limit=6 * TRAIN_LIMIT)
+    a, b = pair.a, pair.b
+
+    for state in (STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW):
+        await pair.until(lambda: a.status.get("state") == state, TRAIN_LIMIT, f"state {state}")
+        await pulse(pair, a, "rp_link_fail")
+    await train(pair)
+    for d in (a, b):
+        assert [s for _, s in d.states] == FULL_TRAINING, (d.name, d.states)
+        assert d.counts["flush"] == 0 and d.counts["link_init"] == 1
+
+    # In ACTIVE
+    taken = await response_error_in_flight(pair, a, ("rp_link_fail",))
+    dut._log.info("ACTIVE: rp_link_fail to both dies in ACTIVE in %d cycles", taken)
+
+    # In RETRAIN, on the die that started the retrain and on the die that follows
+    await pulse(pair, a, "cfg_retrain_req")
+    await pair.until(lambda: a.status["retrain"] == 1 and b.status["retrain"] == 1,
+                     2 * REPAIR_LIMIT, "retrain on both dies")
+    taken = await response_error_in_flight(pair, a, ("rp_link_fail",))
+    dut._log.info("RETRAIN, initiator: rp_link_fail to both dies in ACTIVE in %d cycles", taken)
+    await pulse(pair, a, "cfg_retrain_req")
+    await pair.until(lambda: b.status["retrain"] == 1, 2 * REPAIR_LIMIT, "retrain on B")
+    taken = await response_error_in_flight(pair, b, ("rp_link_fail",))
+    dut._log.info("RETRAIN, follower: rp_link_fail to both dies in ACTIVE in %d cycles", taken)
+    for d in (a, b):
+        assert d.counts["ev_retrain"] == 2 and d.counts["link_init"] == 4, (d.name, d.counts)
+
+    # Priority over a replay and a software retrain request in the same cycle
+    taken = await response_error_in_flight(
+        pair, b, ("rp_link_fail", "rp_retrain_req", "cfg_retrain_req"), drops=1)
+    dut._log.info("with retrain causes: both dies in ACTIVE in %d cycles", taken)
+
+    # Together with as_rsp_err: one link loss
+    taken = await response_error_in_flight(pair, a, ("rp_link_fail", "as_rsp_err"))
+    for d in (a, b):
+        assert d.counts["ev_retrain"] == 2 and d.counts["ev_train_fail"] == 0, (d.name, d.counts)
+
+
+@cocotb.test()
+async def link_fail_ignored_in_failed(dut):
+    """``rp_link_fail`` in FAILED neither ends the back-off nor pulses ``ls_flush``."""
+    rng = random.Random(21)
+    ab = lm.Direction(rng, dead=set(range(11)))
+    pair = Pair(dut, seed=21, ab=ab)
+    await pair.start(limit=5 * TRAIN_LIMIT)
+    b = pair.b
+    await pair.until(lambda: b.status.get("failed") == 1, TRAIN_LIMIT, "training failure")
+    entered = len(b.states)
+    await pair.cycles(10)
+    await pulse(pair, b, "rp_link_fail")
     await pair.cycles(10)
     assert b.status["state"] == STATE_FAILED and len(b.states) == entered
     assert b.counts["flush"] == 0 and b.counts["ev_train_fail"] == 1

@@ -57,6 +57,7 @@ STATS = {
     0x218: "ev_sb_err", 0x21C: "ev_det_late", 0x224: "ev_flit_sent",
     0x228: "ev_payload_slots", 0x22C: "ev_marker_err", 0x230: "ev_train_fail",
     0x234: "ev_rsp_err", 0x238: "ev_beat_drop", 0x23C: "ev_retrain_drop",
+    0x240: "ev_link_fail",
 }
 for off in STATS:
     REGS[off] = ("STAT", 0, 0, "RO")
@@ -811,6 +812,47 @@ async def drop_counters_and_response_error_irq(dut):
     await RisingEdge(dut.clk)
     await ReadOnly()
     assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def link_fail_counter(dut):
+    """STAT_LINK_FAIL counts ev_link_fail pulses and nothing else, raises no interrupt of its
+    own, keeps an event of the clear cycle and saturates."""
+    bench = Bench(dut, 22)
+    await bench.start()
+
+    for _ in range(3):
+        await bench.pulse(["ev_link_fail"])
+    await bench.pulse(["ev_retrain", "ev_train_fail", "ev_rsp_err"])
+    assert await bench.read(0x240) == 3
+    assert await bench.read(0x210) == 1 and await bench.read(0x230) == 1
+    await bench.write(0x040, 0x1FF)
+    await bench.pulse(["ev_link_fail"])
+    await settle(dut)
+    assert await bench.read(0x040) == 0, "a link failure has no interrupt bit"
+    assert await bench.read(0x240) == 4
+
+    # STAT_CLEAR, with a pulse in the clear cycle
+    await settle(dut)
+    task = cocotb.start_soon(raw_apb(dut, 1, 0x2FC, 0))
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.ev_link_fail.value = 1
+    await FallingEdge(dut.clk)
+    dut.ev_link_fail.value = 0
+    await task
+    assert await bench.read(0x240) == 1
+    await bench.write(0x2FC, 0)
+    assert await bench.read(0x240) == 0
+
+    # Saturation, from a preset value
+    dut.stat_reg[15].value = 0xFFFFFFFE
+    await FallingEdge(dut.clk)
+    for _ in range(3):
+        await bench.pulse(["ev_link_fail"])
+    assert await bench.read(0x240) == 0xFFFFFFFF
+    await bench.write(0x2FC, 0)
+    assert await bench.read(0x240) == 0
 
 
 def test_regs():

@@ -26,6 +26,7 @@ module abd_replay_side (
     output wire rp_beat_first,
     output wire rp_beat_time,
     output wire rp_retrain_req,
+    output wire rp_link_fail,
     output wire ev_replay,
     output wire ev_timeout,
     output wire ev_flit_sent,
@@ -47,7 +48,7 @@ module abd_replay_side (
     output wire [`ABD_TIME_W-1:0] rx_time_stamp,
     output wire ev_crc_err,
     output wire ev_nak_sent,
-    output wire [16:0] status
+    output wire [17:0] status
 );
 
   wire                  rx_ack_valid;
@@ -84,6 +85,7 @@ module abd_replay_side (
       .rp_beat_time(rp_beat_time),
       .lt_beat_ready(lt_beat_ready),
       .rp_retrain_req(rp_retrain_req),
+      .rp_link_fail(rp_link_fail),
       .ev_replay(ev_replay),
       .ev_timeout(ev_timeout),
       .ev_flit_sent(ev_flit_sent)
@@ -125,6 +127,7 @@ module abd_replay_side (
 
   // Flags in one vector so that the testbench reads them once a cycle
   assign status = {
+    rp_link_fail,
     rx_my_nak_id,
     rx_my_nak,
     ev_nak_sent,

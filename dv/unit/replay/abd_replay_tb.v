@@ -26,6 +26,7 @@ module abd_replay_tb (
     output wire a_rp_beat_first,
     output wire a_rp_beat_time,
     output wire a_rp_retrain_req,
+    output wire a_rp_link_fail,
     output wire a_ev_replay,
     output wire a_ev_timeout,
     output wire a_ev_flit_sent,
@@ -70,6 +71,7 @@ module abd_replay_tb (
     output wire b_rp_beat_first,
     output wire b_rp_beat_time,
     output wire b_rp_retrain_req,
+    output wire b_rp_link_fail,
     output wire b_ev_replay,
     output wire b_ev_timeout,
     output wire b_ev_flit_sent,
@@ -91,8 +93,8 @@ module abd_replay_tb (
     output wire [`ABD_TIME_W-1:0] b_rx_time_stamp,
     output wire b_ev_crc_err,
     output wire b_ev_nak_sent,
-    output wire [16:0] a_status,
-    output wire [16:0] b_status
+    output wire [17:0] a_status,
+    output wire [17:0] b_status
 );
 
   abd_replay_side u_a (
@@ -121,6 +123,7 @@ module abd_replay_tb (
       .rp_beat_first(a_rp_beat_first),
       .rp_beat_time(a_rp_beat_time),
       .rp_retrain_req(a_rp_retrain_req),
+      .rp_link_fail(a_rp_link_fail),
       .ev_replay(a_ev_replay),
       .ev_timeout(a_ev_timeout),
       .ev_flit_sent(a_ev_flit_sent),
@@ -171,6 +174,7 @@ module abd_replay_tb (
       .rp_beat_first(b_rp_beat_first),
       .rp_beat_time(b_rp_beat_time),
       .rp_retrain_req(b_rp_retrain_req),
+      .rp_link_fail(b_rp_link_fail),
       .ev_replay(b_ev_replay),
       .ev_timeout(b_ev_timeout),
       .ev_flit_sent(b_ev_flit_sent),

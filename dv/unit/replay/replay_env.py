@@ -20,7 +20,7 @@ FILLED = (0xFF << 10) | (1 << 18) | (1 << 19) | (1 << 29)
 ST_BEAT_VALID, ST_BEAT_FIRST, ST_BEAT_TIME, ST_FLIT_READY, ST_FULL = 0, 1, 2, 3, 4
 ST_RETRAIN, ST_REPLAY, ST_TIMEOUT, ST_FLIT_SENT = 5, 6, 7, 8
 ST_RX_FLIT, ST_RX_CR, ST_RX_DET, ST_RX_TIME, ST_CRC_ERR, ST_NAK_SENT = 9, 10, 11, 12, 13, 14
-ST_MY_NAK, ST_MY_NAK_ID = 15, 16
+ST_MY_NAK, ST_MY_NAK_ID, ST_LINK_FAIL = 15, 16, 17
 
 # Slot classes
 SC_IDLE, SC_WDATA, SC_RDATA, SC_DET = 0, 5, 6, 12
@@ -174,7 +174,7 @@ class Side:
         self.generate = True
         self.force_det = None
         self.counts = {"replay": 0, "timeout": 0, "retrain": 0, "crc_err": 0, "nak": 0,
-                       "flit_sent": 0}
+                       "flit_sent": 0, "link_fail": 0}
         self.full_seen = 0
         self.status = 0
         self.ready_driven = 1
@@ -287,7 +287,7 @@ class Side:
             self.full_seen += 1
         for key, bit in (("replay", ST_REPLAY), ("timeout", ST_TIMEOUT), ("retrain", ST_RETRAIN),
                          ("crc_err", ST_CRC_ERR), ("nak", ST_NAK_SENT),
-                         ("flit_sent", ST_FLIT_SENT)):
+                         ("flit_sent", ST_FLIT_SENT), ("link_fail", ST_LINK_FAIL)):
             if (st >> bit) & 1:
                 self.counts[key] += 1
                 env.log_event(self.name, key)

@@ -25,6 +25,7 @@ def first_send(index):
 def no_retrain(env):
     for side in (env.a, env.b):
         assert side.counts["retrain"] == 0, f"{side.name}: retrain requested"
+        assert side.counts["link_fail"] == 0, f"{side.name}: link failure requested"
 
 
 @cocotb.test()
@@ -275,6 +276,147 @@ async def retrain_restarts_count(dut):
     damage["on"] = False
     await env.step(600)
     no_retrain(env)
+    await env.drain()
+
+
+async def retrain_rounds(env, requests, extra=None):
+    """Answer every retrain request of A with a retrain of both dies until A has made
+    ``requests`` requests in all, counting a link failure as one. ``extra`` maps a request
+    number to a coroutine run after the retrain that answers it. Returns the replay count of A
+    at each request."""
+    at = []
+    fails = env.a.counts["link_fail"]
+    seen = env.a.counts["retrain"] + fails
+    for _ in range(20000):
+        await env.step()
+        made = env.a.counts["retrain"] + env.a.counts["link_fail"]
+        if made == seen:
+            continue
+        seen = made
+        at.append(env.a.counts["replay"])
+        if env.a.counts["link_fail"] > fails or len(at) == requests:
+            break
+        await env.retrain(60)
+        if extra and len(at) in extra:
+            await extra[len(at)]()
+    assert len(at) == requests, f"{len(at)} requests, replays at {at}, {env.a.counts}"
+    return at
+
+
+def link_fail_alone(env):
+    """rp_link_fail and rp_retrain_req never pulse in the same cycle, and B asks for nothing."""
+    fails = {c for c, name, key, _ in env.events if name == "a" and key == "link_fail"}
+    asks = {c for c, name, key, _ in env.events if name == "a" and key == "retrain"}
+    assert not fails & asks, f"rp_link_fail with rp_retrain_req in cycles {sorted(fails & asks)}"
+    assert env.b.counts["retrain"] == 0 and env.b.counts["link_fail"] == 0, env.b.counts
+
+
+@cocotb.test()
+async def retrain_limit_link_fail(dut):
+    """A fault that no retrain cures: three replay-limit retrains, then the fourth request in a
+    row without progress pulses rp_link_fail in place of rp_retrain_req. Each round after a
+    retrain is the return replay and three more. After the link is lost and trained again the
+    counts start from zero."""
+    env = await setup(dut, 30, 30000, timeout=100, limit=3)
+    damage = {"on": False}
+    env.a2b.rules.append(Rule(lambda i: damage["on"], 10**7))
+    await env.step(300)
+    damage["on"] = True
+    at = await retrain_rounds(env, 4)
+    dut._log.info("replays of A at each request: %s", at)
+    assert env.a.counts["retrain"] == 3 and env.a.counts["link_fail"] == 1, env.a.counts
+    rounds = [b - a for a, b in zip(at, at[1:])]
+    assert at[0] >= 4 and rounds == [4, 4, 4], f"replays at each request {at}"
+    link_fail_alone(env)
+
+    # The link unit takes the link down; the fault is still there after the new training
+    await env.flush()
+    at = await retrain_rounds(env, 4)
+    assert env.a.counts["retrain"] == 6 and env.a.counts["link_fail"] == 2, env.a.counts
+    link_fail_alone(env)
+    damage["on"] = False
+    await env.flush()
+    await env.step(300)
+    await env.drain()
+    assert env.a.counts["retrain"] == 6 and env.a.counts["link_fail"] == 2, env.a.counts
+
+
+@cocotb.test()
+async def retrain_count_kept_and_cleared(dut):
+    """The retrain count is kept through a retrain of another cause, and starts again from zero
+    when an ack moves A, on ls_link_init alone and on ls_flush alone."""
+    env = await setup(dut, 31, 40000, timeout=100, limit=3)
+    damage = {"on": False}
+    env.a2b.rules.append(Rule(lambda i: damage["on"], 10**7))
+    await env.step(300)
+    damage["on"] = True
+
+    # A software or lane retrain after the second request keeps the count at two
+    async def other_retrain():
+        await env.step(30)
+        await env.retrain(60)
+    await retrain_rounds(env, 4, extra={2: other_retrain})
+    assert env.a.counts["retrain"] == 3 and env.a.counts["link_fail"] == 1, env.a.counts
+    link_fail_alone(env)
+    await env.flush()
+
+    # Progress after the third retrain: three more retrains before the link fails
+    async def progress():
+        damage["on"] = False
+        moved = env.b.delivered
+        for _ in range(400):
+            await env.step()
+            if env.b.delivered > moved:
+                break
+        assert env.b.delivered > moved, "no flit got through"
+        await env.step(40)
+        damage["on"] = True
+    await retrain_rounds(env, 7, extra={3: progress})
+    assert env.a.counts["retrain"] == 9 and env.a.counts["link_fail"] == 2, env.a.counts
+    link_fail_alone(env)
+    await env.flush()
+
+    # ls_link_init alone, with the count at three
+    await retrain_rounds(env, 3)
+    assert env.a.counts["retrain"] == 12, env.a.counts
+    await env.retrain(60)
+    await env.step(20)
+    env.a.generate = env.b.generate = False
+    env.link_up = False
+    env.set_all("ls_active", 0)
+    for side in (env.a, env.b):
+        side.drop_offer()
+    await env.step(40)
+    await env.link_init()
+    env.a.generate = env.b.generate = True
+    await retrain_rounds(env, 4)
+    assert env.a.counts["retrain"] == 15 and env.a.counts["link_fail"] == 3, env.a.counts
+
+    # ls_flush alone, with the count at three: the count is zero before ls_link_init
+    await env.flush()
+    await retrain_rounds(env, 3)
+    await env.retrain(60)
+    await env.step(20)
+    assert int(dut.u_a.u_replay.retrain_count_reg.value) == 3
+    env.link_up = False
+    env.set_all("ls_active", 0)
+    env.set_all("ls_flush", 1)
+    for side in (env.a, env.b):
+        side.drop_offer()
+    await env.step()
+    env.set_all("ls_flush", 0)
+    await env.step()
+    assert int(dut.u_a.u_replay.retrain_count_reg.value) == 0, "ls_flush kept the retrain count"
+    for link in (env.a2b, env.b2a):
+        link.queue.clear()
+    await env.step(20)
+    await env.link_init()
+    await retrain_rounds(env, 4)
+    assert env.a.counts["retrain"] == 21 and env.a.counts["link_fail"] == 4, env.a.counts
+    link_fail_alone(env)
+    damage["on"] = False
+    await env.flush()
+    await env.step(300)
     await env.drain()
 
 
