@@ -137,6 +137,7 @@ module abd_top (
   wire [                             7:0] cfg_sb_bit_time;
   wire [                            15:0] cfg_replay_timeout;
   wire [                             7:0] cfg_replay_limit;
+  wire [                             3:0] cfg_retrain_limit;
   wire [                            15:0] cfg_sync_interval;
   wire [                             7:0] cfg_servo_gain;
   wire [                            31:0] cfg_servo_step;
@@ -260,6 +261,7 @@ module abd_top (
   wire                                    rp_beat_first;
   wire                                    rp_beat_time;
   wire                                    rp_retrain_req;
+  wire                                    rp_no_progress;
 
   // Receive check outputs
   wire                                    rx_ack_valid;
@@ -306,6 +308,7 @@ module abd_top (
   wire                                    ev_marker_err;
   wire                                    ev_beat_drop;
   wire                                    ev_retrain_drop;
+  wire                                    ev_link_fail;
   wire                                    ev_train_fail;
 
   // Receive buffer credits in class order
@@ -406,6 +409,7 @@ module abd_top (
       .ls_failed      (ls_failed),
       .ls_retrain     (ls_retrain),
       .rp_retrain_req (rp_retrain_req),
+      .rp_no_progress (rp_no_progress),
       .as_rsp_err     (as_rsp_err),
       .rg_rw_req_valid(rg_rw_req_valid),
       .sb_rw_req_ready(sb_rw_req_ready),
@@ -427,7 +431,8 @@ module abd_top (
       .ev_repair      (ev_repair),
       .ev_train_fail  (ev_train_fail),
       .ev_sb_err      (ev_sb_err),
-      .ev_retrain_drop(ev_retrain_drop)
+      .ev_retrain_drop(ev_retrain_drop),
+      .ev_link_fail   (ev_link_fail)
   );
 
   // Packer
@@ -490,6 +495,7 @@ module abd_top (
       .ls_retrain        (ls_retrain),
       .cfg_replay_timeout(cfg_replay_timeout),
       .cfg_replay_limit  (cfg_replay_limit),
+      .cfg_retrain_limit (cfg_retrain_limit),
       .pk_flit_valid     (pk_flit_valid),
       .pk_flit_kind      (pk_flit_kind),
       .pk_flit_data      (pk_flit_data),
@@ -510,6 +516,7 @@ module abd_top (
       .rp_beat_time      (rp_beat_time),
       .lt_beat_ready     (lt_beat_ready),
       .rp_retrain_req    (rp_retrain_req),
+      .rp_no_progress    (rp_no_progress),
       .ev_replay         (ev_replay),
       .ev_timeout        (ev_timeout),
       .ev_flit_sent      (ev_flit_sent)
@@ -815,6 +822,7 @@ module abd_top (
       .cfg_sb_bit_time    (cfg_sb_bit_time),
       .cfg_replay_timeout (cfg_replay_timeout),
       .cfg_replay_limit   (cfg_replay_limit),
+      .cfg_retrain_limit  (cfg_retrain_limit),
       .cfg_sync_interval  (cfg_sync_interval),
       .cfg_servo_gain     (cfg_servo_gain),
       .cfg_servo_step     (cfg_servo_step),
@@ -858,6 +866,7 @@ module abd_top (
       .ev_rsp_err         (as_rsp_err),
       .ev_beat_drop       (ev_beat_drop),
       .ev_retrain_drop    (ev_retrain_drop),
+      .ev_link_fail       (ev_link_fail),
       .rg_rw_req_valid    (rg_rw_req_valid),
       .sb_rw_req_ready    (sb_rw_req_ready),
       .rg_rw_req_write    (rg_rw_req_write),

@@ -53,6 +53,7 @@
 #define ABD_R_STAT_RSP_ERR    0x234u
 #define ABD_R_STAT_BEAT_DROP  0x238u
 #define ABD_R_STAT_RETRAIN_DROP 0x23Cu
+#define ABD_R_STAT_LINK_FAIL  0x240u
 #define ABD_R_STAT_CLEAR      0x2FCu
 #define ABD_R_REMOTE_ADDR     0x300u
 #define ABD_R_REMOTE_WDATA    0x304u
@@ -92,6 +93,11 @@
 #define ABD_DET_L_MIN         32u
 #define ABD_DET_L_DEFAULT     96u
 
+/* REPLAY_LIMIT: replays, and retrains without progress before the link is taken down */
+#define ABD_REPLAY_LIMIT_MASK    0x000000FFu
+#define ABD_RETRAIN_LIMIT_SHIFT  8u
+#define ABD_RETRAIN_LIMIT_MASK   0x00000F00u
+
 /* DET_COMMIT */
 #define ABD_DET_COMMIT_GO     (1u << 0)
 
@@ -105,6 +111,7 @@
 #define ABD_IRQ_REPAIR        (1u << 6)
 #define ABD_IRQ_REMOTE_DONE   (1u << 7)
 #define ABD_IRQ_RSP_ERR       (1u << 8)
+#define ABD_IRQ_LINK_FAIL     (1u << 9)
 
 /* TIME_CTRL */
 #define ABD_TIME_CTRL_SET     (1u << 0)
@@ -127,7 +134,7 @@
 #define ABD_RST_MARKER_PERIOD   256u
 #define ABD_RST_SB_BIT_TIME     4u
 #define ABD_RST_REPLAY_TIMEOUT  256u
-#define ABD_RST_REPLAY_LIMIT    8u
+#define ABD_RST_REPLAY_LIMIT    0x00000308u
 #define ABD_RST_SYNC_INTERVAL   256u
 #define ABD_RST_SERVO_GAIN      0x42u
 #define ABD_RST_LANE_FAIL_LIMIT 3u

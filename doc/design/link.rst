@@ -154,6 +154,15 @@ in flight, which is acceptable for a protocol fault of the far side. In the
 other states the flit layer is down, nothing needs a flush and the pulse is
 ignored.
 
+Retrains that make no progress end the same way. ``stuck_restart`` is high in
+ACTIVE when ``rp_no_progress`` from the replay unit meets ``rp_retrain_req``,
+``cfg_retrain_req`` or a new map request and no lane of ``ls_rx_map`` has
+failed, and it sits next to ``rsp_restart`` in the next-state block.
+``link_fail_reg`` turns it into ``ev_link_fail`` in the first RESET cycle,
+together with ``ls_flush``. A lane failure is left out on purpose, because a
+dying lane is the one cause that a retrain does cure, and it keeps the
+repair on its two-message path.
+
 At bit time 4 with the Python lane model (``response_error_takes_link_down``),
 the far die flushed 319 cycles after a pulse in ACTIVE, when our SBINIT
 request arrived, and both dies were in ACTIVE again 4,301 cycles after the
@@ -263,7 +272,10 @@ number at its first send and keeps the stamp (``a_stamp_first``,
 after we heard the far die, runs (``a_run_in_session``). The ltsm checker adds
 ``a_retrain_refused`` (``ev_retrain_drop`` exactly when a request does not
 start a retrain), ``a_rsp_err_restart`` (``as_rsp_err`` in ACTIVE or RETRAIN
-is followed by RESET and ``ls_flush``) and ``a_stale_rsp_dropped`` (a test, map or aligned reply
+is followed by RESET and ``ls_flush``), ``a_stuck_restart`` and
+``a_link_fail_cause`` (a retrain cause other than a lane failure at
+``rp_no_progress`` in ACTIVE is followed by RESET, ``ls_flush`` and
+``ev_link_fail``, and ``ev_link_fail`` has no other reason) and ``a_stale_rsp_dropped`` (a test, map or aligned reply
 waiting in the slot is gone after the store is emptied). A planted fault (``ls_link_init`` held for two cycles) was caught by
 ``a_init_on_entry`` in ``train_clean``.
 
@@ -361,6 +373,12 @@ Test (``dv/unit/link``)                          What it shows
                                                  no retrain or training failure counted
 ``response_error_ignored_in_failed``             ``as_rsp_err`` in FAILED neither ends the back-off
                                                  nor flushes
+``no_progress_takes_link_down``                  with ``rp_no_progress`` high, requests in RESET and
+                                                 training change nothing, a replay or software
+                                                 request, one with ``as_rsp_err`` and a far map
+                                                 request in ACTIVE take the link down with one
+                                                 ``ev_link_fail``, a lane failure repairs
+``no_progress_ignored_in_failed``                the level and requests in FAILED change nothing
 ``test_link_lanes: train_through_lane_units``    with ``abd_lane_tx``, ``abd_deskew`` and
                                                  ``abd_lane_rx``: reversal, skew 0 to 2, dead lane
 ``three_dead_lanes_through_lane_units``          8 lanes one way through the lane units

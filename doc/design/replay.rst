@@ -70,6 +70,19 @@ cleared in every cycle of a retrain, and the replay that the return starts is
 kept from asking for a retrain itself, so a repair retrain in the middle of
 an error burst does not chain into replay-limit retrains on both dies.
 
+A 4-bit count of retrains without progress sits next to it. A flop of
+``ls_retrain`` finds the entry, and the entry counts when flits are still
+outstanding after that cycle. An ack that moves ``A`` reloads the count with
+that cycle's entry, so a retrain entered in the cycle of the move is the
+first since it. ``rp_no_progress`` is a flop loaded with "outstanding and
+count at or above ``cfg_retrain_limit``" from the window and count after the
+cycle, so it matches the registered state exactly and the output has no path
+from the ack inputs. The replay unit does not decide
+anything with the level. It still asks for retrains as before, and the link
+unit turns the cause into a link loss. Keeping the decision there means a
+software retrain and a far die's map request are caught as well, and a lane
+failure can still be told apart and repaired.
+
 Receive pipeline
 ----------------
 
@@ -284,6 +297,17 @@ Test                           What it shows                                    
 ``late_bit``                   late set on a replay past the deadline, also across the  pass
                                wrap of ``tm_mono[43:12]``
 ``retrain_request``            replays without progress past the limit, one request     pass
+``retrain_restarts_count``     a retrain at the limit restarts the count, no request    pass
+``retrain_limit_no_progress``  fault on every flit: three retrains, the level rises     pass
+                               with the third, the fourth request comes with it, the
+                               same again after the flush
+``retrain_count_any_cause``    outside retrains every 210 cycles count, entries with   pass
+                               nothing outstanding do not, progress clears the level
+``retrain_count_cleared``      ``ls_link_init`` alone and ``ls_flush`` alone clear it   pass
+``retrain_limit_values``       limit 0 follows the outstanding flits, a limit written   pass
+                               below the count raises the level at once
+``progress_in_replay_cycle``   ack and new nak on one flit at both limits: no request,  pass
+                               count and level clear
 ``budgets``                    nak out 3 or 4 and restart 4 cycles with a lane that     pass
                                is always ready
 ``nak_offsets_16``             lane flit slots at 16 lanes, a new flit handed over at   pass

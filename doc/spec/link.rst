@@ -374,6 +374,10 @@ cycle after any of these.
 * ``cfg_retrain_req`` is high.
 * A map request with a new tag arrives from the far die.
 
+While ``rp_no_progress`` is high, the last three causes take the link down
+instead, unless a lane failure meets them (section Link loss, far reset and
+failure).
+
 The request inputs are sampled only in ACTIVE, so a level that stays high
 starts a new retrain in every ACTIVE cycle. A cycle in which
 ``cfg_retrain_req`` is high and which does not lead into RETRAIN is a refused
@@ -456,17 +460,24 @@ rest of a frame that was already on our line. With the default marker period
 and lane fail limit and a bit time of 4, the far die only goes through FAILED
 when such a frame delays the request.
 
-The replay unit pulses ``rp_link_fail`` when its retrains make no progress
-(replay specification, Acting on acks and naks). A retrain cannot cure such
-a fault, so the link unit handles ``rp_link_fail`` exactly like
-``as_rsp_err``. In ACTIVE or RETRAIN the die enters RESET in the next cycle,
-pulses ``ls_flush``, drops ``ls_link_up`` and trains again from SBINIT, and
-its SBINIT request (``heard`` = 0) takes the far die down too. The pulse takes
-priority over a retrain cause in the same cycle, it is ignored in every other
-state, and the die counts neither a retrain nor a training failure for it.
-It is counted in STAT_LINK_FAIL instead (Registers, section Statistics
-counters). The new training runs the lane test again. When both pulses come
-in one cycle they act as one.
+The replay unit raises ``rp_no_progress`` when retrains have stopped helping
+(replay specification, Acting on acks and naks). While it is high, a retrain
+cause in ACTIVE other than a lane failure (``rp_retrain_req``,
+``cfg_retrain_req`` or a map request with a new tag from the far die) takes
+the link down exactly as ``as_rsp_err`` does, in place of the retrain. In the
+next cycle the die enters RESET, pulses ``ls_flush``, drops ``ls_link_up`` and
+pulses ``ev_link_fail``, and after the RESET wait it trains again from SBINIT
+with a new lane test. Its SBINIT request (``heard`` = 0) takes the far die
+down too, and a far die in RETRAIN for the map request that we did not
+follow waits there until that request arrives. A lane failure of ours still
+starts a retrain, also when it meets another cause, so a lane repair keeps
+its budget. The level is sampled only in ACTIVE, and in every other state
+it changes nothing. The die counts no retrain and no training failure for
+this loss, and a ``cfg_retrain_req`` turned into it is counted as refused.
+``ev_link_fail`` pulses whenever the level and such a cause meet in ACTIVE,
+also when a received SBINIT request or ``as_rsp_err`` takes the link down in
+the same cycle, and it is counted in STAT_LINK_FAIL (Registers, section
+Statistics counters).
 
 Note that ``ls_flush`` follows ``as_rsp_err`` by one cycle, so a response
 ahead of the malformed descriptor that the AXI slave side has not yet
@@ -504,9 +515,9 @@ far die reset alone                                SBINIT request arrives, link 
 ``as_rsp_err`` in ACTIVE or RETRAIN                link lost, our SBINIT request takes the
                                                    far die down, both train from SBINIT
 ``as_rsp_err`` in any other state                  ignored
-``rp_link_fail`` in ACTIVE or RETRAIN              as ``as_rsp_err``, link lost, both train
-                                                   from SBINIT
-``rp_link_fail`` in any other state                ignored
+retrain cause in ACTIVE with ``rp_no_progress``    link lost as on ``as_rsp_err``,
+high, other than a lane failure                    ``ev_link_fail``, both train from SBINIT
+lane failure with ``rp_no_progress`` high          retrain and repair as usual
 both dies reset together                           both train from SBINIT
 fewer than 8 good lanes in LANETEST or RETRAIN     FAILED, error message to the far die
 mapped lane dies during RETRAIN                    no alignment, the retrain times out and
@@ -567,9 +578,8 @@ Port                   Dir   Width  Meaning
 ``as_rsp_err``         in    1      one-cycle pulse when the AXI slave side cannot
                                     parse the response stream, drops the link in
                                     ACTIVE and RETRAIN
-``rp_link_fail``       in    1      one-cycle pulse when the replay unit's retrains
-                                    make no progress, drops the link in ACTIVE and
-                                    RETRAIN
+``rp_no_progress``     in    1      level, retrains make no progress, turns a retrain
+                                    cause other than a lane failure into a link loss
 ``rg_rw_req_*``        in           remote register request (valid, write, addr,
                                     wdata)
 ``sb_rw_req_ready``    out   1      the request is taken
@@ -585,6 +595,8 @@ Port                   Dir   Width  Meaning
 ``ev_sb_err``          out   1      one-cycle pulse per dropped frame
 ``ev_retrain_drop``    out   1      one-cycle pulse per refused ``cfg_retrain_req``
                                     cycle
+``ev_link_fail``       out   1      one-cycle pulse, link taken down because retrains
+                                    made no progress
 =====================  ====  =====  ==================================================
 
 Timing constants

@@ -58,14 +58,15 @@ Offset  Name                Access  Reset       Fields
                                                 as 0
 0x024   SB_BIT_TIME         RW      00000004    [7:0] sideband bit time in cycles
 0x028   REPLAY_TIMEOUT      RW      00000100    [15:0] replay timeout in cycles
-0x02C   REPLAY_LIMIT        RW      00000008    [7:0] replays without progress before a
-                                                retrain
+0x02C   REPLAY_LIMIT        RW      00000308    [7:0] replays without progress before a
+                                                retrain, [11:8] retrains without progress
+                                                before the link is taken down
 0x030   SYNC_INTERVAL       RW      00000100    [15:0] time-sync interval in cycles
 0x034   SERVO_GAIN          RW      00000042    [7:0] servo gains
 0x038   SERVO_STEP          RW      00000000    [31:0] servo step threshold
 0x03C   LANE_FAIL_LIMIT     RW      00000003    [3:0] bad markers in a row that fail a lane
-0x040   IRQ_STATUS          W1C     00000000    [8:0] interrupt sources, see below
-0x044   IRQ_ENABLE          RW      00000000    [8:0] enable per source
+0x040   IRQ_STATUS          W1C     00000000    [9:0] interrupt sources, see below
+0x044   IRQ_ENABLE          RW      00000000    [9:0] enable per source
 0x048   TIME_INC            RW      03000000    [31:0] time increment per cycle
 0x04C   TIME_CTRL           CMD     00000000    [0] set, [1] step
 0x050   TIME_VALUE_LO       RW      00000000    [31:0] value for set and step, low half
@@ -96,7 +97,7 @@ Offset  Name                Access  Reset       Fields
 0x234   STAT_RSP_ERR        RO      00000000    entries into the response error state
 0x238   STAT_BEAT_DROP      RO      00000000    second beats dropped by the lane receiver
 0x23C   STAT_RETRAIN_DROP   RO      00000000    retrain requests refused outside ACTIVE
-0x240   STAT_LINK_FAIL      RO      00000000    links taken down after retrains without
+0x240   STAT_LINK_FAIL      RO      00000000    links taken down because retrains made no
                                                 progress
 0x2FC   STAT_CLEAR          WO      00000000    any write clears every counter
 0x300   REMOTE_ADDR         RW      00000000    [11:0] far-die register address
@@ -116,7 +117,8 @@ Configuration outputs
 
 Every RW configuration field drives its ``cfg_*`` port directly from the
 register, so a write is seen on the port in the cycle after the access phase.
-``cfg_det_l`` is the L shadow. The deterministic send queue takes it only on
+``REPLAY_LIMIT[11:8]`` drives ``cfg_retrain_limit``. ``cfg_det_l`` is the L
+shadow. The deterministic send queue takes it only on
 ``cfg_det_l_commit``, and ``DET_L[15:8]`` shows its committed L from the cycle
 after the pulse. That is the L of every message the die accepts from then on,
 and it has no effect on the messages the die receives (deterministic class
@@ -212,14 +214,12 @@ STAT_RETRAIN_DROP   ``CTRL[1]`` retrain request that the link refuses. The
                     when the ltsm is not in ACTIVE then, or leaves ACTIVE for
                     RESET in that cycle (link specification, Retrain and
                     repair)
-STAT_LINK_FAIL      ``rp_link_fail`` pulse of the replay unit, which asks the
-                    link unit to take the link down after ``RETRAIN_LIMIT``
-                    retrains without progress (replay specification, Acting
-                    on acks and naks). The link is then lost and trains
-                    again from SBINIT, which counts in neither STAT_RETRAIN
-                    nor STAT_TRAIN_FAIL. The loss sets ``IRQ_STATUS[1]``
-                    through ``ls_link_up`` falling, and there is no
-                    interrupt bit of its own
+STAT_LINK_FAIL      ``ev_link_fail`` of the link unit, a link taken down
+                    because a retrain cause met ``rp_no_progress`` (link
+                    specification, Link loss, far reset and failure). It
+                    counts also when a far SBINIT request or ``as_rsp_err``
+                    takes the link down in the same cycle. The loss counts
+                    in neither STAT_RETRAIN nor STAT_TRAIN_FAIL
 ==================  ==========================================================
 
 ``STAT_DET_SLACK`` reads the smallest slack of the deterministic class, as
@@ -241,6 +241,8 @@ Bit     Source              Set by
 7       remote done         the remote window finishing an access
 8       response error      ``ev_rsp_err``, a response stream the AXI slave
                             side cannot parse
+9       no progress         ``ev_link_fail``, the link taken down because its
+                            retrains made no progress
 ======  ==================  =================================================
 
 A source sets its ``IRQ_STATUS`` bit in the cycle after its event. Writing 1

@@ -215,9 +215,13 @@ that follows the retrain and no more.
 
 Each of these starts one replay and one ``ev_replay`` pulse: a new nak, a
 timer expiry (also an ``ev_timeout`` pulse) and the return from a retrain.
-The replays started since ``A`` last moved are counted. When a replay starts
-and ``cfg_replay_limit`` replays have already started since ``A`` last moved,
-``rp_retrain_req`` pulses for one cycle and the count starts again from zero.
+The replays started since ``A`` last moved are counted. A nak or a timer
+expiry with nothing outstanding starts no replay and is not counted. When a
+replay starts and at least ``cfg_replay_limit`` replays have already started
+since ``A`` last moved, ``rp_retrain_req`` pulses for one cycle, in the cycle
+after the replay starts, and the count starts again from zero. A replay that
+starts in a cycle in which ``A`` moves is the first since the move and never
+asks for a retrain.
 With the default limit a single error never asks for a retrain.
 
 The count also starts again from zero in every cycle in which ``ls_retrain``
@@ -233,31 +237,46 @@ timer replay but never straight after a retrain.
 
 **Retrains without progress.** Some errors survive a retrain, for example a
 lane whose markers and lane test pass while its data words are corrupted.
-Every sequenced flit then fails its CRC, and the retrains would go on for
-ever. The replay unit therefore also counts the retrain requests it has made
-since ``A`` last moved. This count is kept through a retrain. It starts at
-zero on ``rst_n``, ``ls_flush`` and ``ls_link_init``, and again in every cycle
-in which an ack moves ``A``, whether the link is up or down at the time.
+Every sequenced flit then fails its CRC, and the link would retrain for ever.
+The replay unit therefore counts the entries into RETRAIN (``ls_retrain``
+rising, whatever the cause) made while flits are outstanding, and clears the
+count in every cycle in which an ack moves ``A``, whether the link is up or
+down at the time. A retrain entered in the cycle that ``A`` moves counts as
+the first since the move if flits are still outstanding after it. The count
+is kept through a retrain, saturates at 15, and starts at zero on ``rst_n``,
+``ls_flush`` and ``ls_link_init``.
 
-When a replay starts in the case above (``cfg_replay_limit`` replays already
-started since ``A`` last moved) and the retrain count is below the parameter
-``RETRAIN_LIMIT``, ``rp_retrain_req`` pulses and the retrain count goes up by
-one. When the retrain count has already reached ``RETRAIN_LIMIT``,
-``rp_link_fail`` pulses for one cycle instead and ``rp_retrain_req`` stays low.
-The link unit takes the link down on that pulse (link specification, Link
-loss, far reset and failure). In both cases the replay count starts again
-from zero. ``RETRAIN_LIMIT`` is 3, so the fourth replay-limit request in a row
-without progress takes the link down. Both pulses come in the cycle after
-the replay starts, with ``ev_replay``.
+``rp_no_progress`` is high while flits are outstanding and the count is at or
+above ``cfg_retrain_limit`` (REPLAY_LIMIT[11:8], 3 after reset). It is a
+register, and a change of ``cfg_retrain_limit`` shows on it one cycle later.
+While it is high the link unit takes the link down, in place of a retrain, on
+every retrain cause other than a lane failure (link specification, Link loss,
+far reset and failure). A lane failure still retrains, so a repair keeps its
+time budget. The replay unit itself asks for a retrain exactly as before, and
+the replay that goes with that request starts and is counted as usual
+(``ev_replay``, and ``ev_timeout`` when the timer started it). The flush of the
+link loss follows one cycle later and drops it.
 
-For example, with the default limit of 8 and a fault that no retrain cures,
-the link goes through four rounds of 9 replays each (the first round starts
-with a nak or a timer replay, the next three with the return from a
-retrain). The first three rounds end in a retrain and the fourth in a link
-loss, after which both dies train again from SBINIT with a new lane test.
-Every outstanding AXI slave-side request then ends with SLVERR, as at any
-flush. If the fault is still there after the new training, the same cycle
-runs again, and each round ends in a flush.
+For example, at the defaults a fault that no retrain cures goes through three
+replay-limit retrains, each ending a round of 9 replays (the first round
+starts with a nak or a timer replay, the next ones with the return from the
+retrain). The third retrain raises ``rp_no_progress``, and the ninth replay of
+the fourth round asks for a retrain that the link unit turns into a link
+loss. Both dies then train again from SBINIT with a new lane test, and every
+outstanding AXI slave-side request ends with SLVERR, as at any flush. With a
+replay timeout of 256 cycles this takes about 12,000 cycles, and if the fault
+is still there after the new training the same cycle repeats about every
+15,000 cycles, training included. The link never enters FAILED for it. A
+retrain from software or from the far die counts the same way, so retrains
+that come too often for the replay limit also end in a link loss after three.
+With ``cfg_retrain_limit`` at 0 the first retrain cause while flits are
+outstanding takes the link down.
+
+These rules bound only a link that makes no progress at all. A link that
+gets one flit through per round moves ``A`` and is never taken down. The
+bound also needs a nonzero ``cfg_replay_timeout``. With the timer off, a lost
+nak or a lost ack starts no replay and the link stalls with flits
+outstanding.
 
 ``rst_n``, ``ls_flush`` and ``ls_link_init`` clear all replay and receive
 state, the response count and both counts without progress included. The numbers start at 0, nothing is
@@ -309,9 +328,9 @@ acks lost for a while                      replay after each timeout, the
 ack outside the window                     ignored
 RAM full                                   ``rp_full``, the packer waits
 replays without progress past the limit    ``rp_retrain_req``
-replays without progress past the limit    ``rp_link_fail`` in place of
-after ``RETRAIN_LIMIT`` retrain requests   ``rp_retrain_req``, the link is
-without progress                           lost
+``cfg_retrain_limit`` retrains entered     ``rp_no_progress`` high, the next
+with flits outstanding, no progress        retrain cause other than a lane
+                                           failure loses the link
 time flit with a bad CRC                   lost, no replay of it
 =========================================  ====================================
 
@@ -325,8 +344,8 @@ Signal               Dir  Meaning
 ``rp_flit_ready``    out  a flit offered by the packer is taken, a register
 ``rp_beat_*``        out  beats to lane transmit, ``valid`` held until ready
 ``rp_retrain_req``   out  one-cycle request for a retrain
-``rp_link_fail``     out  one-cycle request to take the link down, after
-                          ``RETRAIN_LIMIT`` retrains without progress
+``rp_no_progress``   out  level, retrains without progress at or above
+                          ``cfg_retrain_limit`` with flits outstanding
 ``ev_replay``        out  one pulse per replay started
 ``ev_timeout``       out  one pulse per timer expiry that started a replay
 ``ev_flit_sent``     out  one pulse per sequenced flit whose first beat the
@@ -342,8 +361,8 @@ Signal               Dir  Meaning
 ===================  ===  ===================================================
 
 ``cfg_replay_timeout`` (16 bits, cycles) and ``cfg_replay_limit`` (8 bits) come
-from the register map, where they reset to 256 and 8. ``RETRAIN_LIMIT`` is a
-parameter of the replay unit, 3 by default. A timeout must exceed the
+from the register map, where they reset to 256 and 8, and so does
+``cfg_retrain_limit`` (4 bits), which resets to 3. A timeout must exceed the
 link round trip, about 40 cycles with the standard 8-cycle channel, and 256
 leaves room for 8 lanes and PHY gaps. While ``rst_n`` is low every valid and
 ready output of both units is low.

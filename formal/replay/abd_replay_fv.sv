@@ -54,6 +54,7 @@ module abd_replay_fv #(
   // Replay settings, fixed per run
   (* anyconst *) logic [15:0] cfg_timeout;
   (* anyconst *) logic [7:0] cfg_limit;
+  (* anyconst *) logic [3:0] cfg_retrain_limit;
   always_comb assume (cfg_timeout <= 16'd12);
 
   // Packer
@@ -93,6 +94,7 @@ module abd_replay_fv #(
       .ls_retrain        (ls_retrain),
       .cfg_replay_timeout(cfg_timeout),
       .cfg_replay_limit  (cfg_limit),
+      .cfg_retrain_limit (cfg_retrain_limit),
       .pk_flit_valid     (pk_flit_valid),
       .pk_flit_kind      (pk_kind),
       .pk_flit_data      (pk_data),
@@ -113,6 +115,7 @@ module abd_replay_fv #(
       .rp_beat_time      (),
       .lt_beat_ready     (lt_beat_ready),
       .rp_retrain_req    (),
+      .rp_no_progress    (),
       .ev_replay         (),
       .ev_timeout        (),
       .ev_flit_sent      ()

@@ -24,6 +24,11 @@ module abd_ltsm_chk (
     input logic                  cfg_retrain_req,
     input logic                  ev_retrain_drop,
     input logic                  as_rsp_err,
+    input logic                  rp_retrain_req,
+    input logic                  rp_no_progress,
+    input logic                  lane_failed,
+    input logic                  map_new,
+    input logic                  ev_link_fail,
     input logic                  lt_req_valid,
     input logic                  sb_lt_req_ready,
     input logic                  lt_rsp_valid,
@@ -127,6 +132,18 @@ module abd_ltsm_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       as_rsp_err && (ls_active || ls_retrain) |=> ls_state == `ABD_LS_RESET && ls_flush);
 
+  // Retrains without progress: a further cause other than a lane failure drops the link
+  a_stuck_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_active && rp_no_progress && !lane_failed &&
+      (rp_retrain_req || cfg_retrain_req || map_new)
+      |=> ls_state == `ABD_LS_RESET && ls_flush && ev_link_fail);
+  a_link_fail_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_link_fail |-> ls_flush && $past(ls_active && rp_no_progress && !lane_failed));
+  a_link_fail_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_link_fail |=> !ev_link_fail);
+
   // Maps hold while the lanes use them
   a_rx_map_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,6 +198,11 @@ bind abd_ltsm abd_ltsm_chk u_ltsm_chk (
     .cfg_retrain_req(cfg_retrain_req),
     .ev_retrain_drop(ev_retrain_drop),
     .as_rsp_err     (as_rsp_err),
+    .rp_retrain_req (rp_retrain_req),
+    .rp_no_progress (rp_no_progress),
+    .lane_failed    (lane_failed),
+    .map_new        (map_new),
+    .ev_link_fail   (ev_link_fail),
     .lt_req_valid   (lt_req_valid),
     .sb_lt_req_ready(sb_lt_req_ready),
     .lt_rsp_valid   (lt_rsp_valid),

@@ -17,6 +17,7 @@ module abd_replay_chk (
     input wire                   rp_beat_time,
     input wire                   lt_beat_ready,
     input wire                   rp_retrain_req,
+    input wire                   rp_no_progress,
     input wire                   ev_replay,
     input wire [ `ABD_SEQ_W-1:0] wr_seq_reg,
     input wire [ `ABD_SEQ_W-1:0] ack_seq_reg,
@@ -44,7 +45,7 @@ module abd_replay_chk (
   // Reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !rp_beat_valid && !rp_flit_ready &&
-                   !rp_retrain_req && !ev_replay);
+                   !rp_retrain_req && !rp_no_progress && !ev_replay);
 
   // Packer side
   a_no_seq_when_full :
@@ -91,6 +92,8 @@ module abd_replay_chk (
                    rp_flit_ready |-> `ABD_SEQ_W'(wr_seq_reg - rd_seq_reg) <= 1);
   a_retrain_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rp_retrain_req |=> !rp_retrain_req);
+  a_stuck_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_no_progress |-> count != 0);
 
   c_replay :
   cover property (@(posedge clk) disable iff (!rst_n) ev_replay);
@@ -98,6 +101,8 @@ module abd_replay_chk (
   cover property (@(posedge clk) disable iff (!rst_n) rp_full && pk_flit_valid);
   c_retrain :
   cover property (@(posedge clk) disable iff (!rst_n) rp_retrain_req);
+  c_retrain_stuck :
+  cover property (@(posedge clk) disable iff (!rst_n) rp_retrain_req && rp_no_progress);
 
 endmodule
 

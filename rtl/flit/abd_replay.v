@@ -4,7 +4,9 @@
 // of two slots until they are written to the RAM and sent, so the packer sees a registered ready.
 // Each half is stored with its CRC taken over a header with empty ack, nak and nak id, and the
 // CRC is corrected for the fields filled in as the first beat is loaded, so a replayed flit
-// leaves the RAM straight into the output register.
+// leaves the RAM straight into the output register. Retrains entered with flits outstanding are
+// counted until an ack moves the window, and rp_no_progress tells the link unit when they have
+// stopped helping.
 `include "abd_defines.vh"
 module abd_replay #(
     parameter integer DEPTH  = `ABD_REPLAY_DEPTH,
@@ -19,6 +21,7 @@ module abd_replay #(
     input  wire                       ls_retrain,
     input  wire [               15:0] cfg_replay_timeout,
     input  wire [                7:0] cfg_replay_limit,
+    input  wire [                3:0] cfg_retrain_limit,
     // flits from packer
     input  wire                       pk_flit_valid,
     input  wire [                1:0] pk_flit_kind,
@@ -45,6 +48,7 @@ module abd_replay #(
     input  wire                       lt_beat_ready,
     // retrain request and events
     output wire                       rp_retrain_req,
+    output wire                       rp_no_progress,
     output wire                       ev_replay,
     output wire                       ev_timeout,
     output wire                       ev_flit_sent
@@ -128,6 +132,9 @@ module abd_replay #(
   reg active_reg;
   reg [15:0] timer_reg;
   reg [7:0] no_progress_reg;
+  reg [3:0] retrain_count_reg;
+  reg retrain_seen_reg;
+  reg stuck_reg;
   reg ready_reg;
 
   // Events
@@ -192,6 +199,12 @@ module abd_replay #(
   wire replay_start = unacked && (nak_replay || timer_expire || back_from_retrain);
   wire give_up = replay_start && !ack_move && !back_from_retrain &&
       (no_progress_reg >= cfg_replay_limit);
+
+  // Retrains entered with flits outstanding since A last moved
+  wire retrain_entry = ls_retrain && !retrain_seen_reg && unacked;
+  wire retrain_more = retrain_entry && (retrain_count_reg != 4'hF);
+  wire [3:0] retrain_count_next = ack_move ? {3'd0, retrain_entry} :
+      retrain_count_reg + {3'd0, retrain_more};
 
   // Send pointer, never behind the oldest unacknowledged flit
   wire [SEQ_W-1:0] rd_offset = rd_seq_reg - ack_seq_reg;
@@ -279,6 +292,7 @@ module abd_replay #(
   wire start_seq = start_flit && b0_seq;
   wire [SEQ_W-1:0] rd_next = rd_base + {{(SEQ_W - 1) {1'b0}}, start_seq};
   wire [SEQ_W-1:0] wr_next = wr_seq_reg + {{(SEQ_W - 1) {1'b0}}, accept_seq};
+  wire stuck_next = (wr_next != ack_next) && (retrain_count_next >= cfg_retrain_limit);
 
   // Link stopped: only a second beat that the lane is owed still goes out
   wire b0_taken = out_valid_reg && out_first_reg && lt_beat_ready;
@@ -412,9 +426,11 @@ module abd_replay #(
       rd_seq_reg      <= {SEQ_W{1'b0}};
       full_reg        <= 1'b0;
       last_nak_id_reg <= 1'b0;
-      timer_reg       <= 16'd0;
-      no_progress_reg <= 8'd0;
-      ready_reg       <= 1'b0;
+      timer_reg         <= 16'd0;
+      no_progress_reg   <= 8'd0;
+      retrain_count_reg <= 4'd0;
+      stuck_reg         <= 1'b0;
+      ready_reg         <= 1'b0;
     end else begin
       wr_seq_reg  <= wr_next;
       ack_seq_reg <= ack_next;
@@ -442,6 +458,8 @@ module abd_replay #(
       end else if (replay_start && no_progress_reg != 8'hFF) begin
         no_progress_reg <= no_progress_reg + 8'd1;
       end
+      retrain_count_reg <= retrain_count_next;
+      stuck_reg         <= stuck_next;
     end
   end
 
@@ -449,12 +467,14 @@ module abd_replay #(
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg       <= 1'b0;
+      retrain_seen_reg <= 1'b0;
       retrain_req_reg  <= 1'b0;
       ev_replay_reg    <= 1'b0;
       ev_timeout_reg   <= 1'b0;
       ev_flit_sent_reg <= 1'b0;
     end else begin
       active_reg       <= link_on;
+      retrain_seen_reg <= ls_retrain;
       retrain_req_reg  <= !restart && give_up;
       ev_replay_reg    <= !restart && replay_start;
       ev_timeout_reg   <= !restart && replay_start && timer_expire && !nak_replay;
@@ -572,6 +592,7 @@ module abd_replay #(
   assign rp_beat_first  = out_valid_reg && out_first_reg;
   assign rp_beat_time   = out_valid_reg && out_time_reg;
   assign rp_retrain_req = retrain_req_reg;
+  assign rp_no_progress = stuck_reg;
   assign ev_replay      = ev_replay_reg;
   assign ev_timeout     = ev_timeout_reg;
   assign ev_flit_sent   = ev_flit_sent_reg;

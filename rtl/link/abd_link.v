@@ -35,6 +35,7 @@ module abd_link (
     output wire                     ls_retrain,
     input  wire                     rp_retrain_req,
     input  wire                     as_rsp_err,
+    input  wire                     rp_no_progress,
     // remote register window, local requests to the far die
     input  wire                     rg_rw_req_valid,
     output wire                     sb_rw_req_ready,
@@ -58,7 +59,8 @@ module abd_link (
     output wire                     ev_repair,
     output wire                     ev_train_fail,
     output wire                     ev_sb_err,
-    output wire                     ev_retrain_drop
+    output wire                     ev_retrain_drop,
+    output wire                     ev_link_fail
 );
 
   wire        lt_req_valid;
@@ -81,6 +83,7 @@ module abd_link (
       .cfg_retrain_req(cfg_retrain_req),
       .rp_retrain_req (rp_retrain_req),
       .as_rsp_err     (as_rsp_err),
+      .rp_no_progress (rp_no_progress),
       .ls_tx_mode     (ls_tx_mode),
       .ls_tx_map      (ls_tx_map),
       .ls_tx_reverse  (ls_tx_reverse),
@@ -106,6 +109,7 @@ module abd_link (
       .ev_repair      (ev_repair),
       .ev_train_fail  (ev_train_fail),
       .ev_retrain_drop(ev_retrain_drop),
+      .ev_link_fail   (ev_link_fail),
       .lt_req_valid   (lt_req_valid),
       .lt_req_msg     (lt_req_msg),
       .sb_lt_req_ready(sb_lt_req_ready),

@@ -11,6 +11,7 @@ module abd_ltsm (
     input  wire                     cfg_retrain_req,
     input  wire                     rp_retrain_req,
     input  wire                     as_rsp_err,
+    input  wire                     rp_no_progress,
     // lane transmit and receive control
     output wire [              1:0] ls_tx_mode,
     output wire [   `ABD_LANES-1:0] ls_tx_map,
@@ -39,6 +40,7 @@ module abd_ltsm (
     output wire                     ev_repair,
     output wire                     ev_train_fail,
     output wire                     ev_retrain_drop,
+    output wire                     ev_link_fail,
     // sideband messages
     output wire                     lt_req_valid,
     output wire [             63:0] lt_req_msg,
@@ -114,6 +116,7 @@ module abd_ltsm (
   reg              ev_repair_reg;
   reg              ev_fail_reg;
   reg              retrain_drop_reg;
+  reg              link_fail_reg;
   reg              error_send_reg;
 
   // Training requester
@@ -191,6 +194,11 @@ module abd_ltsm (
       (aln_rsp_wait_reg && sb_lt_rsp_done && rs_aln_inflight_reg);
   wire lane_failed = |(dk_lane_failed & rx_map_reg);
   wire retrain_cause = lane_failed || rp_retrain_req || cfg_retrain_req;
+  // Once the replay unit has seen its retrains make no progress, any further retrain
+  // other than a lane repair takes the link down, so that a fault the lane test cannot
+  // see ends in a flush instead of retraining for ever.
+  wire stuck_restart = rp_no_progress && !lane_failed &&
+      (map_new || rp_retrain_req || cfg_retrain_req) && (state_reg == `ABD_LS_ACTIVE);
   wire step_timeout = sb_tick && (timer_reg == STEP_TICKS - 13'd1);
   wire retrain_timeout = sb_tick && (timer_reg == RETRAIN_TICKS - 13'd1);
   wire backoff_done = sb_tick && (timer_reg == BACKOFF_TICKS - 13'd1);
@@ -232,7 +240,7 @@ module abd_ltsm (
       end
 
       `ABD_LS_ACTIVE: begin
-        if (far_restart || rsp_restart) begin
+        if (far_restart || rsp_restart || stuck_restart) begin
           state_next = `ABD_LS_RESET;
         end else if (map_new || retrain_cause) begin
           state_next = `ABD_LS_RETRAIN;
@@ -266,6 +274,7 @@ module abd_ltsm (
       !((state_reg == `ABD_LS_ACTIVE) && (state_next == `ABD_LS_RETRAIN));
 
   assign ev_retrain_drop = rst_n && retrain_drop_reg;
+  assign ev_link_fail = rst_n && link_fail_reg;
 
   wire rq_idle = rq_idle_channel && !rq_issue_reg;
   wire rq_cancel = enter && (state_next != `ABD_LS_MAP) && (state_next != `ABD_LS_DESKEW);
@@ -331,6 +340,7 @@ module abd_ltsm (
       ev_repair_reg     <= 1'b0;
       ev_fail_reg       <= 1'b0;
       retrain_drop_reg  <= 1'b0;
+      link_fail_reg     <= 1'b0;
       error_send_reg    <= 1'b0;
       rq_issue_reg      <= 1'b0;
       rq_issue_type_reg <= 4'd0;
@@ -347,8 +357,9 @@ module abd_ltsm (
       rq_issue_reg     <= 1'b0;
       state_reg        <= state_next;
 
-      // Refused software retrain
+      // Refused software retrain, link taken down for no progress
       retrain_drop_reg <= retrain_refused;
+      link_fail_reg    <= stuck_restart;
 
       // Timers
       if (enter) begin

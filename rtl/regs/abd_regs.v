@@ -28,6 +28,7 @@ module abd_regs (
     output wire [              7:0] cfg_sb_bit_time,
     output wire [             15:0] cfg_replay_timeout,
     output wire [              7:0] cfg_replay_limit,
+    output wire [              3:0] cfg_retrain_limit,
     output wire [             15:0] cfg_sync_interval,
     output wire [              7:0] cfg_servo_gain,
     output wire [             31:0] cfg_servo_step,
@@ -73,6 +74,7 @@ module abd_regs (
     input  wire                     ev_rsp_err,
     input  wire                     ev_beat_drop,
     input  wire                     ev_retrain_drop,
+    input  wire                     ev_link_fail,
     // remote window to the far die
     output wire                     rg_rw_req_valid,
     input  wire                     sb_rw_req_ready,
@@ -98,8 +100,8 @@ module abd_regs (
   localparam [7:0] REMOTE_PAGE = REMOTE_BASE[11:4];
   localparam [`ABD_APB_AW-1:0] LANE_BASE = `ABD_R_LANE_ERR_BASE;
   localparam [4:0] LANE_PAGE = LANE_BASE[11:7];
-  localparam integer STATS = 15;
-  localparam integer IRQS = 9;
+  localparam integer STATS = 16;
+  localparam integer IRQS = 10;
 
   // Interrupt sources
   localparam integer IRQ_LINK_UP = 0;
@@ -111,6 +113,7 @@ module abd_regs (
   localparam integer IRQ_REPAIR = 6;
   localparam integer IRQ_REMOTE = 7;
   localparam integer IRQ_RSP_ERR = 8;
+  localparam integer IRQ_LINK_FAIL = 9;
 
   // Statistics counter index
   localparam integer ST_CRC_ERR = 0;
@@ -128,6 +131,7 @@ module abd_regs (
   localparam integer ST_RSP_ERR = 12;
   localparam integer ST_BEAT_DROP = 13;
   localparam integer ST_RETRAIN_DROP = 14;
+  localparam integer ST_LINK_FAIL = 15;
 
   // REMOTE_CTRL bits
   localparam integer RC_GO = 0;
@@ -141,6 +145,7 @@ module abd_regs (
   reg [7:0] sb_bit_time_reg;
   reg [15:0] replay_timeout_reg;
   reg [7:0] replay_limit_reg;
+  reg [3:0] retrain_limit_reg;
   reg [15:0] sync_interval_reg;
   reg [7:0] servo_gain_reg;
   reg [31:0] servo_step_reg;
@@ -236,13 +241,13 @@ module abd_regs (
       `ABD_R_MARKER_PERIOD: read_data = {16'd0, marker_period_reg};
       `ABD_R_SB_BIT_TIME: read_data = {24'd0, sb_bit_time_reg};
       `ABD_R_REPLAY_TIMEOUT: read_data = {16'd0, replay_timeout_reg};
-      `ABD_R_REPLAY_LIMIT: read_data = {24'd0, replay_limit_reg};
+      `ABD_R_REPLAY_LIMIT: read_data = {20'd0, retrain_limit_reg, replay_limit_reg};
       `ABD_R_SYNC_INTERVAL: read_data = {16'd0, sync_interval_reg};
       `ABD_R_SERVO_GAIN: read_data = {24'd0, servo_gain_reg};
       `ABD_R_SERVO_STEP: read_data = servo_step_reg;
       `ABD_R_LANE_FAIL_LIMIT: read_data = {28'd0, lane_fail_limit_reg};
-      `ABD_R_IRQ_STATUS: read_data = {23'd0, irq_status_reg};
-      `ABD_R_IRQ_ENABLE: read_data = {23'd0, irq_enable_reg};
+      `ABD_R_IRQ_STATUS: read_data = {22'd0, irq_status_reg};
+      `ABD_R_IRQ_ENABLE: read_data = {22'd0, irq_enable_reg};
       `ABD_R_TIME_INC: read_data = time_inc_reg;
       `ABD_R_TIME_CTRL: read_data = 32'd0;
       `ABD_R_TIME_VALUE_LO: read_data = time_value_reg[31:0];
@@ -271,6 +276,7 @@ module abd_regs (
       `ABD_R_STAT_RSP_ERR: read_data = stat_reg[ST_RSP_ERR];
       `ABD_R_STAT_BEAT_DROP: read_data = stat_reg[ST_BEAT_DROP];
       `ABD_R_STAT_RETRAIN_DROP: read_data = stat_reg[ST_RETRAIN_DROP];
+      `ABD_R_STAT_LINK_FAIL: read_data = stat_reg[ST_LINK_FAIL];
       `ABD_R_STAT_CLEAR: read_data = 32'd0;
       `ABD_R_REMOTE_ADDR: read_data = {20'd0, remote_addr_reg};
       `ABD_R_REMOTE_WDATA: read_data = remote_wdata_reg;
@@ -315,6 +321,7 @@ module abd_regs (
       sb_bit_time_reg     <= 8'd4;
       replay_timeout_reg  <= 16'd256;
       replay_limit_reg    <= 8'd8;
+      retrain_limit_reg   <= 4'd3;
       sync_interval_reg   <= 16'd256;
       servo_gain_reg      <= 8'h42;
       servo_step_reg      <= 32'd0;
@@ -335,7 +342,10 @@ module abd_regs (
         `ABD_R_MARKER_PERIOD: marker_period_reg <= {wr_value[15:2], 2'b00};
         `ABD_R_SB_BIT_TIME: sb_bit_time_reg <= wr_value[7:0];
         `ABD_R_REPLAY_TIMEOUT: replay_timeout_reg <= wr_value[15:0];
-        `ABD_R_REPLAY_LIMIT: replay_limit_reg <= wr_value[7:0];
+        `ABD_R_REPLAY_LIMIT: begin
+          replay_limit_reg  <= wr_value[7:0];
+          retrain_limit_reg <= wr_value[11:8];
+        end
         `ABD_R_SYNC_INTERVAL: sync_interval_reg <= wr_value[15:0];
         `ABD_R_SERVO_GAIN: servo_gain_reg <= wr_value[7:0];
         `ABD_R_SERVO_STEP: servo_step_reg <= wr_value;
@@ -401,6 +411,7 @@ module abd_regs (
   assign irq_set[IRQ_REPAIR]     = ev_repair;
   assign irq_set[IRQ_REMOTE]     = remote_finish;
   assign irq_set[IRQ_RSP_ERR]    = ev_rsp_err;
+  assign irq_set[IRQ_LINK_FAIL]  = ev_link_fail;
 
   wire [IRQS-1:0] irq_clear = (wr_ok && (acc_addr == `ABD_R_IRQ_STATUS)) ? wbits[IRQS-1:0] :
       {IRQS{1'b0}};
@@ -436,6 +447,7 @@ module abd_regs (
   assign stat_add[ST_RSP_ERR]    = {3'd0, ev_rsp_err};
   assign stat_add[ST_BEAT_DROP]  = {3'd0, ev_beat_drop};
   assign stat_add[ST_RETRAIN_DROP] = {3'd0, ev_retrain_drop};
+  assign stat_add[ST_LINK_FAIL]  = {3'd0, ev_link_fail};
 
   genvar g;
   generate
@@ -527,6 +539,7 @@ module abd_regs (
   assign cfg_sb_bit_time     = sb_bit_time_reg;
   assign cfg_replay_timeout  = replay_timeout_reg;
   assign cfg_replay_limit    = replay_limit_reg;
+  assign cfg_retrain_limit   = retrain_limit_reg;
   assign cfg_sync_interval   = sync_interval_reg;
   assign cfg_servo_gain      = servo_gain_reg;
   assign cfg_servo_step      = servo_step_reg;

@@ -91,7 +91,7 @@ module tb_link_die (
       .ls_retrain     (ls_retrain),
       .rp_retrain_req (1'b0),
       .as_rsp_err     (as_rsp_err),
-      .rp_link_fail   (1'b0),
+      .rp_no_progress (1'b0),
       .rg_rw_req_valid(1'b0),
       .sb_rw_req_ready(sb_rw_req_ready),
       .rg_rw_req_write(1'b0),

@@ -31,7 +31,7 @@ module tb_link_pair (
     output wire a_ls_retrain,
     input wire a_rp_retrain_req,
     input wire a_as_rsp_err,
-    input wire a_rp_link_fail,
+    input wire a_rp_no_progress,
     input wire a_rg_rw_req_valid,
     output wire a_sb_rw_req_ready,
     input wire a_rg_rw_req_write,
@@ -52,6 +52,7 @@ module tb_link_pair (
     output wire a_ev_repair,
     output wire a_ev_train_fail,
     output wire a_ev_sb_err,
+    output wire a_ev_link_fail,
     output wire a_ev_retrain_drop,
     input wire b_rst_n,
     output wire b_sb_tx,
@@ -80,7 +81,7 @@ module tb_link_pair (
     output wire b_ls_retrain,
     input wire b_rp_retrain_req,
     input wire b_as_rsp_err,
-    input wire b_rp_link_fail,
+    input wire b_rp_no_progress,
     input wire b_rg_rw_req_valid,
     output wire b_sb_rw_req_ready,
     input wire b_rg_rw_req_write,
@@ -101,12 +102,14 @@ module tb_link_pair (
     output wire b_ev_repair,
     output wire b_ev_train_fail,
     output wire b_ev_sb_err,
+    output wire b_ev_link_fail,
     output wire b_ev_retrain_drop
 );
 
   // Packed status, one read a cycle for the testbench
   assign a_status = {
-    9'd0,
+    8'd0,
+    a_ev_link_fail,
     a_ev_retrain_drop,
     a_sb_rw_rsp_valid,
     a_sb_ra_req_valid,
@@ -129,7 +132,8 @@ module tb_link_pair (
 
   // Packed status, one read a cycle for the testbench
   assign b_status = {
-    9'd0,
+    8'd0,
+    b_ev_link_fail,
     b_ev_retrain_drop,
     b_sb_rw_rsp_valid,
     b_sb_ra_req_valid,
@@ -179,7 +183,7 @@ module tb_link_pair (
       .ls_retrain(a_ls_retrain),
       .rp_retrain_req(a_rp_retrain_req),
       .as_rsp_err(a_as_rsp_err),
-      .rp_link_fail(a_rp_link_fail),
+      .rp_no_progress(a_rp_no_progress),
       .rg_rw_req_valid(a_rg_rw_req_valid),
       .sb_rw_req_ready(a_sb_rw_req_ready),
       .rg_rw_req_write(a_rg_rw_req_write),
@@ -200,7 +204,8 @@ module tb_link_pair (
       .ev_repair(a_ev_repair),
       .ev_train_fail(a_ev_train_fail),
       .ev_sb_err(a_ev_sb_err),
-      .ev_retrain_drop(a_ev_retrain_drop)
+      .ev_retrain_drop(a_ev_retrain_drop),
+      .ev_link_fail(a_ev_link_fail)
   );
 
   abd_link u_b (
@@ -232,7 +237,7 @@ module tb_link_pair (
       .ls_retrain(b_ls_retrain),
       .rp_retrain_req(b_rp_retrain_req),
       .as_rsp_err(b_as_rsp_err),
-      .rp_link_fail(b_rp_link_fail),
+      .rp_no_progress(b_rp_no_progress),
       .rg_rw_req_valid(b_rg_rw_req_valid),
       .sb_rw_req_ready(b_sb_rw_req_ready),
       .rg_rw_req_write(b_rg_rw_req_write),
@@ -253,7 +258,8 @@ module tb_link_pair (
       .ev_repair(b_ev_repair),
       .ev_train_fail(b_ev_train_fail),
       .ev_sb_err(b_ev_sb_err),
-      .ev_retrain_drop(b_ev_retrain_drop)
+      .ev_retrain_drop(b_ev_retrain_drop),
+      .ev_link_fail(b_ev_link_fail)
   );
 
 endmodule

@@ -24,9 +24,10 @@ class Die:
     FIELDS = ("tx_mode", 0, 2), ("rx_mode", 2, 2), ("test_clear", 4, 1), ("active", 5, 1), \
         ("link_up", 6, 1), ("link_init", 7, 1), ("flush", 8, 1), ("failed", 9, 1), \
         ("retrain", 10, 1), ("state", 11, 4), ("ev_retrain", 15, 1), ("ev_repair", 16, 1), \
-        ("ev_train_fail", 17, 1), ("ev_sb_err", 18, 1), ("sb_tx", 19, 1), ("ev_retrain_drop", 22, 1)
+        ("ev_train_fail", 17, 1), ("ev_sb_err", 18, 1), ("sb_tx", 19, 1), ("ev_retrain_drop", 22, 1), \
+        ("ev_link_fail", 23, 1)
     COUNTED = ("link_init", "flush", "ev_retrain", "ev_repair", "ev_train_fail", "ev_sb_err",
-               "ev_retrain_drop")
+               "ev_retrain_drop", "ev_link_fail")
 
     def __init__(self, dut, name):
         self.dut = dut
@@ -93,7 +94,7 @@ class Pair:
             d.write("cfg_retrain_req", 0)
             d.write("rp_retrain_req", 0)
             d.write("as_rsp_err", 0)
-            d.write("rp_link_fail", 0)
+            d.write("rp_no_progress", 0)
             d.write("lr_test_err", 0)
             d.write("dk_aligned", 0)
             d.write("dk_lane_seen", 0)

@@ -10,8 +10,8 @@ import abd_runner
 import lane_model as lm
 import sb_model as sb
 from test_link import (CHECKERS, REPAIR_LIMIT, STATE_ACTIVE, STATE_DESKEW, STATE_FAILED,
-                       STATE_LANETEST, STATE_MAP, STATE_RESET, STATE_SBINIT, TRAIN_LIMIT, Pair,
-                       Registers, train)
+                       STATE_LANETEST, STATE_MAP, STATE_RESET, STATE_RETRAIN, STATE_SBINIT,
+                       TRAIN_LIMIT, Pair, Registers, fail_lane, train)
 
 HERE = os.path.dirname(__file__)
 
@@ -179,7 +179,7 @@ async def pulse_together(pair, die, ports):
         die.write(port, 0)
 
 
-async def response_error_in_flight(pair, die, ports=("as_rsp_err",), drops=0):
+async def response_error_in_flight(pair, die, ports=("as_rsp_err",), drops=0, link_fail=0):
     """Pulse ``as_rsp_err`` (or the given inputs together) on a die whose flit layer is up and
     follow both dies through a full training. Returns the cycles from the pulse to both dies
     in ACTIVE."""
@@ -201,7 +201,8 @@ async def response_error_in_flight(pair, die, ports=("as_rsp_err",), drops=0):
         assert visited == FULL_TRAINING, (d.name, visited)
         for name, step in (("flush", 1), ("link_init", 1), ("ev_retrain", 0),
                            ("ev_train_fail", 0), ("ev_repair", 0),
-                           ("ev_retrain_drop", drops if d is die else 0)):
+                           ("ev_retrain_drop", drops if d is die else 0),
+                           ("ev_link_fail", link_fail if d is die else 0)):
             assert d.counts[name] == counts[name] + step, (d.name, name)
     pair.check_active_maps(list(range(16)), list(range(16)))
     return taken
@@ -259,55 +260,66 @@ async def response_error_ignored_in_failed(dut):
 
 
 @cocotb.test()
-async def link_fail_takes_link_down(dut):
-    """``rp_link_fail`` acts as ``as_rsp_err``: ignored in RESET and training, in ACTIVE and
-    RETRAIN the die goes to RESET with ``ls_flush`` and its SBINIT request takes the far die
-    down, both train again from SBINIT, and no retrain or training failure is counted. With a
-    replay and a software retrain request in the same cycle the link still goes to RESET, and
-    the software request is refused."""
+async def no_progress_takes_link_down(dut):
+    """With ``rp_no_progress`` high, a retrain cause in ACTIVE other than a lane failure takes
+    the link down as ``as_rsp_err`` does, with one ``ev_link_fail``. The level alone, and the
+    level with requests in RESET and training, change nothing. A far die's map request is a
+    cause too, and a lane failure still repairs the link."""
     pair = Pair(dut, seed=20)
-    await pair.start(limit=6 * TRAIN_LIMIT)
+    await pair.start(limit=8 * TRAIN_LIMIT)
     a, b = pair.a, pair.b
+    a.write("rp_no_progress", 1)
 
     for state in (STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW):
         await pair.until(lambda: a.status.get("state") == state, TRAIN_LIMIT, f"state {state}")
-        await pulse(pair, a, "rp_link_fail")
+        await pulse(pair, a, "rp_retrain_req")
     await train(pair)
+    await pair.cycles(50)
     for d in (a, b):
         assert [s for _, s in d.states] == FULL_TRAINING, (d.name, d.states)
-        assert d.counts["flush"] == 0 and d.counts["link_init"] == 1
+        assert d.counts["flush"] == 0 and d.counts["ev_link_fail"] == 0
 
-    # In ACTIVE
-    taken = await response_error_in_flight(pair, a, ("rp_link_fail",))
-    dut._log.info("ACTIVE: rp_link_fail to both dies in ACTIVE in %d cycles", taken)
+    # Replay-limit request, software request, and both with as_rsp_err
+    taken = await response_error_in_flight(pair, a, ("rp_retrain_req",), link_fail=1)
+    dut._log.info("rp_retrain_req at no progress: both dies in ACTIVE in %d cycles", taken)
+    await response_error_in_flight(pair, a, ("cfg_retrain_req",), drops=1, link_fail=1)
+    await response_error_in_flight(pair, a, ("rp_retrain_req", "as_rsp_err"), link_fail=1)
 
-    # In RETRAIN, on the die that started the retrain and on the die that follows
-    await pulse(pair, a, "cfg_retrain_req")
-    await pair.until(lambda: a.status["retrain"] == 1 and b.status["retrain"] == 1,
-                     2 * REPAIR_LIMIT, "retrain on both dies")
-    taken = await response_error_in_flight(pair, a, ("rp_link_fail",))
-    dut._log.info("RETRAIN, initiator: rp_link_fail to both dies in ACTIVE in %d cycles", taken)
-    await pulse(pair, a, "cfg_retrain_req")
-    await pair.until(lambda: b.status["retrain"] == 1, 2 * REPAIR_LIMIT, "retrain on B")
-    taken = await response_error_in_flight(pair, b, ("rp_link_fail",))
-    dut._log.info("RETRAIN, follower: rp_link_fail to both dies in ACTIVE in %d cycles", taken)
+    # A far die's map request
+    marks = {d.name: (len(d.states), dict(d.counts)) for d in (a, b)}
+    await pulse(pair, b, "cfg_retrain_req")
+    await pair.until(lambda: a.counts["flush"] > marks["a"][1]["flush"], 2 * REPAIR_LIMIT,
+                     "flush on A")
+    assert a.status["state"] == STATE_RESET
+    await pair.until(lambda: b.counts["flush"] > marks["b"][1]["flush"], 2000, "flush on B")
+    await train(pair)
+    assert [s for _, s in a.states[marks["a"][0]:]] == FULL_TRAINING, a.states
+    assert [s for _, s in b.states[marks["b"][0]:]] == [STATE_RETRAIN] + FULL_TRAINING, b.states
+    assert a.counts["ev_link_fail"] == marks["a"][1]["ev_link_fail"] + 1
+    assert a.counts["ev_retrain"] == marks["a"][1]["ev_retrain"]
+    assert b.counts["ev_retrain"] == marks["b"][1]["ev_retrain"] + 1
+    assert b.counts["ev_link_fail"] == 0
+
+    # A lane failure repairs as before
+    marks = {d.name: dict(d.counts) for d in (a, b)}
+    await fail_lane(pair, pair.ba, 5, a)
     for d in (a, b):
-        assert d.counts["ev_retrain"] == 2 and d.counts["link_init"] == 4, (d.name, d.counts)
+        assert d.counts["flush"] == marks[d.name]["flush"], d.name
+        assert d.counts["ev_retrain"] == marks[d.name]["ev_retrain"] + 1, d.name
+    assert a.counts["ev_link_fail"] == marks["a"]["ev_link_fail"]
 
-    # Priority over a replay and a software retrain request in the same cycle
-    taken = await response_error_in_flight(
-        pair, b, ("rp_link_fail", "rp_retrain_req", "cfg_retrain_req"), drops=1)
-    dut._log.info("with retrain causes: both dies in ACTIVE in %d cycles", taken)
-
-    # Together with as_rsp_err: one link loss
-    taken = await response_error_in_flight(pair, a, ("rp_link_fail", "as_rsp_err"))
-    for d in (a, b):
-        assert d.counts["ev_retrain"] == 2 and d.counts["ev_train_fail"] == 0, (d.name, d.counts)
+    # Without the level the same request retrains
+    a.write("rp_no_progress", 0)
+    await pulse(pair, a, "rp_retrain_req")
+    await pair.until(lambda: a.status["retrain"] == 1, 20, "retrain on A")
+    await pair.until(pair.both_active, 2 * REPAIR_LIMIT, "ACTIVE after retrain")
+    assert a.counts["flush"] == marks["a"]["flush"]
 
 
 @cocotb.test()
-async def link_fail_ignored_in_failed(dut):
-    """``rp_link_fail`` in FAILED neither ends the back-off nor pulses ``ls_flush``."""
+async def no_progress_ignored_in_failed(dut):
+    """In FAILED the level with a replay or software request neither ends the back-off nor
+    pulses ``ls_flush`` or ``ev_link_fail``."""
     rng = random.Random(21)
     ab = lm.Direction(rng, dead=set(range(11)))
     pair = Pair(dut, seed=21, ab=ab)
@@ -315,11 +327,15 @@ async def link_fail_ignored_in_failed(dut):
     b = pair.b
     await pair.until(lambda: b.status.get("failed") == 1, TRAIN_LIMIT, "training failure")
     entered = len(b.states)
+    b.write("rp_no_progress", 1)
     await pair.cycles(10)
-    await pulse(pair, b, "rp_link_fail")
+    await pulse(pair, b, "rp_retrain_req")
+    await pulse(pair, b, "cfg_retrain_req")
     await pair.cycles(10)
     assert b.status["state"] == STATE_FAILED and len(b.states) == entered
-    assert b.counts["flush"] == 0 and b.counts["ev_train_fail"] == 1
+    assert b.counts["flush"] == 0 and b.counts["ev_link_fail"] == 0
+    assert b.counts["ev_retrain_drop"] == 1
+    b.write("rp_no_progress", 0)
     ab.dead.clear()
     await train(pair, limit=3 * TRAIN_LIMIT)
     assert b.counts["flush"] == 0 and b.counts["link_init"] == 1

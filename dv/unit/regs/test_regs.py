@@ -26,13 +26,13 @@ REGS = {
     0x020: ("MARKER_PERIOD", 256, 0xFFFC, "RW"),
     0x024: ("SB_BIT_TIME", 4, 0xFF, "RW"),
     0x028: ("REPLAY_TIMEOUT", 256, 0xFFFF, "RW"),
-    0x02C: ("REPLAY_LIMIT", 8, 0xFF, "RW"),
+    0x02C: ("REPLAY_LIMIT", 0x308, 0xFFF, "RW"),
     0x030: ("SYNC_INTERVAL", 256, 0xFFFF, "RW"),
     0x034: ("SERVO_GAIN", 0x42, 0xFF, "RW"),
     0x038: ("SERVO_STEP", 0, 0xFFFFFFFF, "RW"),
     0x03C: ("LANE_FAIL_LIMIT", 3, 0xF, "RW"),
-    0x040: ("IRQ_STATUS", 0, 0x1FF, "W1C"),
-    0x044: ("IRQ_ENABLE", 0, 0x1FF, "RW"),
+    0x040: ("IRQ_STATUS", 0, 0x3FF, "W1C"),
+    0x044: ("IRQ_ENABLE", 0, 0x3FF, "RW"),
     0x048: ("TIME_INC", 0x03000000, 0xFFFFFFFF, "RW"),
     0x04C: ("TIME_CTRL", 0, 0, "WO"),
     0x050: ("TIME_VALUE_LO", 0, 0xFFFFFFFF, "RW"),
@@ -66,13 +66,13 @@ for lane in range(18):
     REGS[0x400 + 4 * lane] = ("LANE_ERR", None, 0, "RO")
 
 IRQ_BIT = {"ev_train_fail": 2, "ev_retrain": 3, "ev_timeout": 4,
-           "ev_det_late": 5, "ev_repair": 6, "ev_rsp_err": 8}
+           "ev_det_late": 5, "ev_repair": 6, "ev_rsp_err": 8, "ev_link_fail": 9}
 EVENTS = list(STATS.values())
 
 CFG_RESET = {
     "cfg_time_master": 0, "cfg_det_l": 96, "cfg_arb_weight": 0x1111111,
     "cfg_marker_period": 256, "cfg_sb_bit_time": 4, "cfg_replay_timeout": 256,
-    "cfg_replay_limit": 8, "cfg_sync_interval": 256, "cfg_servo_gain": 0x42,
+    "cfg_replay_limit": 8, "cfg_retrain_limit": 3, "cfg_sync_interval": 256, "cfg_servo_gain": 0x42,
     "cfg_servo_step": 0, "cfg_lane_fail_limit": 3, "cfg_time_inc": 0x03000000,
     "cfg_time_value": 0, "cfg_evt_time": 0, "cfg_evt_idx": 0,
     "cfg_retrain_req": 0, "cfg_det_l_commit": 0, "cfg_time_set": 0,
@@ -347,7 +347,7 @@ async def slverr_cases(dut):
             assert await bench.read(off, err=True) == 0
         else:
             await bench.write(off, bench.rng.getrandbits(32), err=True)
-    for off in (0x094, 0x240, 0x2F8, 0x310, 0x448, 0x3FC, 0xFFC, 0x001, 0x006):
+    for off in (0x094, 0x244, 0x2F8, 0x310, 0x448, 0x3FC, 0xFFC, 0x001, 0x006):
         await bench.read(off, err=True)
     # L below its minimum is refused and the shadow keeps its value
     await bench.write(0x014, 31, err=True)
@@ -385,19 +385,19 @@ async def irq_w1c(dut):
         for _ in range(2):
             await RisingEdge(dut.clk)
         assert await bench.read(0x040) == model
-        enable = bench.rng.getrandbits(9)
+        enable = bench.rng.getrandbits(10)
         await bench.write(0x044, enable)
         await RisingEdge(dut.clk)
         await RisingEdge(dut.clk)
         await ReadOnly()
         assert int(dut.irq.value) == int(model & enable != 0)
         await FallingEdge(dut.clk)
-        clear = bench.rng.getrandbits(9)
+        clear = bench.rng.getrandbits(10)
         await bench.write(0x040, clear)
         model &= ~clear
         assert await bench.read(0x040) == model
     # an event in the cycle of its clear stays set
-    await bench.write(0x040, 0x1FF)
+    await bench.write(0x040, 0x3FF)
     await settle(dut)
     task = cocotb.start_soon(raw_apb(dut, 1, 0x040, 0x10))
     await RisingEdge(dut.clk)
@@ -816,8 +816,9 @@ async def drop_counters_and_response_error_irq(dut):
 
 @cocotb.test()
 async def link_fail_counter(dut):
-    """STAT_LINK_FAIL counts ev_link_fail pulses and nothing else, raises no interrupt of its
-    own, keeps an event of the clear cycle and saturates."""
+    """STAT_LINK_FAIL counts ev_link_fail pulses and nothing else, each pulse sets
+    IRQ_STATUS[9] and nothing else, the counter keeps an event of the clear cycle and
+    saturates, and REPLAY_LIMIT[11:8] drives cfg_retrain_limit."""
     bench = Bench(dut, 22)
     await bench.start()
 
@@ -826,11 +827,33 @@ async def link_fail_counter(dut):
     await bench.pulse(["ev_retrain", "ev_train_fail", "ev_rsp_err"])
     assert await bench.read(0x240) == 3
     assert await bench.read(0x210) == 1 and await bench.read(0x230) == 1
-    await bench.write(0x040, 0x1FF)
+    await bench.write(0x040, 0x3FF)
     await bench.pulse(["ev_link_fail"])
     await settle(dut)
-    assert await bench.read(0x040) == 0, "a link failure has no interrupt bit"
+    assert await bench.read(0x040) == 1 << 9
     assert await bench.read(0x240) == 4
+    await bench.write(0x044, 1 << 9)
+    await settle(dut)
+    await ReadOnly()
+    assert int(dut.irq.value) == 1
+    await FallingEdge(dut.clk)
+    await bench.write(0x040, 0xFF)
+    assert await bench.read(0x040) == 1 << 9, "W1C of the low byte leaves bit 9"
+    await bench.write(0x040, 1 << 9)
+    assert await bench.read(0x040) == 0
+    await bench.write(0x044, 0)
+
+    # The retrain limit field, with byte strobes
+    assert await bench.read(0x02C) == 0x308
+    assert int(dut.cfg_retrain_limit.value) == 3
+    await bench.write(0x02C, 0xA05)
+    await settle(dut)
+    assert int(dut.cfg_retrain_limit.value) == 0xA and int(dut.cfg_replay_limit.value) == 5
+    await bench.write(0x02C, 0x0F00, strb=0x1)
+    assert await bench.read(0x02C) == 0xA00
+    await bench.write(0x02C, 0xF0300, strb=0x2)
+    assert await bench.read(0x02C) == 0x300
+    assert int(dut.cfg_retrain_limit.value) == 3
 
     # STAT_CLEAR, with a pulse in the clear cycle
     await settle(dut)

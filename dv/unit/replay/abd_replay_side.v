@@ -9,6 +9,7 @@ module abd_replay_side (
     input wire ls_retrain,
     input wire [15:0] cfg_replay_timeout,
     input wire [7:0] cfg_replay_limit,
+    input wire [3:0] cfg_retrain_limit,
     input wire pk_flit_valid,
     input wire [1:0] pk_flit_kind,
     input wire [`ABD_CONTENT_W-1:0] pk_flit_data,
@@ -26,7 +27,7 @@ module abd_replay_side (
     output wire rp_beat_first,
     output wire rp_beat_time,
     output wire rp_retrain_req,
-    output wire rp_link_fail,
+    output wire rp_no_progress,
     output wire ev_replay,
     output wire ev_timeout,
     output wire ev_flit_sent,
@@ -65,6 +66,7 @@ module abd_replay_side (
       .ls_retrain(ls_retrain),
       .cfg_replay_timeout(cfg_replay_timeout),
       .cfg_replay_limit(cfg_replay_limit),
+      .cfg_retrain_limit(cfg_retrain_limit),
       .pk_flit_valid(pk_flit_valid),
       .pk_flit_kind(pk_flit_kind),
       .pk_flit_data(pk_flit_data),
@@ -85,7 +87,7 @@ module abd_replay_side (
       .rp_beat_time(rp_beat_time),
       .lt_beat_ready(lt_beat_ready),
       .rp_retrain_req(rp_retrain_req),
-      .rp_link_fail(rp_link_fail),
+      .rp_no_progress(rp_no_progress),
       .ev_replay(ev_replay),
       .ev_timeout(ev_timeout),
       .ev_flit_sent(ev_flit_sent)
@@ -127,7 +129,7 @@ module abd_replay_side (
 
   // Flags in one vector so that the testbench reads them once a cycle
   assign status = {
-    rp_link_fail,
+    rp_no_progress,
     rx_my_nak_id,
     rx_my_nak,
     ev_nak_sent,

@@ -20,7 +20,7 @@ FILLED = (0xFF << 10) | (1 << 18) | (1 << 19) | (1 << 29)
 ST_BEAT_VALID, ST_BEAT_FIRST, ST_BEAT_TIME, ST_FLIT_READY, ST_FULL = 0, 1, 2, 3, 4
 ST_RETRAIN, ST_REPLAY, ST_TIMEOUT, ST_FLIT_SENT = 5, 6, 7, 8
 ST_RX_FLIT, ST_RX_CR, ST_RX_DET, ST_RX_TIME, ST_CRC_ERR, ST_NAK_SENT = 9, 10, 11, 12, 13, 14
-ST_MY_NAK, ST_MY_NAK_ID, ST_LINK_FAIL = 15, 16, 17
+ST_MY_NAK, ST_MY_NAK_ID, ST_NO_PROGRESS = 15, 16, 17
 
 # Slot classes
 SC_IDLE, SC_WDATA, SC_RDATA, SC_DET = 0, 5, 6, 12
@@ -160,8 +160,8 @@ class Side:
         dut = env.dut
         self.h = {n: getattr(dut, f"{name}_{n}") for n in (
             "ls_active", "ls_link_init", "ls_flush", "ls_retrain", "cfg_replay_timeout",
-            "cfg_replay_limit", "pk_flit_valid", "pk_flit_kind", "pk_flit_data",
-            "pk_flit_deadline", "tm_mono", "lt_beat_ready", "lr_beat_valid", "lr_beat_data",
+            "cfg_replay_limit", "cfg_retrain_limit", "pk_flit_valid", "pk_flit_kind",
+            "pk_flit_data", "pk_flit_deadline", "tm_mono", "lt_beat_ready", "lr_beat_valid", "lr_beat_data",
             "lr_beat_first", "lr_beat_stamp", "rp_beat_data", "rx_flit_slots", "rx_flit_types",
             "rx_cr_ret_class", "rx_cr_ret_count", "rx_det_msg", "rx_det_release", "rx_det_late",
             "rx_time_payload", "rx_time_stamp", "status", "rx_my_ack_seq")}
@@ -174,7 +174,7 @@ class Side:
         self.generate = True
         self.force_det = None
         self.counts = {"replay": 0, "timeout": 0, "retrain": 0, "crc_err": 0, "nak": 0,
-                       "flit_sent": 0, "link_fail": 0}
+                       "flit_sent": 0, "stuck_request": 0}
         self.full_seen = 0
         self.status = 0
         self.ready_driven = 1
@@ -287,10 +287,14 @@ class Side:
             self.full_seen += 1
         for key, bit in (("replay", ST_REPLAY), ("timeout", ST_TIMEOUT), ("retrain", ST_RETRAIN),
                          ("crc_err", ST_CRC_ERR), ("nak", ST_NAK_SENT),
-                         ("flit_sent", ST_FLIT_SENT), ("link_fail", ST_LINK_FAIL)):
+                         ("flit_sent", ST_FLIT_SENT)):
             if (st >> bit) & 1:
                 self.counts[key] += 1
                 env.log_event(self.name, key)
+        if (st >> ST_RETRAIN) & 1 and (st >> ST_NO_PROGRESS) & 1:
+            # The link unit takes the link down on this request
+            self.counts["stuck_request"] += 1
+            env.log_event(self.name, "stuck_request")
         if (st >> ST_RX_FLIT) & 1:
             self.check_rx_flit(st)
         if (st >> ST_RX_TIME) & 1:
@@ -402,8 +406,8 @@ class Link:
     def on_head(self, half):
         env = self.env
         hdr = header_of(half)
-        info = {"kind": hdr["kind"], "seq": hdr["seq"], "nak": hdr["nak"], "cycle": env.cycle,
-                "index": None, "count": 0}
+        info = {"kind": hdr["kind"], "seq": hdr["seq"], "nak": hdr["nak"], "ack": hdr["ack"],
+                "cycle": env.cycle, "index": None, "count": 0}
         if hdr["kind"] == KIND_SEQ:
             if hdr["seq"] == self.next_new % 256:
                 index = self.next_new
@@ -503,7 +507,7 @@ class Link:
 
 
 class Env:
-    def __init__(self, dut, seed, timeout=200, limit=4, latency=8):
+    def __init__(self, dut, seed, timeout=200, limit=4, latency=8, retrain_limit=3):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -520,6 +524,7 @@ class Env:
         self.b2a = Link(self, self.b, self.a, latency)
         self.timeout = timeout
         self.limit = limit
+        self.retrain_limit = retrain_limit
 
     def far(self, side):
         return self.b if side is self.a else self.a
@@ -560,6 +565,7 @@ class Env:
                 side.h[name].value = 0
             side.h["cfg_replay_timeout"].value = self.timeout
             side.h["cfg_replay_limit"].value = self.limit
+            side.h["cfg_retrain_limit"].value = self.retrain_limit
             side.h["lt_beat_ready"].value = 1
             side.ready_driven = 1
             side.offer = None

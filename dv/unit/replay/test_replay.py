@@ -5,7 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 
 import abd_runner
-from replay_env import Env, LaneGrid, Rule, KIND_NULL, KIND_SEQ, ST_MY_NAK
+from replay_env import Env, LaneGrid, Rule, KIND_NULL, KIND_SEQ, ST_MY_NAK, ST_NO_PROGRESS
 
 HERE = os.path.dirname(__file__)
 CHECKERS = os.path.join(HERE, "..", "..", "..", "rtl", "checkers")
@@ -25,7 +25,7 @@ def first_send(index):
 def no_retrain(env):
     for side in (env.a, env.b):
         assert side.counts["retrain"] == 0, f"{side.name}: retrain requested"
-        assert side.counts["link_fail"] == 0, f"{side.name}: link failure requested"
+        assert side.counts["stuck_request"] == 0, f"{side.name}: link taken down"
 
 
 @cocotb.test()
@@ -279,125 +279,146 @@ async def retrain_restarts_count(dut):
     await env.drain()
 
 
+def stuck(side):
+    return (side.status >> ST_NO_PROGRESS) & 1
+
+
+def peek(env, name):
+    return int(getattr(env.dut.u_a.u_replay, name).value)
+
+
 async def retrain_rounds(env, requests, extra=None):
-    """Answer every retrain request of A with a retrain of both dies until A has made
-    ``requests`` requests in all, counting a link failure as one. ``extra`` maps a request
-    number to a coroutine run after the retrain that answers it. Returns the replay count of A
-    at each request."""
-    at = []
-    fails = env.a.counts["link_fail"]
-    seen = env.a.counts["retrain"] + fails
+    """Answer every retrain request of A with a retrain of both dies, as the link unit does,
+    until A has made ``requests`` requests or makes one with ``rp_no_progress`` high, on which
+    the link unit would take the link down. ``extra`` maps a request number to a coroutine run
+    after the retrain that answers it. Returns A's replay count at each request and the level of
+    ``rp_no_progress`` after each retrain."""
+    at, levels = [], []
+    downs = env.a.counts["stuck_request"]
+    seen = env.a.counts["retrain"]
     for _ in range(20000):
         await env.step()
-        made = env.a.counts["retrain"] + env.a.counts["link_fail"]
-        if made == seen:
+        if env.a.counts["retrain"] == seen:
             continue
-        seen = made
+        seen = env.a.counts["retrain"]
         at.append(env.a.counts["replay"])
-        if env.a.counts["link_fail"] > fails or len(at) == requests:
+        if env.a.counts["stuck_request"] > downs or len(at) == requests:
             break
         await env.retrain(60)
+        levels.append(stuck(env.a))
         if extra and len(at) in extra:
             await extra[len(at)]()
     assert len(at) == requests, f"{len(at)} requests, replays at {at}, {env.a.counts}"
-    return at
+    return at, levels
 
 
-def link_fail_alone(env):
-    """rp_link_fail and rp_retrain_req never pulse in the same cycle, and B asks for nothing."""
-    fails = {c for c, name, key, _ in env.events if name == "a" and key == "link_fail"}
-    asks = {c for c, name, key, _ in env.events if name == "a" and key == "retrain"}
-    assert not fails & asks, f"rp_link_fail with rp_retrain_req in cycles {sorted(fails & asks)}"
-    assert env.b.counts["retrain"] == 0 and env.b.counts["link_fail"] == 0, env.b.counts
+async def outside_retrain(env, gap=30):
+    await env.step(gap)
+    await env.retrain(60)
+    return stuck(env.a)
+
+
+def damaged(env):
+    damage = {"on": False}
+    env.a2b.rules.append(Rule(lambda i: damage["on"], 10**7))
+    return damage
 
 
 @cocotb.test()
-async def retrain_limit_link_fail(dut):
-    """A fault that no retrain cures: three replay-limit retrains, then the fourth request in a
-    row without progress pulses rp_link_fail in place of rp_retrain_req. Each round after a
-    retrain is the return replay and three more. After the link is lost and trained again the
-    counts start from zero."""
+async def retrain_limit_no_progress(dut):
+    """A fault that no retrain cures, one way: three replay-limit retrains, rp_no_progress rises
+    with the third, and the fourth request comes with it high, where the link unit takes the
+    link down. Each round after a retrain is the return replay and three more. The flush clears
+    the level and the fault costs the same again on the new link. B, whose flits get through,
+    never reaches the level."""
     env = await setup(dut, 30, 30000, timeout=100, limit=3)
-    damage = {"on": False}
-    env.a2b.rules.append(Rule(lambda i: damage["on"], 10**7))
+    damage = damaged(env)
     await env.step(300)
     damage["on"] = True
-    at = await retrain_rounds(env, 4)
-    dut._log.info("replays of A at each request: %s", at)
-    assert env.a.counts["retrain"] == 3 and env.a.counts["link_fail"] == 1, env.a.counts
+    at, levels = await retrain_rounds(env, 4)
+    dut._log.info("replays of A at each request: %s, level after each retrain %s", at, levels)
+    assert env.a.counts["retrain"] == 4 and env.a.counts["stuck_request"] == 1, env.a.counts
+    assert levels == [0, 0, 1], levels
     rounds = [b - a for a, b in zip(at, at[1:])]
     assert at[0] >= 4 and rounds == [4, 4, 4], f"replays at each request {at}"
-    link_fail_alone(env)
+    assert env.b.counts["retrain"] == 0 and not stuck(env.b)
 
-    # The link unit takes the link down; the fault is still there after the new training
+    # Link lost and trained again, the fault still there
     await env.flush()
-    at = await retrain_rounds(env, 4)
-    assert env.a.counts["retrain"] == 6 and env.a.counts["link_fail"] == 2, env.a.counts
-    link_fail_alone(env)
+    await env.step(2)
+    assert not stuck(env.a) and peek(env, "retrain_count_reg") == 0
+    at, levels = await retrain_rounds(env, 4)
+    assert levels == [0, 0, 1] and env.a.counts["stuck_request"] == 2, (levels, env.a.counts)
     damage["on"] = False
     await env.flush()
     await env.step(300)
     await env.drain()
-    assert env.a.counts["retrain"] == 6 and env.a.counts["link_fail"] == 2, env.a.counts
 
 
 @cocotb.test()
-async def retrain_count_kept_and_cleared(dut):
-    """The retrain count is kept through a retrain of another cause, and starts again from zero
-    when an ack moves A, on ls_link_init alone and on ls_flush alone."""
-    env = await setup(dut, 31, 40000, timeout=100, limit=3)
-    damage = {"on": False}
-    env.a2b.rules.append(Rule(lambda i: damage["on"], 10**7))
+async def retrain_count_any_cause(dut):
+    """Every entry into RETRAIN with flits outstanding counts, whatever its cause, so retrains
+    from outside that come too often for the replay limit still raise rp_no_progress after
+    three. Entries with nothing outstanding count nothing, and an ack that moves A clears the
+    count and the level."""
+    env = await setup(dut, 31, 20000, timeout=100, limit=3)
+    damage = damaged(env)
+    await env.step(300)
+    env.a.generate = env.b.generate = False
+    await env.step(200)
+    for _ in range(4):
+        assert await outside_retrain(env) == 0
+    assert peek(env, "retrain_count_reg") == 0, "a retrain with nothing outstanding counted"
+    env.a.generate = env.b.generate = True
+
+    damage["on"] = True
+    await env.step(50)
+    levels = [await outside_retrain(env, 150) for _ in range(5)]
+    assert levels == [0, 0, 1, 1, 1], levels
+    assert peek(env, "retrain_count_reg") == 5
+    assert env.a.counts["retrain"] == 0, "the replay limit was reached between retrains"
+
+    # Progress clears the count and the level
+    damage["on"] = False
+    for _ in range(400):
+        await env.step()
+        if not stuck(env.a):
+            break
+    assert not stuck(env.a) and peek(env, "retrain_count_reg") == 0
+    await env.drain()
+    no_retrain(env)
+
+
+@cocotb.test()
+async def retrain_count_cleared(dut):
+    """ls_link_init alone and ls_flush alone each clear the count of retrains without progress
+    and drop rp_no_progress."""
+    env = await setup(dut, 32, 20000, timeout=100, limit=3)
+    damage = damaged(env)
     await env.step(300)
     damage["on"] = True
+    for _ in range(3):
+        await outside_retrain(env, 100)
+    assert stuck(env.a) and peek(env, "retrain_count_reg") == 3
 
-    # A software or lane retrain after the second request keeps the count at two
-    async def other_retrain():
-        await env.step(30)
-        await env.retrain(60)
-    await retrain_rounds(env, 4, extra={2: other_retrain})
-    assert env.a.counts["retrain"] == 3 and env.a.counts["link_fail"] == 1, env.a.counts
-    link_fail_alone(env)
-    await env.flush()
-
-    # Progress after the third retrain: three more retrains before the link fails
-    async def progress():
-        damage["on"] = False
-        moved = env.b.delivered
-        for _ in range(400):
-            await env.step()
-            if env.b.delivered > moved:
-                break
-        assert env.b.delivered > moved, "no flit got through"
-        await env.step(40)
-        damage["on"] = True
-    await retrain_rounds(env, 7, extra={3: progress})
-    assert env.a.counts["retrain"] == 9 and env.a.counts["link_fail"] == 2, env.a.counts
-    link_fail_alone(env)
-    await env.flush()
-
-    # ls_link_init alone, with the count at three
-    await retrain_rounds(env, 3)
-    assert env.a.counts["retrain"] == 12, env.a.counts
-    await env.retrain(60)
-    await env.step(20)
+    # ls_link_init without a flush, after the link has been down for a while
     env.a.generate = env.b.generate = False
     env.link_up = False
     env.set_all("ls_active", 0)
     for side in (env.a, env.b):
         side.drop_offer()
     await env.step(40)
+    assert stuck(env.a)
     await env.link_init()
     env.a.generate = env.b.generate = True
-    await retrain_rounds(env, 4)
-    assert env.a.counts["retrain"] == 15 and env.a.counts["link_fail"] == 3, env.a.counts
+    await env.step()
+    assert not stuck(env.a) and peek(env, "retrain_count_reg") == 0, "ls_link_init kept it"
 
-    # ls_flush alone, with the count at three: the count is zero before ls_link_init
-    await env.flush()
-    await retrain_rounds(env, 3)
-    await env.retrain(60)
-    await env.step(20)
-    assert int(dut.u_a.u_replay.retrain_count_reg.value) == 3
+    for _ in range(3):
+        await outside_retrain(env, 100)
+    assert stuck(env.a) and peek(env, "retrain_count_reg") == 3
+
+    # ls_flush alone
     env.link_up = False
     env.set_all("ls_active", 0)
     env.set_all("ls_flush", 1)
@@ -406,16 +427,102 @@ async def retrain_count_kept_and_cleared(dut):
     await env.step()
     env.set_all("ls_flush", 0)
     await env.step()
-    assert int(dut.u_a.u_replay.retrain_count_reg.value) == 0, "ls_flush kept the retrain count"
+    assert not stuck(env.a) and peek(env, "retrain_count_reg") == 0, "ls_flush kept it"
     for link in (env.a2b, env.b2a):
         link.queue.clear()
     await env.step(20)
     await env.link_init()
-    await retrain_rounds(env, 4)
-    assert env.a.counts["retrain"] == 21 and env.a.counts["link_fail"] == 4, env.a.counts
-    link_fail_alone(env)
     damage["on"] = False
-    await env.flush()
+    await env.step(300)
+    await env.drain()
+    no_retrain(env)
+
+
+@cocotb.test()
+async def retrain_limit_values(dut):
+    """The level is ``count >= cfg_retrain_limit`` with flits outstanding: at a limit of 0 it
+    follows the outstanding flits alone, and a limit written below the count raises it at
+    once."""
+    env = await setup(dut, 33, 20000, timeout=100, limit=3, retrain_limit=0)
+    highs = 0
+    for _ in range(600):
+        await env.step()
+        level = peek(env, "stuck_reg")
+        highs += level
+        outstanding = peek(env, "wr_seq_reg") != peek(env, "ack_seq_reg")
+        assert level == outstanding, f"cycle {env.cycle}: level against outstanding"
+    assert highs > 50
+    await env.drain()
+    assert not stuck(env.a) and not stuck(env.b)
+
+    damage = damaged(env)
+    env.a.h["cfg_retrain_limit"].value = 3
+    await env.step(2)
+    damage["on"] = True
+    await env.step(50)
+    for _ in range(2):
+        assert await outside_retrain(env, 100) == 0
+    for limit, level in ((5, 0), (2, 1), (1, 1), (4, 0)):
+        env.a.h["cfg_retrain_limit"].value = limit
+        await env.step(2)
+        assert stuck(env.a) == level, f"limit {limit} at a count of 2"
+    damage["on"] = False
+    env.a.h["cfg_retrain_limit"].value = 3
+    await env.step(300)
+    await env.drain()
+    no_retrain(env)
+
+
+@cocotb.test()
+async def progress_in_replay_cycle(dut):
+    """An ack that moves A arrives on the same flit as a new nak while the replay count and the
+    retrain count are both at their limits. The replay it starts is the first since the move, so
+    it asks for no retrain, and the retrain count and rp_no_progress are clear after it."""
+    env = await setup(dut, 34, 30000, timeout=100, limit=3)
+    state = {"on": False, "target": None, "moved": False}
+
+    # With the replay count at the limit, the oldest flit gets through once
+    def a2b(info):
+        if not state["on"]:
+            return False
+        if (state["target"] is None and stuck(env.a) and info["index"] == env.b.delivered
+                and info["count"] > 1 and peek(env, "no_progress_reg") == 3):
+            state["target"] = info["index"]
+            return False
+        return True
+
+    # B's flits that acknowledge it without a nak are lost, so the ack comes with the nak
+    def b2a(info):
+        return (state["target"] is not None and not state["moved"]
+                and info["ack"] == (state["target"] + 1) % 256 and info["nak"] == 0)
+
+    env.a2b.rules.append(Rule(a2b, 10**7))
+    env.b2a.rules.append(Rule(b2a, 10**7, half=0))
+    await env.step(300)
+    state["on"] = True
+    await env.step(50)
+    for _ in range(3):
+        await outside_retrain(env, 100)
+    assert stuck(env.a) and peek(env, "retrain_count_reg") == 3
+
+    for _ in range(2000):
+        await env.step()
+        if state["target"] is not None:
+            break
+    assert state["target"] is not None, "no flit let through"
+    asked = env.a.counts["retrain"]
+    replays = env.a.counts["replay"]
+    for _ in range(400):
+        await env.step()
+        if peek(env, "ack_seq_reg") == (state["target"] + 1) % 256:
+            break
+    state["moved"] = True
+    await env.step(3)
+    assert env.a.counts["replay"] == replays + 1, env.a.counts
+    assert env.a.counts["retrain"] == asked, "the replay of the progress cycle asked for a retrain"
+    assert peek(env, "no_progress_reg") == 1 and peek(env, "retrain_count_reg") == 0
+    assert not stuck(env.a)
+    state["on"] = False
     await env.step(300)
     await env.drain()
 
