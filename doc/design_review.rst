@@ -996,9 +996,9 @@ and a timed-out retrain and a sequence-number wrap, and found them sound.
        times the timeout plus one retrain, for ever, with only
        ``STAT_RETRAIN`` to show it. This was so before the change too.
      - minor
-     - None yet. Software sees the rising retrain count and the replay
-       statistics. Listed in the README known issues.
-     - None.
+     - Fixed later by the retrain limit (section Review of the retrain
+       limit, row E1).
+     - As E1.
    * - D4
      - A retrain that times out fails training and flushes the flit layer,
        losing the flits in flight.
@@ -1022,3 +1022,175 @@ The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
 rules of the architecture once its open points were settled, and the four RTL
 pitfalls they showed are kept as directed cases for the replay testbench.
+
+Review of the retrain limit
+---------------------------
+
+Row D3 above left a fault that no retrain cures (a lane whose markers and
+lane test pass while its data words are corrupted) retraining the link for
+ever, so AXI requests that the far die never answered waited for ever. The
+first rule counted the replay unit's own retrain requests since ``A`` last
+moved and took the link down at the fourth one in a row. It was reviewed
+against the requirements and the rules alone, before its RTL. The reviewer
+worked a one-way fault, errors both ways, intermittent errors, lane and
+software retrains in mid-sequence, meetings with the other link-down causes,
+limits of 0 and 255 with the timer off, acks during a retrain, naks with
+nothing outstanding and the effect on every class. E1 is the fault itself
+and E2 to E15 the findings. The adopted rule counts every entry into RETRAIN
+made with flits outstanding and raises ``rp_no_progress`` at
+``REPLAY_LIMIT[11:8]`` (3 after reset). While it is high the link unit takes
+the link down on any retrain cause other than a lane failure (replay
+specification, Acting on acks and naks, and link specification, Link loss,
+far reset and failure). The tests named are in
+``dv/unit/replay/test_replay.py::test_replay``,
+``dv/unit/link/test_link_events.py::test_link_events`` and
+``dv/unit/regs/test_regs.py::test_regs``. No top-level test of the fault is
+on this branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A fault that no retrain cures retrains the link for ever, and AXI
+       requests that the far die never answered wait for ever (row D3).
+     - serious
+     - Three retrains without progress raise ``rp_no_progress``, and the
+       fourth retrain cause takes the link down. Both dies train again from
+       SBINIT and every outstanding request ends at the flush.
+     - ``retrain_limit_no_progress`` (three retrains, the level with the
+       third, the fourth request with it high, twice),
+       ``no_progress_takes_link_down``, and the assertions
+       ``a_stuck_restart`` and ``a_link_fail_cause`` in ``abd_ltsm_chk``.
+   * - E2
+     - Software or the far die retrains more often than the replay limit is
+       reached. Each retrain restarts the replay count, the count of the
+       replay unit's own requests never moves, and the link retrains for
+       ever.
+     - serious
+     - Every entry into RETRAIN with flits outstanding counts, whatever its
+       cause, and at the level a replay-limit request, a software request and
+       a far map request all take the link down. A lane failure still
+       retrains, so a repair keeps its budget.
+     - ``retrain_count_any_cause`` (outside retrains every 210 cycles),
+       ``no_progress_takes_link_down`` (software request, far map request,
+       lane failure). No test writes ``CTRL[1]`` on every timeout interrupt
+       at the top level.
+   * - E3
+     - With errors both ways each die counted only its own requests, so the
+       counts split, the loss came after 4 to 7 rounds and who asked
+       depended on sideband timing.
+     - serious
+     - Fixed by E2. Both dies count the same retrain entries, and a cause on
+       either die at the level takes the link down.
+     - No test with errors in both directions.
+   * - E4
+     - An ack that moves ``A`` arrives on the flit that carries a new nak,
+       and the rules did not say whether the replay it starts is decided on
+       the old counts, so a replay that proves progress could take the link
+       down.
+     - serious
+     - A replay that starts in the cycle ``A`` moves is the first since the
+       move and asks for nothing, and the retrain count is 0 after that
+       cycle (a retrain entered then counts as the first).
+     - ``progress_in_replay_cycle`` (ack and new nak on one flit with both
+       counts at their limits).
+   * - E5
+     - A limit read as an equality fails for a limit of 0 after a retrain
+       and for a limit written below the count.
+     - minor
+     - Both limits are compared "at or above", as the RTL already did for
+       the replay limit.
+     - ``retrain_limit_values`` (retrain limit written below the count). No
+       test lowers ``cfg_replay_limit`` below the replay count.
+   * - E6
+     - The count of replays to a loss was wrong for a limit of 0, and the
+       rule did not say that the return replay never takes the link down.
+     - minor
+     - The replay specification gives the sequence at the defaults. The
+       return replay never asks for a retrain, as before, and a retrain limit
+       of 0 takes the link down at the first retrain cause with flits
+       outstanding.
+     - ``retrain_limit_values`` (limit 0: the level follows the outstanding
+       flits). No test with a replay limit of 0.
+   * - E7
+     - With the replay timer off a lost nak or ack starts no replay, so the
+       bound does not hold.
+     - minor
+     - None in the design. The replay specification states that the bound
+       needs a nonzero timeout.
+     - No test.
+   * - E8
+     - Deterministic messages dropped by the loss are neither delivered,
+       flagged late nor counted.
+     - serious
+     - Not changed. This happens at every link loss, and it is left as a
+       known issue.
+     - No test.
+   * - E9
+     - A fault that persists takes the link down about every 15,000 cycles
+       for ever, and nothing tells software that this is the cause.
+     - minor
+     - The period is stated in the replay specification. Each loss pulses
+       ``ev_link_fail``, which sets ``IRQ_STATUS[9]`` and counts in
+       ``STAT_LINK_FAIL``.
+     - ``link_fail_counter`` (bit 9, counter, clear and saturation),
+       ``retrain_limit_no_progress`` (two losses in a row).
+   * - E10
+     - The far die can retrain in the cycles before our SBINIT request
+       arrives and send a map request to a die in RESET or SBINIT.
+     - minor
+     - Not changed. Left as a known issue.
+     - No test.
+   * - E11
+     - The rules did not say what ``STAT_LINK_FAIL`` counts when the loss
+       meets a far SBINIT request or ``as_rsp_err``, or when it is ignored.
+     - minor
+     - ``ev_link_fail`` pulses whenever the level and a cause meet in ACTIVE,
+       also when another cause takes the link down in that cycle, and never
+       outside ACTIVE.
+     - ``no_progress_takes_link_down`` (with ``as_rsp_err``),
+       ``no_progress_ignored_in_failed``, ``link_fail_counter`` (event in
+       the clear cycle).
+   * - E12
+     - The rules did not say whether the replay of the request that leads
+       to the loss starts and is counted.
+     - minor
+     - It starts and is counted in ``ev_replay`` (and ``ev_timeout``) as
+       usual, and the flush one cycle later drops it.
+     - ``retrain_limit_no_progress`` (rounds of exactly 4 replays, the
+       request's replay included).
+   * - E13
+     - A nak naming ``W`` "starts" a replay for the replay count but not for
+       ``STAT_REPLAY``.
+     - minor
+     - The replay specification now says that a nak or a timer expiry with
+       nothing outstanding starts no replay and is not counted, which the
+       RTL already did.
+     - No new test.
+   * - E14
+     - The rules did not say whether a far SBINIT request that meets the
+       loss still counts as heard.
+     - minor
+     - Not changed. The link specification already sends ``heard`` once an
+       SBINIT request was received, counting the request that sent the die
+       to RESET, and the RTL loads the flag from it on entry.
+     - No test.
+   * - E15
+     - A link that gets one flit through per round, and an ack during a
+       retrain, clear the counts.
+     - none
+     - Intended. The replay specification says that the rules bound only a
+       link with no progress at all.
+     - ``retrain_count_any_cause`` (progress clears the level). No test of an
+       ack in the first cycle of a retrain.
+
+The reviewer also proposed the retrain limit as a register field rather than
+a parameter, so that software and tests can set it, and an interrupt bit of
+its own. Both were taken: ``REPLAY_LIMIT[11:8]`` and ``IRQ_STATUS[9]``
+(``link_fail_counter``, ``retrain_limit_values``).
