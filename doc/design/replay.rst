@@ -301,7 +301,7 @@ Test                           What it shows                                    
 ``retrain_limit_no_progress``  fault on every flit: three retrains, the level rises     pass
                                with the third, the fourth request comes with it, the
                                same again after the flush
-``retrain_count_any_cause``    outside retrains every 210 cycles count, entries with   pass
+``retrain_count_any_cause``    outside retrains every 210 cycles count, entries with    pass
                                nothing outstanding do not, progress clears the level
 ``retrain_count_cleared``      ``ls_link_init`` alone and ``ls_flush`` alone clear it   pass
 ``retrain_limit_values``       limit 0 follows the outstanding flits, a limit written   pass
