@@ -268,8 +268,9 @@ replay timeout of 256 cycles this takes about 12,000 cycles, and if the fault
 is still there after the new training the same cycle repeats about every
 15,000 cycles, training included. The link never enters FAILED for it. A
 retrain from software or from the far die counts the same way, so retrains
-that come too often for the replay limit also end in a link loss after three.
-With ``cfg_retrain_limit`` at 0 the first retrain cause while flits are
+that come too often for the replay limit also end in a link loss, at the
+fourth cause after three retrains without progress. With
+``cfg_retrain_limit`` at 0 the first retrain cause while flits are
 outstanding takes the link down.
 
 These rules bound only a link that makes no progress at all. A link that
@@ -279,9 +280,10 @@ nak or a lost ack starts no replay and the link stalls with flits
 outstanding.
 
 ``rst_n``, ``ls_flush`` and ``ls_link_init`` clear all replay and receive
-state, the response count and both counts without progress included. The numbers start at 0, nothing is
-outstanding, both hand-over slots are empty, the remembered and the sent nak
-id are 0 and no nak is outstanding. ``rp_flit_ready`` is low in the cycle
+state, the response count and both counts without progress included. The
+numbers start at 0, nothing is outstanding, both hand-over slots are empty,
+the remembered and the sent nak id are 0, no nak is outstanding and
+``rp_no_progress`` is low. ``rp_flit_ready`` is low in the cycle
 after any of them. On ``ls_flush`` the flit being sent is dropped except for a
 second beat that the lane is owed. On
 ``ls_link_init`` and in reset that beat is dropped too.
