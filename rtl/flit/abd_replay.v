@@ -421,11 +421,11 @@ module abd_replay #(
   // Window registers
   always @(posedge clk) begin
     if (!rst_n || restart) begin
-      wr_seq_reg      <= {SEQ_W{1'b0}};
-      ack_seq_reg     <= {SEQ_W{1'b0}};
-      rd_seq_reg      <= {SEQ_W{1'b0}};
-      full_reg        <= 1'b0;
-      last_nak_id_reg <= 1'b0;
+      wr_seq_reg        <= {SEQ_W{1'b0}};
+      ack_seq_reg       <= {SEQ_W{1'b0}};
+      rd_seq_reg        <= {SEQ_W{1'b0}};
+      full_reg          <= 1'b0;
+      last_nak_id_reg   <= 1'b0;
       timer_reg         <= 16'd0;
       no_progress_reg   <= 8'd0;
       retrain_count_reg <= 4'd0;
