@@ -215,9 +215,13 @@ that follows the retrain and no more.
 
 Each of these starts one replay and one ``ev_replay`` pulse: a new nak, a
 timer expiry (also an ``ev_timeout`` pulse) and the return from a retrain.
-The replays started since ``A`` last moved are counted. When a replay starts
-and ``cfg_replay_limit`` replays have already started since ``A`` last moved,
-``rp_retrain_req`` pulses for one cycle and the count starts again from zero.
+The replays started since ``A`` last moved are counted. A nak or a timer
+expiry with nothing outstanding starts no replay and is not counted. When a
+replay starts and at least ``cfg_replay_limit`` replays have already started
+since ``A`` last moved, ``rp_retrain_req`` pulses for one cycle, in the cycle
+after the replay starts, and the count starts again from zero. A replay that
+starts in a cycle in which ``A`` moves is the first since the move and never
+asks for a retrain.
 With the default limit a single error never asks for a retrain.
 
 The count also starts again from zero in every cycle in which ``ls_retrain``
@@ -231,10 +235,55 @@ ask for a third. The replay started by the return never pulses
 ``rp_retrain_req`` itself, so a limit of 0 asks for a retrain at every nak or
 timer replay but never straight after a retrain.
 
+**Retrains without progress.** Some errors survive a retrain, for example a
+lane whose markers and lane test pass while its data words are corrupted.
+Every sequenced flit then fails its CRC, and the link would retrain for ever.
+The replay unit therefore counts the entries into RETRAIN (``ls_retrain``
+rising, whatever the cause) made while flits are outstanding, and clears the
+count in every cycle in which an ack moves ``A``, whether the link is up or
+down at the time. A retrain entered in the cycle that ``A`` moves counts as
+the first since the move if flits are still outstanding after it. The count
+is kept through a retrain, saturates at 15, and starts at zero on ``rst_n``,
+``ls_flush`` and ``ls_link_init``.
+
+``rp_no_progress`` is high while flits are outstanding and the count is at or
+above ``cfg_retrain_limit`` (REPLAY_LIMIT[11:8], 3 after reset). It is a
+register, and a change of ``cfg_retrain_limit`` shows on it one cycle later.
+While it is high the link unit takes the link down, in place of a retrain, on
+every retrain cause other than a lane failure (link specification, Link loss,
+far reset and failure). A lane failure still retrains, so a repair keeps its
+time budget. The replay unit itself asks for a retrain exactly as before, and
+the replay that goes with that request starts and is counted as usual
+(``ev_replay``, and ``ev_timeout`` when the timer started it). The flush of the
+link loss follows one cycle later and drops it.
+
+For example, at the defaults a fault that no retrain cures goes through three
+replay-limit retrains, each ending a round of 9 replays (the first round
+starts with a nak or a timer replay, the next ones with the return from the
+retrain). The third retrain raises ``rp_no_progress``, and the ninth replay of
+the fourth round asks for a retrain that the link unit turns into a link
+loss. Both dies then train again from SBINIT with a new lane test, and every
+outstanding AXI slave-side request ends with SLVERR, as at any flush. With a
+replay timeout of 256 cycles this takes about 12,000 cycles, and if the fault
+is still there after the new training the same cycle repeats about every
+15,000 cycles, training included. The link never enters FAILED for it. A
+retrain from software or from the far die counts the same way, so retrains
+that come too often for the replay limit also end in a link loss, at the
+fourth cause after three retrains without progress. With
+``cfg_retrain_limit`` at 0 the first retrain cause while flits are
+outstanding takes the link down.
+
+These rules bound only a link that makes no progress at all. A link that
+gets one flit through per round moves ``A`` and is never taken down. The
+bound also needs a nonzero ``cfg_replay_timeout``. With the timer off, a lost
+nak or a lost ack starts no replay and the link stalls with flits
+outstanding.
+
 ``rst_n``, ``ls_flush`` and ``ls_link_init`` clear all replay and receive
-state, the response count included. The numbers start at 0, nothing is
-outstanding, both hand-over slots are empty, the remembered and the sent nak
-id are 0 and no nak is outstanding. ``rp_flit_ready`` is low in the cycle
+state, the response count and both counts without progress included. The
+numbers start at 0, nothing is outstanding, both hand-over slots are empty,
+the remembered and the sent nak id are 0, no nak is outstanding and
+``rp_no_progress`` is low. ``rp_flit_ready`` is low in the cycle
 after any of them. On ``ls_flush`` the flit being sent is dropped except for a
 second beat that the lane is owed. On
 ``ls_link_init`` and in reset that beat is dropped too.
@@ -281,6 +330,9 @@ acks lost for a while                      replay after each timeout, the
 ack outside the window                     ignored
 RAM full                                   ``rp_full``, the packer waits
 replays without progress past the limit    ``rp_retrain_req``
+``cfg_retrain_limit`` retrains entered     ``rp_no_progress`` high, the next
+with flits outstanding, no progress        retrain cause other than a lane
+                                           failure loses the link
 time flit with a bad CRC                   lost, no replay of it
 =========================================  ====================================
 
@@ -294,6 +346,8 @@ Signal               Dir  Meaning
 ``rp_flit_ready``    out  a flit offered by the packer is taken, a register
 ``rp_beat_*``        out  beats to lane transmit, ``valid`` held until ready
 ``rp_retrain_req``   out  one-cycle request for a retrain
+``rp_no_progress``   out  level, retrains without progress at or above
+                          ``cfg_retrain_limit`` with flits outstanding
 ``ev_replay``        out  one pulse per replay started
 ``ev_timeout``       out  one pulse per timer expiry that started a replay
 ``ev_flit_sent``     out  one pulse per sequenced flit whose first beat the
@@ -309,7 +363,8 @@ Signal               Dir  Meaning
 ===================  ===  ===================================================
 
 ``cfg_replay_timeout`` (16 bits, cycles) and ``cfg_replay_limit`` (8 bits) come
-from the register map, where they reset to 256 and 8. A timeout must exceed the
+from the register map, where they reset to 256 and 8, and so does
+``cfg_retrain_limit`` (4 bits), which resets to 3. A timeout must exceed the
 link round trip, about 40 cycles with the standard 8-cycle channel, and 256
 leaves room for 8 lanes and PHY gaps. While ``rst_n`` is low every valid and
 ready output of both units is low.

@@ -10,8 +10,8 @@ import abd_runner
 import lane_model as lm
 import sb_model as sb
 from test_link import (CHECKERS, REPAIR_LIMIT, STATE_ACTIVE, STATE_DESKEW, STATE_FAILED,
-                       STATE_LANETEST, STATE_MAP, STATE_RESET, STATE_SBINIT, TRAIN_LIMIT, Pair,
-                       Registers, train)
+                       STATE_LANETEST, STATE_MAP, STATE_RESET, STATE_RETRAIN, STATE_SBINIT,
+                       TRAIN_LIMIT, Pair, Registers, fail_lane, train)
 
 HERE = os.path.dirname(__file__)
 
@@ -168,13 +168,25 @@ async def sbinit_reply_dropped_behind_error_message(dut):
 FULL_TRAINING = [STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW, STATE_ACTIVE]
 
 
-async def response_error_in_flight(pair, die):
-    """Pulse ``as_rsp_err`` on a die whose flit layer is up and follow both dies through a
-    full training. Returns the cycles from the pulse to both dies in ACTIVE."""
+async def pulse_together(pair, die, ports):
+    """Raise several request inputs of one die for the same single cycle."""
+    clock = pair.dut.clk if die is pair.a else pair.dut.clk_b
+    for port in ports:
+        die.write(port, 1)
+    await RisingEdge(clock)
+    await FallingEdge(clock)
+    for port in ports:
+        die.write(port, 0)
+
+
+async def response_error_in_flight(pair, die, ports=("as_rsp_err",), drops=0, link_fail=0):
+    """Pulse ``as_rsp_err`` (or the given inputs together) on a die whose flit layer is up and
+    follow both dies through a full training. Returns the cycles from the pulse to both dies
+    in ACTIVE."""
     other = pair.b if die is pair.a else pair.a
     marks = {d.name: (len(d.states), dict(d.counts)) for d in (pair.a, pair.b)}
     start = pair.cycle
-    await pulse(pair, die, "as_rsp_err")
+    await pulse_together(pair, die, ports)
     await pair.until(lambda: die.counts["flush"] > marks[die.name][1]["flush"], 3, "flush")
     assert die.status["state"] == STATE_RESET and die.status["link_up"] == 0
     await pair.until(lambda: other.counts["flush"] > marks[other.name][1]["flush"], 2000,
@@ -188,7 +200,9 @@ async def response_error_in_flight(pair, die):
         visited = [s for _, s in d.states[first:]]
         assert visited == FULL_TRAINING, (d.name, visited)
         for name, step in (("flush", 1), ("link_init", 1), ("ev_retrain", 0),
-                           ("ev_train_fail", 0), ("ev_repair", 0)):
+                           ("ev_train_fail", 0), ("ev_repair", 0),
+                           ("ev_retrain_drop", drops if d is die else 0),
+                           ("ev_link_fail", link_fail if d is die else 0)):
             assert d.counts[name] == counts[name] + step, (d.name, name)
     pair.check_active_maps(list(range(16)), list(range(16)))
     return taken
@@ -240,6 +254,88 @@ async def response_error_ignored_in_failed(dut):
     await pair.cycles(10)
     assert b.status["state"] == STATE_FAILED and len(b.states) == entered
     assert b.counts["flush"] == 0 and b.counts["ev_train_fail"] == 1
+    ab.dead.clear()
+    await train(pair, limit=3 * TRAIN_LIMIT)
+    assert b.counts["flush"] == 0 and b.counts["link_init"] == 1
+
+
+@cocotb.test()
+async def no_progress_takes_link_down(dut):
+    """With ``rp_no_progress`` high, a retrain cause in ACTIVE other than a lane failure takes
+    the link down as ``as_rsp_err`` does, with one ``ev_link_fail``. The level alone, and the
+    level with requests in RESET and training, change nothing. A far die's map request is a
+    cause too, and a lane failure still repairs the link."""
+    pair = Pair(dut, seed=20)
+    await pair.start(limit=8 * TRAIN_LIMIT)
+    a, b = pair.a, pair.b
+    a.write("rp_no_progress", 1)
+
+    for state in (STATE_RESET, STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW):
+        await pair.until(lambda: a.status.get("state") == state, TRAIN_LIMIT, f"state {state}")
+        await pulse(pair, a, "rp_retrain_req")
+    await train(pair)
+    await pair.cycles(50)
+    for d in (a, b):
+        assert [s for _, s in d.states] == FULL_TRAINING, (d.name, d.states)
+        assert d.counts["flush"] == 0 and d.counts["ev_link_fail"] == 0
+
+    # Replay-limit request, software request, and both with as_rsp_err
+    taken = await response_error_in_flight(pair, a, ("rp_retrain_req",), link_fail=1)
+    dut._log.info("rp_retrain_req at no progress: both dies in ACTIVE in %d cycles", taken)
+    await response_error_in_flight(pair, a, ("cfg_retrain_req",), drops=1, link_fail=1)
+    await response_error_in_flight(pair, a, ("rp_retrain_req", "as_rsp_err"), link_fail=1)
+
+    # A far die's map request
+    marks = {d.name: (len(d.states), dict(d.counts)) for d in (a, b)}
+    await pulse(pair, b, "cfg_retrain_req")
+    await pair.until(lambda: a.counts["flush"] > marks["a"][1]["flush"], 2 * REPAIR_LIMIT,
+                     "flush on A")
+    assert a.status["state"] == STATE_RESET
+    await pair.until(lambda: b.counts["flush"] > marks["b"][1]["flush"], 2000, "flush on B")
+    await train(pair)
+    assert [s for _, s in a.states[marks["a"][0]:]] == FULL_TRAINING, a.states
+    assert [s for _, s in b.states[marks["b"][0]:]] == [STATE_RETRAIN] + FULL_TRAINING, b.states
+    assert a.counts["ev_link_fail"] == marks["a"][1]["ev_link_fail"] + 1
+    assert a.counts["ev_retrain"] == marks["a"][1]["ev_retrain"]
+    assert b.counts["ev_retrain"] == marks["b"][1]["ev_retrain"] + 1
+    assert b.counts["ev_link_fail"] == 0
+
+    # A lane failure repairs as before
+    marks = {d.name: dict(d.counts) for d in (a, b)}
+    await fail_lane(pair, pair.ba, 5, a)
+    for d in (a, b):
+        assert d.counts["flush"] == marks[d.name]["flush"], d.name
+        assert d.counts["ev_retrain"] == marks[d.name]["ev_retrain"] + 1, d.name
+    assert a.counts["ev_link_fail"] == marks["a"]["ev_link_fail"]
+
+    # Without the level the same request retrains
+    a.write("rp_no_progress", 0)
+    await pulse(pair, a, "rp_retrain_req")
+    await pair.until(lambda: a.status["retrain"] == 1, 20, "retrain on A")
+    await pair.until(pair.both_active, 2 * REPAIR_LIMIT, "ACTIVE after retrain")
+    assert a.counts["flush"] == marks["a"]["flush"]
+
+
+@cocotb.test()
+async def no_progress_ignored_in_failed(dut):
+    """In FAILED the level with a replay or software request neither ends the back-off nor
+    pulses ``ls_flush`` or ``ev_link_fail``."""
+    rng = random.Random(21)
+    ab = lm.Direction(rng, dead=set(range(11)))
+    pair = Pair(dut, seed=21, ab=ab)
+    await pair.start(limit=5 * TRAIN_LIMIT)
+    b = pair.b
+    await pair.until(lambda: b.status.get("failed") == 1, TRAIN_LIMIT, "training failure")
+    entered = len(b.states)
+    b.write("rp_no_progress", 1)
+    await pair.cycles(10)
+    await pulse(pair, b, "rp_retrain_req")
+    await pulse(pair, b, "cfg_retrain_req")
+    await pair.cycles(10)
+    assert b.status["state"] == STATE_FAILED and len(b.states) == entered
+    assert b.counts["flush"] == 0 and b.counts["ev_link_fail"] == 0
+    assert b.counts["ev_retrain_drop"] == 1
+    b.write("rp_no_progress", 0)
     ab.dead.clear()
     await train(pair, limit=3 * TRAIN_LIMIT)
     assert b.counts["flush"] == 0 and b.counts["link_init"] == 1
