@@ -220,3 +220,41 @@ class FlitMonitor:
                 f"flits, {self.rewinds} rewinds, {len(self.damaged)} damaged on purpose, "
                 f"{self.bad_crc} beats not decoded, {len(self.reordered)} lane orders found by pair "
                 f"search, {len(self.dropped)} flits dropped")
+
+
+class SequencedLaneFault(FlitMonitor):
+    """Flit monitor that damages one physical lane in the second beat of every sequenced flit while on.
+
+    Markers, training frames, null and time flits pass untouched, so the lane
+    test and the marker checks see a good lane and the header half of every
+    flit still carries its ack and nak. Every full training may map the lanes
+    anew, so every beat that fails is searched under every lane order.
+    """
+
+    def __init__(self, name, lane, bit=23):
+        super().__init__(name)
+        self.lane = lane
+        self.bit = bit
+        self.on = False
+        self.hits = 0
+        self.hit_seqs = set()
+
+    def _orders(self):
+        self.misses = 0
+        return super()._orders()
+
+    def observe(self, word, cycle):
+        pending = self.pending
+        position = self.position
+        word = super().observe(word, cycle)
+        if not self.on or pending is None or position is None or self.position != position + 1:
+            return word
+        if position % 2 == 0:
+            return word
+        fields = header_fields(pending[0] & LANE_MASK)
+        if fields["kind"] != KIND_SEQ or self.lane not in pending[1][:16]:
+            return word
+        word ^= 1 << (LANE_BITS * self.lane + self.bit)
+        self.hits += 1
+        self.hit_seqs.add(fields["seq"])
+        return word

@@ -1,0 +1,9 @@
+"""Retrains without progress take the link down, with the lane fault healed after the loss and left on."""
+import pytest
+
+from abd_tb_run import run_top_case
+
+
+@pytest.mark.parametrize("case", ["cured_a", "persistent_b"])
+def test_top_retrain_limit(case):
+    run_top_case("tb_retrain_limit", case)
