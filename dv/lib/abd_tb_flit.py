@@ -222,22 +222,24 @@ class FlitMonitor:
                 f"search, {len(self.dropped)} flits dropped")
 
 
-class SequencedLaneFault(FlitMonitor):
-    """Flit monitor that damages one physical lane in the second beat of every sequenced flit while on.
+class LaneDataFault(FlitMonitor):
+    """Flit monitor that damages one physical lane in the flits it decodes, while on.
 
-    Markers, training frames, null and time flits pass untouched, so the lane
-    test and the marker checks see a good lane and the header half of every
-    flit still carries its ack and nak. Every full training may map the lanes
-    anew, so every beat that fails is searched under every lane order.
+    By default only the second beat of a sequenced flit is hit, so the header
+    half of every flit still carries its ack and nak. With ``every_flit`` both
+    beats of every flit are hit, null and time flits included. Markers and
+    training frames pass untouched either way, so the lane test and the marker
+    checks see a good lane. A full training may map the lanes anew, so every
+    beat that fails is searched under every lane order.
     """
 
-    def __init__(self, name, lane, bit=23):
+    def __init__(self, name, lane, bit=23, every_flit=False):
         super().__init__(name)
         self.lane = lane
         self.bit = bit
+        self.every_flit = every_flit
         self.on = False
         self.hits = 0
-        self.hit_seqs = set()
 
     def _orders(self):
         self.misses = 0
@@ -247,14 +249,20 @@ class SequencedLaneFault(FlitMonitor):
         pending = self.pending
         position = self.position
         word = super().observe(word, cycle)
-        if not self.on or pending is None or position is None or self.position != position + 1:
+        if not self.on or position is None or self.position != position + 1:
             return word
         if position % 2 == 0:
+            # First beat, decoded just now
+            if not self.every_flit or self.pending is None:
+                return word
+            order = self.pending[1]
+        else:
+            if pending is None:
+                return word
+            order = pending[1]
+            if not self.every_flit and header_fields(pending[0] & LANE_MASK)["kind"] != KIND_SEQ:
+                return word
+        if self.lane not in order[:16]:
             return word
-        fields = header_fields(pending[0] & LANE_MASK)
-        if fields["kind"] != KIND_SEQ or self.lane not in pending[1][:16]:
-            return word
-        word ^= 1 << (LANE_BITS * self.lane + self.bit)
         self.hits += 1
-        self.hit_seqs.add(fields["seq"])
-        return word
+        return word ^ (1 << (LANE_BITS * self.lane + self.bit))

@@ -9,7 +9,7 @@ import abd_tb_env
 from abd_tb_axi import OKAY, SLVERR, Sig
 from abd_tb_det import STATS, read_stats, stat_delta, write_reg
 from abd_tb_env import R_STATUS, SIDES, RandomTraffic, TbEnv, backpressure, watchdog
-from abd_tb_flit import SequencedLaneFault
+from abd_tb_flit import LaneDataFault
 from abd_tb_model import other
 
 R_REPLAY_TIMEOUT = 0x028
@@ -41,7 +41,7 @@ def quiet_except(*names):
 
 
 def unsettled_requests(env):
-    """Requests taken while a link loss is under way may end SLVERR at once, so mark them as the model allows."""
+    """Requests taken while a link loss is under way may end SLVERR at once, as the model then allows."""
     model = env.model
     plain = model.issued
     state = {"unsettled": False}
@@ -212,13 +212,14 @@ async def read_all_stats(env, side, link_fail=True):
 class RetrainLimit:
     """Both dies under AXI and stream traffic, with a data fault on the lanes of one transmitter."""
 
-    def __init__(self, dut, seed, giver, max_cycles):
+    def __init__(self, dut, seed, giver, max_cycles, every_flit=False):
         quiet_except("m_stream_valid")
         self.env = env = TbEnv(dut, seed=seed, max_latency=60000)
         self.seed = seed
         self.giver = giver
         self.receiver = other(giver)
-        self.fault = SequencedLaneFault(env.channel[giver].name, FAULT_LANE)
+        self.every_flit = every_flit
+        self.fault = LaneDataFault(env.channel[giver].name, FAULT_LANE, every_flit=every_flit)
         env.channel[giver].monitor = self.fault
         self.link = unsettled_requests(env)
         self.streams = {side: StreamPort(env, side, seed * 10 + i) for i, side in enumerate(SIDES)}
@@ -278,7 +279,8 @@ class RetrainLimit:
         env = self.env
         giver, receiver = self.giver, self.receiver
         if not self.fault.on:
-            self.before = {side: await read_all_stats(env, side, link_fail=bool(self.losses)) for side in SIDES}
+            self.before = {side: await read_all_stats(env, side, link_fail=bool(self.losses))
+                           for side in SIDES}
             for side in SIDES:
                 await write_reg(env, side, R_IRQ_STATUS, IRQ_ALL)
             self.link["unsettled"] = True
@@ -293,6 +295,7 @@ class RetrainLimit:
         # Bounded only by the watchdog, because a design without the limit retrains for ever
         await self.wait_status(giver, lambda s: not s & STATUS_LINK_UP, "link down", report=5000)
         down = env.cycles["a"]
+        down_host = {side: env.hosts[side].cycle for side in SIDES}
         down_stats = await read_all_stats(env, giver)
         await self.wait_status(receiver, lambda s: not s & STATUS_LINK_UP, "link down", limit=20000)
         across = outstanding_items(env)
@@ -314,12 +317,12 @@ class RetrainLimit:
         # Every request outstanding across the loss ends
         while any(item.done_cycle is None for item in across):
             await env.wait_cycles(16)
-        ended = env.cycles["a"]
+        ended = max((item.done_cycle - down_host[item.host] for item in across), default=0)
         answers = {OKAY: 0, SLVERR: 0}
         for item in across:
             answers[item.resp] = answers.get(item.resp, 0) + 1
-        env.log.info("link up again %d cycles after the loss, the %d requests across it ended %d cycles "
-                     "after it (%d OKAY, %d SLVERR)", up - down, len(across), ended - down,
+        env.log.info("link up again %d cycles after the loss, the %d requests across it ended by %d cycles "
+                     "after it (%d OKAY, %d SLVERR)", up - down, len(across), ended,
                      answers[OKAY], answers[SLVERR])
 
         loss = len(self.losses) + 1
@@ -329,8 +332,21 @@ class RetrainLimit:
         for side in SIDES:
             env.log.info("%s, %s statistics: %s, IRQ_STATUS %#x", where, side, delta[side], irq[side])
         env.log.info("%s, %s statistics at the loss: %s", where, giver, rounds)
-        self.losses.append((down - start, up - down, ended - down, answers))
+        self.losses.append((down - start, up - down, ended, answers))
 
+        for side in SIDES:
+            wanted = IRQ_LINK_LOST | IRQ_LINK_UP | IRQ_RETRAIN
+            self.check(irq[side] & wanted == wanted,
+                       f"{where}: {side} IRQ_STATUS {irq[side]:#x} lacks link lost, link up or retrain")
+        if self.every_flit:
+            self.check_both_counted(where, delta, irq)
+        else:
+            self.check_one_sender(where, rounds, delta, irq)
+        self.check(self.fault.hits > 0, f"{where}: the fault never hit a flit")
+
+    def check_one_sender(self, where, rounds, delta, irq):
+        """Only the giver's sender is stuck, so it alone takes the link down."""
+        giver, receiver = self.giver, self.receiver
         self.check(rounds["retrain"] == RETRAIN_LIMIT and rounds["link_fail"] == 1,
                    f"{where}: {giver} counted {rounds['retrain']} retrains and {rounds['link_fail']} link "
                    f"failures when its link went down, expected {RETRAIN_LIMIT} and 1")
@@ -346,14 +362,29 @@ class RetrainLimit:
                    and delta[receiver]["retrain"] == RETRAIN_LIMIT + extra,
                    f"{where}: {receiver} counted {delta[receiver]['link_fail']} link failures, "
                    f"{delta[receiver]['retrain']} retrains, {extra} training failures")
-        for side in SIDES:
-            wanted = IRQ_LINK_LOST | IRQ_LINK_UP | IRQ_RETRAIN
-            self.check(irq[side] & wanted == wanted,
-                       f"{where}: {side} IRQ_STATUS {irq[side]:#x} lacks link lost, link up or retrain")
         self.check(irq[giver] & IRQ_NO_PROGRESS and not irq[receiver] & IRQ_NO_PROGRESS,
                    f"{where}: no-progress interrupt {giver} {irq[giver]:#x}, {receiver} {irq[receiver]:#x}, "
                    f"expected on {giver} alone")
-        self.check(self.fault.hits > 0, f"{where}: the fault never hit a flit")
+
+    def check_both_counted(self, where, delta, irq):
+        """No ack crosses the bad direction either, so both dies count every retrain.
+
+        The first retrain cause of either die after the third retrain takes the
+        link down, and the other die follows on the SBINIT request unless its own
+        cause came in the same frame.
+        """
+        failures = 0
+        for side in SIDES:
+            extra = delta[side]["train_fail"]
+            failures += delta[side]["link_fail"]
+            self.check(delta[side]["link_fail"] <= 1 and extra <= 1
+                       and delta[side]["retrain"] == RETRAIN_LIMIT + extra,
+                       f"{where}: {side} counted {delta[side]['link_fail']} link failures, "
+                       f"{delta[side]['retrain']} retrains, {extra} training failures")
+            self.check(bool(irq[side] & IRQ_NO_PROGRESS) == bool(delta[side]["link_fail"]),
+                       f"{where}: {side} IRQ_STATUS {irq[side]:#x} with {delta[side]['link_fail']} "
+                       f"link failures")
+        self.check(failures >= 1, f"{where}: the link went down with no link failure counted")
 
     async def settle(self):
         """Let the new link run clean, then hold it to the strict checks."""
@@ -419,6 +450,14 @@ async def persistent(dut, seed, giver, losses=2):
     await test.finish()
 
 
+async def whole_lane(dut, seed, giver):
+    test = RetrainLimit(dut, seed, giver, max_cycles=60000, every_flit=True)
+    await test.start()
+    await test.link_loss(cure=True)
+    await test.settle()
+    await test.finish()
+
+
 @cocotb.test()
 async def cured_a(dut):
     """a's lane damages every sequenced flit until a's sender takes the link down, then heals."""
@@ -429,3 +468,9 @@ async def cured_a(dut):
 async def persistent_b(dut):
     """b's lane stays bad through a full training, so b takes the link down twice."""
     await persistent(dut, 712, "b")
+
+
+@cocotb.test()
+async def whole_lane_a(dut):
+    """a's lane damages every flit, null flits too, so b's sender gets no ack either."""
+    await whole_lane(dut, 713, "a")
