@@ -7,7 +7,7 @@ from cocotb.utils import get_sim_time
 
 import abd_tb_env
 from abd_tb_axi import OKAY, SLVERR, Sig
-from abd_tb_det import STATS, read_stats, stat_delta, write_reg
+from abd_tb_det import CTRL_RETRAIN, CTRL_TIME_MASTER, R_CTRL, STATS, read_stats, stat_delta, write_reg
 from abd_tb_env import R_STATUS, SIDES, RandomTraffic, TbEnv, backpressure, watchdog
 from abd_tb_flit import LaneDataFault
 from abd_tb_model import other
@@ -212,13 +212,16 @@ async def read_all_stats(env, side, link_fail=True):
 class RetrainLimit:
     """Both dies under AXI and stream traffic, with a data fault on the lanes of one transmitter."""
 
-    def __init__(self, dut, seed, giver, max_cycles, every_flit=False):
+    def __init__(self, dut, seed, giver, max_cycles, every_flit=False, replay_limit=REPLAY_LIMIT,
+                 software_retrain=None):
         quiet_except("m_stream_valid")
         self.env = env = TbEnv(dut, seed=seed, max_latency=60000)
         self.seed = seed
         self.giver = giver
         self.receiver = other(giver)
         self.every_flit = every_flit
+        self.replay_limit = replay_limit
+        self.software_retrain = software_retrain
         self.fault = LaneDataFault(env.channel[giver].name, FAULT_LANE, every_flit=every_flit)
         env.channel[giver].monitor = self.fault
         self.link = unsettled_requests(env)
@@ -226,6 +229,9 @@ class RetrainLimit:
         for side in SIDES:
             self.streams[side].far = self.streams[other(side)]
         self.background = []
+        self.software_writes = 0
+        self.active_since = None
+        self.asked = False
         self.problems = []
         self.losses = []
         cocotb.start_soon(watchdog(env, max_cycles))
@@ -240,7 +246,7 @@ class RetrainLimit:
         await env.start()
         for side in SIDES:
             await write_reg(env, side, R_REPLAY_TIMEOUT, REPLAY_TIMEOUT)
-            await write_reg(env, side, R_REPLAY_LIMIT, RETRAIN_LIMIT << 8 | REPLAY_LIMIT)
+            await write_reg(env, side, R_REPLAY_LIMIT, RETRAIN_LIMIT << 8 | self.replay_limit)
         up = await env.wait_link_up()
         env.log.info("link up %d cycles after reset", up)
         backpressure(env)
@@ -253,7 +259,7 @@ class RetrainLimit:
         self.check(all(env.model.delivered[side] > 20 for side in SIDES),
                    f"too little traffic before the fault: {env.model.delivered}")
 
-    async def wait_status(self, side, accept, what, limit=None, report=None):
+    async def wait_status(self, side, accept, what, limit=None, report=None, each=None):
         """Poll STATUS until it is accepted, with no limit of our own unless one is given."""
         env = self.env
         start = last = env.cycles["a"]
@@ -261,6 +267,8 @@ class RetrainLimit:
             status = await env.read_reg(side, R_STATUS)
             if accept(status):
                 return status
+            if each is not None:
+                await each(status)
             if limit is not None and env.cycles["a"] - start > limit:
                 env._fail(f"{side}: {what} not reached in {limit} cycles, STATUS {status:#x}")
             if report is not None and env.cycles["a"] - last >= report:
@@ -293,7 +301,9 @@ class RetrainLimit:
         env.log.info("fault on %s's lane %d from cycle %d", giver, FAULT_LANE, start)
 
         # Bounded only by the watchdog, because a design without the limit retrains for ever
-        await self.wait_status(giver, lambda s: not s & STATUS_LINK_UP, "link down", report=5000)
+        software = self.retrain_often if self.software_retrain is not None else None
+        await self.wait_status(giver, lambda s: not s & STATUS_LINK_UP, "link down", report=5000,
+                               each=software)
         down = env.cycles["a"]
         down_host = {side: env.hosts[side].cycle for side in SIDES}
         down_stats = await read_all_stats(env, giver)
@@ -344,15 +354,36 @@ class RetrainLimit:
             self.check_one_sender(where, rounds, delta, irq)
         self.check(self.fault.hits > 0, f"{where}: the fault never hit a flit")
 
+    async def retrain_often(self, status):
+        """Ask the giver for a retrain some cycles into every ACTIVE, from the loop that polls its STATUS.
+
+        The APB master takes one caller at a time, so this runs inside that loop.
+        """
+        env = self.env
+        now = env.cycles["a"]
+        if status & STATE_MASK != LS_ACTIVE:
+            self.active_since = None
+            return
+        if self.active_since is None:
+            self.active_since = now
+            self.asked = False
+        if not self.asked and now - self.active_since >= self.software_retrain:
+            ctrl = await env.read_reg(self.giver, R_CTRL)
+            await write_reg(env, self.giver, R_CTRL, ctrl & CTRL_TIME_MASTER | CTRL_RETRAIN)
+            self.asked = True
+            self.software_writes += 1
+
     def check_one_sender(self, where, rounds, delta, irq):
         """Only the giver's sender is stuck, so it alone takes the link down."""
         giver, receiver = self.giver, self.receiver
         self.check(rounds["retrain"] == RETRAIN_LIMIT and rounds["link_fail"] == 1,
                    f"{where}: {giver} counted {rounds['retrain']} retrains and {rounds['link_fail']} link "
                    f"failures when its link went down, expected {RETRAIN_LIMIT} and 1")
-        self.check(rounds["replay"] == (RETRAIN_LIMIT + 1) * (REPLAY_LIMIT + 1),
-                   f"{where}: {giver} started {rounds['replay']} replays before the loss, expected "
-                   f"{(RETRAIN_LIMIT + 1) * (REPLAY_LIMIT + 1)}")
+        if self.software_retrain is None:
+            replays = (RETRAIN_LIMIT + 1) * (self.replay_limit + 1)
+            self.check(rounds["replay"] == replays,
+                       f"{where}: {giver} started {rounds['replay']} replays before the loss, "
+                       f"expected {replays}")
         self.check(delta[giver]["link_fail"] == 1 and delta[giver]["retrain"] == RETRAIN_LIMIT
                    and delta[giver]["train_fail"] == 0,
                    f"{where}: {giver} counted {delta[giver]['link_fail']} link failures, "
@@ -458,6 +489,17 @@ async def whole_lane(dut, seed, giver):
     await test.finish()
 
 
+async def software_retrains(dut, seed, giver):
+    test = RetrainLimit(dut, seed, giver, max_cycles=60000, replay_limit=8, software_retrain=300)
+    await test.start()
+    await test.link_loss(cure=True)
+    test.env.log.info("%d software retrain requests on %s", test.software_writes, giver)
+    test.check(test.software_writes == RETRAIN_LIMIT + 1,
+               f"{test.software_writes} software retrain requests, expected {RETRAIN_LIMIT + 1}")
+    await test.settle()
+    await test.finish()
+
+
 @cocotb.test()
 async def cured_a(dut):
     """a's lane damages every sequenced flit until a's sender takes the link down, then heals."""
@@ -474,3 +516,9 @@ async def persistent_b(dut):
 async def whole_lane_a(dut):
     """a's lane damages every flit, null flits too, so b's sender gets no ack either."""
     await whole_lane(dut, 713, "a")
+
+
+@cocotb.test()
+async def software_retrain_b(dut):
+    """b's lane is bad and software on b asks for a retrain before every replay limit is reached."""
+    await software_retrains(dut, 714, "b")
