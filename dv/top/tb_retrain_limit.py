@@ -15,6 +15,7 @@ from abd_tb_model import other
 R_REPLAY_TIMEOUT = 0x028
 R_REPLAY_LIMIT = 0x02C
 R_IRQ_STATUS = 0x040
+R_STAT_RETRAIN_DROP = 0x23C
 R_STAT_LINK_FAIL = 0x240
 IRQ_LINK_UP = 1 << 0
 IRQ_LINK_LOST = 1 << 1
@@ -205,6 +206,7 @@ async def read_all_stats(env, side, link_fail=True):
     so it is read only after a loss and such a tree fails on the hang instead.
     """
     stats = await read_stats(env, side)
+    stats["retrain_drop"] = await env.read_reg(side, R_STAT_RETRAIN_DROP)
     stats["link_fail"] = await env.read_reg(side, R_STAT_LINK_FAIL) if link_fail else 0
     return stats
 
@@ -384,6 +386,11 @@ class RetrainLimit:
             self.check(rounds["replay"] == replays,
                        f"{where}: {giver} started {rounds['replay']} replays before the loss, "
                        f"expected {replays}")
+        # A software request turned into the loss counts as refused
+        refused = int(self.software_retrain is not None)
+        self.check(delta[giver]["retrain_drop"] == refused and delta[receiver]["retrain_drop"] == 0,
+                   f"{where}: {giver} counted {delta[giver]['retrain_drop']} refused retrain requests and "
+                   f"{receiver} {delta[receiver]['retrain_drop']}, expected {refused} and 0")
         self.check(delta[giver]["link_fail"] == 1 and delta[giver]["retrain"] == RETRAIN_LIMIT
                    and delta[giver]["train_fail"] == 0,
                    f"{where}: {giver} counted {delta[giver]['link_fail']} link failures, "
