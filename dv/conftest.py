@@ -25,6 +25,7 @@ EXPECTED_MINUTES = {
     "test_lanes_degrade": 2.0,
     "test_lanes_repair": 1.5,
     "test_top_window_link_kept": 1.3,
+    "test_top_retrain_limit": 1.3,
     "test_top_window_link_lost": 1.0,
     "test_top_reset_classes": 1.3,
     "test_lanes_train[train_ppm]": 1.2,

@@ -14,6 +14,7 @@ from abd_tb_model import other
 
 R_REPLAY_TIMEOUT = 0x028
 R_REPLAY_LIMIT = 0x02C
+R_LANE_FAIL_LIMIT = 0x03C
 R_IRQ_STATUS = 0x040
 R_STAT_RETRAIN_DROP = 0x23C
 R_STAT_LINK_FAIL = 0x240
@@ -215,7 +216,7 @@ class RetrainLimit:
     """Both dies under AXI and stream traffic, with a data fault on the lanes of one transmitter."""
 
     def __init__(self, dut, seed, giver, max_cycles, every_flit=False, replay_limit=REPLAY_LIMIT,
-                 software_retrain=None):
+                 retrain_limit=RETRAIN_LIMIT, software_retrain=None, lane_failure=None):
         quiet_except("m_stream_valid")
         self.env = env = TbEnv(dut, seed=seed, max_latency=60000)
         self.seed = seed
@@ -223,7 +224,10 @@ class RetrainLimit:
         self.receiver = other(giver)
         self.every_flit = every_flit
         self.replay_limit = replay_limit
+        self.retrain_limit = retrain_limit
         self.software_retrain = software_retrain
+        self.lane_failure = lane_failure
+        self.lane_failed = False
         self.fault = LaneDataFault(env.channel[giver].name, FAULT_LANE, every_flit=every_flit)
         env.channel[giver].monitor = self.fault
         self.link = unsettled_requests(env)
@@ -248,7 +252,10 @@ class RetrainLimit:
         await env.start()
         for side in SIDES:
             await write_reg(env, side, R_REPLAY_TIMEOUT, REPLAY_TIMEOUT)
-            await write_reg(env, side, R_REPLAY_LIMIT, RETRAIN_LIMIT << 8 | self.replay_limit)
+            await write_reg(env, side, R_REPLAY_LIMIT, self.retrain_limit << 8 | self.replay_limit)
+            # Only the giver's receiver must see the lane die quickly, within one round
+            if self.lane_failure is not None and side == self.giver:
+                await write_reg(env, side, R_LANE_FAIL_LIMIT, 1)
         up = await env.wait_link_up()
         env.log.info("link up %d cycles after reset", up)
         backpressure(env)
@@ -303,9 +310,12 @@ class RetrainLimit:
         env.log.info("fault on %s's lane %d from cycle %d", giver, FAULT_LANE, start)
 
         # Bounded only by the watchdog, because a design without the limit retrains for ever
-        software = self.retrain_often if self.software_retrain is not None else None
-        await self.wait_status(giver, lambda s: not s & STATUS_LINK_UP, "link down", report=5000,
-                               each=software)
+        each = None
+        if self.software_retrain is not None:
+            each = self.retrain_often
+        elif self.lane_failure is not None:
+            each = self.fail_lane_late
+        await self.wait_status(giver, lambda s: not s & STATUS_LINK_UP, "link down", report=5000, each=each)
         down = env.cycles["a"]
         down_host = {side: env.hosts[side].cycle for side in SIDES}
         down_stats = await read_all_stats(env, giver)
@@ -315,6 +325,8 @@ class RetrainLimit:
                      down - start, len(across))
         if cure:
             self.fault.on = False
+            for channel in env.channel.values():
+                channel.heal_lanes()
 
         # Both dies train from SBINIT, so both see the link come up again
         await self.wait_status(giver, lambda s: s & STATE_MASK == LS_ACTIVE, "ACTIVE", limit=60000)
@@ -346,8 +358,8 @@ class RetrainLimit:
         env.log.info("%s, %s statistics at the loss: %s", where, giver, rounds)
         self.losses.append((down - start, up - down, ended, answers))
 
+        wanted = IRQ_LINK_LOST | IRQ_LINK_UP | (IRQ_RETRAIN if self.retrain_limit else 0)
         for side in SIDES:
-            wanted = IRQ_LINK_LOST | IRQ_LINK_UP | IRQ_RETRAIN
             self.check(irq[side] & wanted == wanted,
                        f"{where}: {side} IRQ_STATUS {irq[side]:#x} lacks link lost, link up or retrain")
         if self.every_flit:
@@ -375,14 +387,33 @@ class RetrainLimit:
             self.asked = True
             self.software_writes += 1
 
+    async def fail_lane_late(self, status):
+        """Kill a lane into the giver once its retrains have raised the no-progress level.
+
+        The lane must fail in ACTIVE, because a mapped lane that dies during a
+        retrain keeps the retrain from aligning.
+        """
+        env = self.env
+        if self.lane_failed or status & STATE_MASK != LS_ACTIVE:
+            return
+        retrains = await env.read_reg(self.giver, STATS["retrain"]) - self.before[self.giver]["retrain"]
+        if retrains < self.retrain_limit:
+            return
+        env.log.info("lane %d into %s stuck at cycle %d", self.lane_failure, self.giver, env.cycles["a"])
+        env.channel[self.receiver].fail_lane(self.lane_failure, "stuck0")
+        self.lane_failed = True
+
     def check_one_sender(self, where, rounds, delta, irq):
         """Only the giver's sender is stuck, so it alone takes the link down."""
         giver, receiver = self.giver, self.receiver
-        self.check(rounds["retrain"] == RETRAIN_LIMIT and rounds["link_fail"] == 1,
-                   f"{where}: {giver} counted {rounds['retrain']} retrains and {rounds['link_fail']} link "
-                   f"failures when its link went down, expected {RETRAIN_LIMIT} and 1")
-        if self.software_retrain is None:
-            replays = (RETRAIN_LIMIT + 1) * (self.replay_limit + 1)
+        repairs = int(self.lane_failure is not None)
+        retrains = self.retrain_limit + repairs
+        self.check(rounds["retrain"] == retrains and rounds["link_fail"] == 1 and rounds["repair"] == repairs,
+                   f"{where}: {giver} counted {rounds['retrain']} retrains, {rounds['repair']} repairs and "
+                   f"{rounds['link_fail']} link failures when its link went down, expected {retrains}, "
+                   f"{repairs} and 1")
+        if self.software_retrain is None and not repairs:
+            replays = (self.retrain_limit + 1) * (self.replay_limit + 1)
             self.check(rounds["replay"] == replays,
                        f"{where}: {giver} started {rounds['replay']} replays before the loss, "
                        f"expected {replays}")
@@ -391,13 +422,13 @@ class RetrainLimit:
         self.check(delta[giver]["retrain_drop"] == refused and delta[receiver]["retrain_drop"] == 0,
                    f"{where}: {giver} counted {delta[giver]['retrain_drop']} refused retrain requests and "
                    f"{receiver} {delta[receiver]['retrain_drop']}, expected {refused} and 0")
-        self.check(delta[giver]["link_fail"] == 1 and delta[giver]["retrain"] == RETRAIN_LIMIT
+        self.check(delta[giver]["link_fail"] == 1 and delta[giver]["retrain"] == retrains
                    and delta[giver]["train_fail"] == 0,
                    f"{where}: {giver} counted {delta[giver]['link_fail']} link failures, "
                    f"{delta[giver]['retrain']} retrains, {delta[giver]['train_fail']} training failures")
         extra = delta[receiver]["train_fail"]
-        self.check(delta[receiver]["link_fail"] == 0 and extra <= 1
-                   and delta[receiver]["retrain"] == RETRAIN_LIMIT + extra,
+        self.check(delta[receiver]["link_fail"] == 0 and extra <= 1 and delta[receiver]["repair"] == 0
+                   and delta[receiver]["retrain"] == retrains + extra,
                    f"{where}: {receiver} counted {delta[receiver]['link_fail']} link failures, "
                    f"{delta[receiver]['retrain']} retrains, {extra} training failures")
         self.check(irq[giver] & IRQ_NO_PROGRESS and not irq[receiver] & IRQ_NO_PROGRESS,
@@ -416,7 +447,7 @@ class RetrainLimit:
             extra = delta[side]["train_fail"]
             failures += delta[side]["link_fail"]
             self.check(delta[side]["link_fail"] <= 1 and extra <= 1
-                       and delta[side]["retrain"] == RETRAIN_LIMIT + extra,
+                       and delta[side]["retrain"] == self.retrain_limit + extra,
                        f"{where}: {side} counted {delta[side]['link_fail']} link failures, "
                        f"{delta[side]['retrain']} retrains, {extra} training failures")
             self.check(bool(irq[side] & IRQ_NO_PROGRESS) == bool(delta[side]["link_fail"]),
@@ -507,6 +538,14 @@ async def software_retrains(dut, seed, giver):
     await test.finish()
 
 
+async def cured_with(dut, seed, giver, **options):
+    test = RetrainLimit(dut, seed, giver, max_cycles=60000, **options)
+    await test.start()
+    await test.link_loss(cure=True)
+    await test.settle()
+    await test.finish()
+
+
 @cocotb.test()
 async def cured_a(dut):
     """a's lane damages every sequenced flit until a's sender takes the link down, then heals."""
@@ -529,3 +568,15 @@ async def whole_lane_a(dut):
 async def software_retrain_b(dut):
     """b's lane is bad and software on b asks for a retrain before every replay limit is reached."""
     await software_retrains(dut, 714, "b")
+
+
+@cocotb.test()
+async def limit_zero_a(dut):
+    """With REPLAY_LIMIT[11:8] at 0 the first replay-limit request takes the link down."""
+    await cured_with(dut, 715, "a", retrain_limit=0)
+
+
+@cocotb.test()
+async def repair_no_progress_b(dut):
+    """A lane into b fails after b's third retrain: b still repairs, and its next request loses the link."""
+    await cured_with(dut, 716, "b", replay_limit=8, lane_failure=9)
