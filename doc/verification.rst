@@ -406,19 +406,24 @@ test_top_reset_classes               Each die reset alone while AXI, all four st
 test_top_cover_states                Response staging above 200 slots at the slave side, and a
                                      flit lost again in its replay (a second nak for the same
                                      number), three times.
-test_top_retrain_limit               One lane of one transmitter damaged in every sequenced flit
-                                     (second beat only) while markers and the lane test stay
-                                     good, under AXI and stream load both ways, with a replay
-                                     timeout of 160 and a replay limit of 2. The damaging die
-                                     counts exactly 3 retrains and 12 replays, then takes the
-                                     link down (STAT_LINK_FAIL 1, IRQ bits 1 and 9), the far die
-                                     counts no link failure, and both train from SBINIT. Every
-                                     request outstanding across the loss ends, with no limit but
-                                     the watchdog. The fault is then healed and the new link is
-                                     held to the model, streams in order with no loss. Also the
-                                     fault kept through two losses, every flit of the lane
-                                     damaged (both dies count, either may take the link down),
-                                     and software retrains ahead of the replay limit.
+test_top_retrain_limit               One lane of one transmitter damaged in the second beat of
+                                     every sequenced flit, so markers, the lane test and the
+                                     acks in the header half stay good, under AXI and stream
+                                     load both ways, with a replay timeout of 160 and a replay
+                                     limit of 2. The damaging die counts exactly 3 retrains and
+                                     12 replays, then takes the link down (STAT_LINK_FAIL 1, IRQ
+                                     bits 1 and 9), the far die counts 3 retrains and no link
+                                     failure, and both train from SBINIT. Every request
+                                     outstanding across the loss ends, bounded only by the
+                                     watchdog. The fault is then healed and the new link is held
+                                     to the model, streams in order and complete. Further cases
+                                     keep the fault through two losses, damage every flit of the
+                                     lane (both dies count, either or both take the link down),
+                                     retrain from software ahead of the replay limit (the fourth
+                                     request counted as refused), set the retrain limit to 0 (no
+                                     retrain before the loss), and fail a lane into the damaging
+                                     die after its third retrain (it still repairs, then loses
+                                     the link at its next request).
 ===================================  ============================================================
 
 The case ``read_reset_requester`` covers the review row F2 at the top level,
