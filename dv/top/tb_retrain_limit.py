@@ -1,4 +1,4 @@
-"""A lane that damages every sequenced flit: retrains without progress, then the link is taken down."""
+"""Retrains that make no progress against a damaged lane, until the link is taken down."""
 import random
 
 import cocotb
