@@ -184,6 +184,7 @@ through the channel model with 8 cycles of latency each way.
 | Filler first beat with a valid second beat on the receive lanes | second beat dropped and counted | dropped, `STAT_BEAT_DROP` counts it, no broken flit delivered | `test_top_faults.py::test_top_lone_second_beat` |
 | Remote `STAT_CLEAR` whose resend is in flight across the far die's SBINIT | runs at most once | ends with an error, counters cleared once | `test_top_faults.py::test_top_remote_clear_across_sbinit` |
 | Retrain written to `CTRL` outside ACTIVE | refused visibly | counted in `STAT_RETRAIN_DROP`, no retrain | `test_top_faults.py::test_top_retrain_outside_active` |
+| Data errors that a retrain does not cure (one lane damaged in the second beat of every sequenced flit), under AXI and stream load both ways, replay timeout 160, replay limit 2, retrain limit 3 | no hang: the link is taken down after the retrain limit, every outstanding request ends | link down 4,900 to 5,200 cycles after the fault (3 retrains, 12 replays, `STAT_LINK_FAIL` 1, interrupt bits 1 and 9), every outstanding request ended with SLVERR within 282 to 1,385 cycles, new link up about 4,240 cycles later and checked against the models; also with the fault kept through two losses, both dies counting, software retrains and a limit of 0 | `dv/top/test_top_retrain_limit.py` |
 | Replay restart, nak in to replayed beat at the PHY | design budget 6 cycles at 16 lanes, 8 at 8 lanes, one more with a marker word | 5 to 6 at 16 lanes (7 with a marker word), 5 to 8 at 8 lanes (9 with a marker word) | `dv/unit/replay/test_replay.py` (`nak_offsets_16`, `restart_budget_8`) |
 | Nak out, bad CRC to nak at the lane | design budget 6 cycles at 16 lanes, 8 at 8 lanes, one more with a marker word | 4 to 6 at 16 lanes, 5 to 8 at 8 lanes (9 with a marker word) | `test_replay.py` (`nak_offsets_16`, `restart_budget_8`) |
 | Deterministic message wait in the packer, acceptance to hand-over, full load | 8 cycles (16 lanes), 4 (8 lanes) | 7 and 3 cycles, 5 at 8 lanes when slots arrive late | `dv/unit/packer/test_packer_review.py` (`handover_bound_16_lanes`, `handover_bound_8_lanes`), `test_packer.py` (`eight_lanes_late_slots` an expected failure) |
@@ -277,13 +278,11 @@ the runs not made.
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by reasoning, with its reason.
 
-- The packer misses the 3.0 ns clock by 520 ps at the slow corner
-  (`make -C syn synth-unit UNIT=abd_packer`, 202,938 cells) after two
-  attempts at the planner that places two runs a decision. Every path that
-  ends after a full decision (first run, then the second run chosen behind
-  it) takes 3.3 to 3.5 ns, the worst from the planner's `pos_reg` to
-  `st_index_reg`. Closing it needs the second run chosen a cycle ahead from
-  registered figures, which is not built.
+- The packer is 206,277 cells (`make -C syn synth-unit UNIT=abd_packer`)
+  against the architecture's figure of about 200,000. The planner now works
+  out the second run's length, deficit and grant for every candidate source
+  beside the choice, which closed 3.0 ns (+216.8 ps, was -520 ps) and added
+  about 3,400 cells.
 - `test_lanes_efficiency[axi_256]` reaches 81.9% and 84.2% against 88%
   (expected failure). Flit times are all used, but 5.7 and 3.5 points of raw
   are idle slots. Traced to each flit's closing decision, 1.9 and 0.8 points
@@ -340,10 +339,17 @@ weakness found by reasoning, with its reason.
 - The AXI slave's W buffer uses 8 of the 64 rows of its register files,
   because its 1,024-bit read port, which lets the packer take 8 slots a
   cycle, needs 16 macros of 64 bits whatever the depth.
-- Errors that a retrain does not cure (a lane whose markers and lane test
-  pass but whose data fails) retrain the link every replay limit times the
-  replay timeout, without end, and only `STAT_RETRAIN` shows it (review row
-  D3, no fix yet).
+- After retrains that make no progress the link is taken down, so a fault
+  that a retrain does not cure ends every outstanding request instead of
+  holding it for ever. Some cases remain (review rows E1 to E15). A far
+  die's lane repair that starts while our no-progress level is high takes
+  the link down instead of repairing it. Deterministic messages dropped at
+  a link loss, this one or any other, are neither flagged late nor counted.
+  A far die's map request can reach a die in RESET or SBINIT, which the link
+  specification does not cover. With the replay timer off (`REPLAY_TIMEOUT`
+  0) and every ack lost no replay starts, so there is no bound. A fault
+  that stays repeats the loss and a full training about every 15,000
+  cycles at the register defaults (an estimate, not measured).
 - `.ci/run` has not been timed on two cores. Its 153 CPU-minutes on eight
   cores point to about 80 minutes there against the aim of 60, and the 55
   minutes measured on eight cores, beside a layout run, miss the aim of 30.
