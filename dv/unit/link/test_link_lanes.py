@@ -19,7 +19,8 @@ RTL = os.path.join(HERE, "..", "..", "..", "rtl")
 CHECKERS = [os.path.join(RTL, "checkers", name)
             for name in ("abd_sideband_chk.sv", "abd_sideband_prop_chk.sv", "abd_ltsm_chk.sv")]
 LANE_SOURCES = [os.path.join(RTL, "lane", name)
-                for name in ("abd_lane_tx.v", "abd_deskew.v", "abd_lane_rx.v")]
+                for name in ("abd_lane_tx_lane.v", "abd_lane_tx_map.v", "abd_lane_tx.v", "abd_deskew.v",
+                             "abd_lane_rx_lane.v", "abd_lane_rx_unmap.v", "abd_lane_rx.v")]
 WORD_MASK = (1 << 64) - 1
 MARKER_PERIOD = 256
 LANE_FAIL_LIMIT = 2
