@@ -49,7 +49,8 @@ module abd_time_sync (
   // Interval timer
   reg [15:0] interval_reg;
   reg req_reg;
-  wire interval_done = (cfg_sync_interval != 16'd0) && (interval_reg >= cfg_sync_interval - 16'd1);
+  wire interval_done = ls_active && (cfg_sync_interval != 16'd0) &&
+      (interval_reg >= cfg_sync_interval - 16'd1);
 
   always @(posedge clk) begin
     if (!rst_n || !ls_active) begin
@@ -85,11 +86,13 @@ module abd_time_sync (
         ack_num_reg <= tx_num_reg;
       end
 
+      // The replay unit drops a time flit whose first beat is not out when the
+      // link stops, so a stamp still owed then never comes
       if (flush) begin
         ack_wait_reg <= 1'b0;
       end else if (pk_tm_ack && req_reg) begin
         ack_wait_reg <= 1'b1;
-      end else if (stamp_take) begin
+      end else if (stamp_take || !ls_active) begin
         ack_wait_reg <= 1'b0;
       end
 
@@ -119,19 +122,24 @@ module abd_time_sync (
   reg [`ABD_TIME_PAYLOAD_W-1:0] payload_reg;
 
   // A request stays up until the packer takes it, even through a retrain,
-  // because the packer may already hold the flit and hand it over later
+  // because the packer may already hold the flit and hand it over later.
+  // We also wait for the departure stamp of the last flit, because a replay
+  // can hold a time flit for longer than an interval and the stamp names no
+  // flit.
+  wire req_start = interval_done && !req_reg && !ack_wait_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       req_reg <= 1'b0;
     end else if (pk_tm_ack && req_reg) begin
       req_reg <= 1'b0;
-    end else if (interval_done && !req_reg) begin
+    end else if (req_start) begin
       req_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (interval_done && !req_reg) begin
+    if (req_start) begin
       payload_reg                    <= {`ABD_TIME_PAYLOAD_W{1'b0}};
       payload_reg[PlNumLo+:NumW]     <= tx_num_reg;
       payload_reg[PlMaster]          <= cfg_time_master;
