@@ -102,6 +102,66 @@ async def lost_time_flit(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def held_time_flit(dut):
+    # A replay can keep a time flit back for longer than a sync interval, so
+    # the next request comes before the held flit's departure stamp
+    pair = Pair(dut, seed=21)
+    lock = await lock_pair(pair, 8_000)
+    held = (field(pair.a.sent[-1][1], 0, 8) + 1) & 0xFF
+    pair.a.hold_numbers[held] = 300
+    await pair.cycles(pair.b, 3_000)
+    assert not pair.a.hold_numbers, "flit to hold was never sent"
+    worst, _ = worst_offset(pair, lock)
+    steps = sum(step for cycle, step in pair.steps if cycle >= lock)
+    dut._log.info(f"held time flit: worst offset {worst:.4f} ns")
+    pair.check_payloads(pair.a, master=True, missing_allowed=0)
+    assert worst == 0.0, f"offset {worst} ns after a held time flit"
+    assert all(locked for cycle, _, locked in pair.offsets if cycle >= lock)
+    assert steps == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def interval_end_at_link_drop(dut):
+    # The link stops in exactly the cycle a's interval ends, so no request
+    # may follow until the link is back
+    pair = Pair(dut, seed=22)
+    await pair.start()
+    pair.a.active = 1
+    pair.b.active = 1
+    interval = 256
+    trace = []
+    drop = []
+
+    async def retrain():
+        await RisingEdge(dut.clk_a)
+        for side in (pair.a, pair.b):
+            side.set("ls_retrain", 1)
+
+    def watch(die):
+        count = int(dut.u_a.u_sync.interval_reg.value)
+        trace.append((die.cycle, int(die.sig("ls_active").value), die.values["tm_tx_req"]))
+        if not drop and die.cycle > 1_000 and count == interval - 2 and not die.values["tm_tx_req"]:
+            drop.append(die.cycle + 1)
+            for side in (pair.a, pair.b):
+                side.active = 0
+            cocotb.start_soon(retrain())
+
+    pair.a.hooks.append(watch)
+    await pair.cycles(pair.a, 1_800)
+    assert drop, "interval end never seen"
+    await pair.cycles(pair.a, 400)
+    for side in (pair.a, pair.b):
+        side.active = 1
+        side.set("ls_retrain", 0)
+    sent_before = len(pair.a.sent)
+    await pair.cycles(pair.a, 600)
+    for (_, active_before, req_before), (cycle, _, req) in zip(trace, trace[1:]):
+        assert not (req and not req_before and not active_before), \
+            f"cycle {cycle}: tm_tx_req rose after a cycle with ls_active low"
+    assert len(pair.a.sent) > sent_before, "no time flit after the retrain"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def master_step(dut):
     pair = Pair(dut, seed=14)
     await lock_pair(pair, 8_000)

@@ -56,6 +56,8 @@ class Die:
         self.extra_receive = 0
         self.phy_gaps = 0
         self.drop_numbers = set()
+        self.hold_numbers = {}
+        self.last_departure = 0
         self.inbound = []
         self.rx_due = {}
         self.departures = {}
@@ -125,9 +127,14 @@ class Die:
         if handover:
             payload = self.get("tm_tx_payload")
             gaps = self.rng.randrange(self.phy_gaps + 1)
-            self.departures[self.cycle + DEPART_CYCLES + gaps] = payload
+            hold = self.hold_numbers.pop(field(payload, PL_NUM, 8), 0)
+            departure = max(self.cycle + DEPART_CYCLES + gaps + hold, self.last_departure + 2)
+            self.departures[departure] = payload
+            self.last_departure = departure
             self.sent.append((self.cycle, payload))
-        self.ack = int(bool(req) and not handover and self.rng.random() < 0.6)
+        # Like the replay unit, take no time flit while another waits to go out
+        self.ack = int(bool(req) and not handover and self.rng.random() < 0.6 and
+                       self.last_departure <= self.cycle + 2)
 
         # PHY takes the first word
         payload = self.departures.pop(self.cycle, None)
