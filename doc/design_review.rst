@@ -1022,3 +1022,45 @@ The replay protocol itself was also checked with the Murphi models described
 in the design document "Replay protocol models". They found no fault in the
 rules of the architecture once its open points were settled, and the four RTL
 pitfalls they showed are kept as directed cases for the replay testbench.
+
+Faults found by the soak test
+-----------------------------
+
+The top-level soak test found two faults of the time unit. Both were fixed
+in the RTL, and the time specification now states the two send rules
+that had been left unclear (when an interval can end, and which flit a
+departure stamp belongs to).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A sync interval that ended in the cycle ``ls_active`` fell raised
+       ``tm_tx_req`` in the next cycle, with the link already down. The
+       checker ``a_req_needs_link`` was right, because the counter does not
+       run while ``ls_active`` is low. The packer held the flit through the
+       retrain, so nothing was lost at the ports.
+     - minor
+     - The interval end is gated with ``ls_active``.
+     - ``dv/unit/time/test_time.py::test_time``
+       (``interval_end_at_link_drop``),
+       ``dv/top/test_top_soak.py::test_top_soak`` (``soak_701``).
+   * - T2
+     - A replay after a timeout at 8 lanes kept a time flit back for longer
+       than a sync interval, so the next time flit was handed over before
+       the held one's departure stamp came. That stamp was paired with the
+       newer flit, and the slave measured +13.5 ns with a shared clock,
+       slewed its base and released a deterministic message a cycle late
+       without the late flag.
+     - serious
+     - No request is raised while the last time flit's departure stamp is
+       owed. The wait ends with the stamp or when ``ls_active`` falls, since
+       the replay unit then drops a time flit that has not started.
+     - ``held_time_flit`` (a master's time flit held 300 cycles, offset
+       stays 0), ``test_top_soak`` (``soak_703``).

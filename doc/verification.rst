@@ -437,13 +437,11 @@ two dies are equal (the clock is shared) after every event, and the width
 bits in STATUS follow the lanes lost in each direction. The watchdog is
 110,000 cycles. A case takes about 63 s on one core (seed 702, 43,500 cycles).
 
-Two of the three seeds are expected failures. In seed 701 a software retrain
-fires the time checker ``a_req_needs_link`` on b as b enters RETRAIN. In seed
-703 the direction from a runs at 8 lanes after the third lane failure, and a
-burst of errors then loses a's time flits. b measures an offset of about
-13.5 ns with the shared clock and slews its base, and it releases a
-deterministic message one cycle after its cycle without the late flag. Seed
-702 passes with every event kind.
+All three seeds pass. Seed 701 has a software retrain whose map request
+reaches b in the last cycle of a sync interval, and seed 703 runs the
+direction from a at 8 lanes after the third lane failure and then loses a's
+time flits in a burst long enough for a replay timeout. Both found faults of
+the time unit, which are rows T1 and T2 of the design review.
 
 The case ``read_reset_requester`` covers the review row F2 at the top level,
 and the link-kept cases cover row F5.

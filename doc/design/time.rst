@@ -55,10 +55,25 @@ receive side is a four-stage pipeline (payload, lookup, two differences,
 sum and difference), one measurement per time flit.
 
 The payload is captured in the cycle the request rises and stays fixed until
-``pk_tm_ack``. A departure stamp is paired with the number of the flit last
-handed over, which is safe because the lane unit stamps time flits in the
-order the packer hands them over and the interval is far longer than the
-send pipeline.
+``pk_tm_ack``. The interval end is gated with ``ls_active``, because the
+counter is cleared only at the end of the cycle in which the link stops and
+would otherwise still end an interval in that cycle.
+
+A departure stamp carries no flit number, so we pair it with the number of
+the flit last handed over and make sure that no other time flit can be
+handed over before the stamp comes. A flag is set at ``pk_tm_ack`` and
+cleared by the stamp, and no request is raised while it is set. We used to
+rely on the interval being far longer than the send pipeline, but the replay
+unit sends a time flit only after every flit of a replay, and at 8 lanes a
+long replay after a timeout kept one back for 266 cycles. The next time flit
+was then handed over one cycle before the held flit's stamp, which was
+paired with the new number. The far die took the pair as a path of 54 ns
+against 27 ns back and measured an offset of +13.5 ns with a shared clock.
+Now that interval sends nothing, which costs one measurement. The flag is
+also cleared while ``ls_active`` is low, because the replay unit drops a
+time flit whose first beat is still in its output register when the link
+stops, and that stamp never comes. A stamp that comes after the flag was
+cleared is ignored.
 
 Servo
 -----
@@ -123,6 +138,8 @@ slave clock 100 ppm slow, offset            1.6 ns worst over 78,174 cycles,
 master clock 100 ppm slow, lock             1,824 cycles
 master clock 100 ppm slow, offset           1.6 ns worst over 48,176 cycles
 three lost time flits while locked          offset stays 0, no step, locked
+time flit held 300 cycles on the master     offset stays 0, no step, locked
+interval end in the cycle the link stops    no request until the link is back
 retrain of 3,000 cycles at 100 ppm          trim held, 1.05 ns worst
 relock after a link loss at 100 ppm         1,311 cycles, 1.0 ns worst after
 master steps of +1,000, -300 and +7 ns      slave follows, bases unchanged

@@ -46,14 +46,20 @@ Sync exchange
 -------------
 
 The interval counter runs while ``ls_active`` is high and restarts when it
-drops. At the end of each interval the unit raises ``tm_tx_req`` with a new
-payload and holds both until ``pk_tm_ack``. An interval that ends while a
-request is still waiting sends nothing more, and a value of 0 stops the
-exchange. Flits are numbered from 0 after reset, and the number advances at
-each ``pk_tm_ack``.
+drops. An interval ends in a cycle with ``ls_active`` high, and the unit
+raises ``tm_tx_req`` with a new payload in the next cycle and holds both
+until ``pk_tm_ack``. A cycle with ``ls_active`` low never ends an interval,
+so ``tm_tx_req`` rises only in a cycle after one with ``ls_active`` high. An
+interval that ends while a request is still waiting, or before the departure
+stamp of the last time flit has come, sends nothing more, and a value of 0
+stops the exchange. Flits are numbered from 0 after reset, and the number
+advances at each ``pk_tm_ack``.
 
 The departure stamp of a time flit is the ``lt_time_stamp`` that follows its
-``pk_tm_ack``. The arrival stamp of a far flit is its ``rx_time_stamp``. The
+``pk_tm_ack``. Because only one time flit waits for its stamp at a time, a
+stamp always belongs to the last flit handed over. A stamp still owed when
+``ls_active`` falls is given up, because the replay unit drops a time flit
+whose first beat the lane has not taken when the link stops. The arrival stamp of a far flit is its ``rx_time_stamp``. The
 unit keeps the last two of each, with their flit numbers, and the payload
 carries the most recent one of each.
 

@@ -307,17 +307,6 @@ weakness found by reasoning, with its reason.
   them). L = 96 holds with at least 16 cycles of slack. At 8 lanes about
   three quarters of the reserved slots go out empty at the full
   deterministic rate.
-- After a burst of errors loses the master's time flits on a direction at
-  8 lanes, the slave measures an offset of about 13.5 ns with a shared
-  clock and slews its base. It then releases a deterministic message one
-  cycle after its cycle without the late flag (`test_top_soak[soak_703]`,
-  expected failure). The same bursts at 16 lanes move nothing.
-- A software retrain fires the time checker `a_req_needs_link` on the far
-  die as it enters RETRAIN in `test_top_soak[soak_701]` (expected failure).
-  Other retrains pass, so it looks like a one-cycle race between the end of
-  a sync interval and the fall of `ls_active`. Whether the checker or the
-  time unit is wrong has not been decided. Built without the checkers, the
-  same seed passes every port-level check of the soak.
 - An AW in slot 14 at 16 lanes is rare with the two-run planner (about 2 in
   1,500 flits), so the review test for it aims its messages at such flits.
 - Layout (`make pnr`) passes sign-off for `abd_credit`, `abd_det_tx`,
