@@ -1236,3 +1236,50 @@ departure stamp belongs to).
        the replay unit then drops a time flit that has not started.
      - ``held_time_flit`` (a master's time flit held 300 cycles, offset
        stays 0), ``test_top_soak`` (``soak_703``).
+
+The two send rules behind T1 and T2 were reviewed against the requirements
+and the time specification alone after their RTL was written, not before.
+The reviewer worked held time flits at 8 and 16 lanes, link stops between
+hand-over and stamp, retrains, lost time flits in a row, 100 ppm, a master
+and slave swap and software steps, and found no serious fault. The rows
+below are the minor ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T3
+     - The owed-stamp rule is safe only if a time flit still waiting in a
+       hand-over slot of the replay unit is dropped when the link stops.
+       If it were kept, the next time flit could again be paired with its
+       stamp after the retrain.
+     - minor
+     - None needed. The replay unit frees a time slot in every cycle in
+       which it is not running, unless the slot's second beat is owed to
+       the lane (read in the RTL).
+     - No test of a link stop with a time flit waiting in its slot.
+   * - T4
+     - A stamp that arrives in the cycle ``ls_active`` falls, or a hand-over
+       in that cycle, could leave a stamp owed until the next link stop.
+     - minor
+     - None. The packer offers nothing while ``ls_active`` is low, and an
+       owed stamp is given up when ``ls_active`` falls.
+     - No test.
+   * - T5
+     - A slave whose time flits are all lost keeps ``tm_locked`` high with
+       no measurement at all, so its offset can drift past one cycle after
+       about 100,000 cycles at 100 ppm.
+     - minor
+     - None yet. Listed in the README known issues.
+     - No test.
+   * - T6
+     - After a lane repair, or across a servo step, one measurement can mix
+       stamps taken before and after it. Its error is at most one cycle.
+     - minor
+     - None. The offset target still holds.
+     - No test.
