@@ -185,6 +185,7 @@ through the channel model with 8 cycles of latency each way.
 | Remote `STAT_CLEAR` whose resend is in flight across the far die's SBINIT | runs at most once | ends with an error, counters cleared once | `test_top_faults.py::test_top_remote_clear_across_sbinit` |
 | Retrain written to `CTRL` outside ACTIVE | refused visibly | counted in `STAT_RETRAIN_DROP`, no retrain | `test_top_faults.py::test_top_retrain_outside_active` |
 | Data errors that a retrain does not cure (one lane damaged in the second beat of every sequenced flit), under AXI and stream load both ways, replay timeout 160, replay limit 2, retrain limit 3 | no hang: the link is taken down after the retrain limit, every outstanding request ends | link down 4,900 to 5,200 cycles after the fault (3 retrains, 12 replays, `STAT_LINK_FAIL` 1, interrupt bits 1 and 9), every outstanding request ended with SLVERR within 282 to 1,385 cycles, new link up about 4,240 cycles later and checked against the models; also with the fault kept through two losses, both dies counting, software retrains and a limit of 0 | `dv/top/test_top_retrain_limit.py` |
+| Soak: every class at once on both dies with a seeded schedule of 14 link events (bit errors, bursts, timeouts, lane failures down to 8 lanes, software retrains, a lost sideband frame), three seeds | nothing lost, duplicated or reordered, deterministic releases on their cycle or flagged, statistics matching the events, time locked with equal visible times | 3 of 3 seeds pass; before the time unit fixes of this tree seed 701 fired a time checker at a retrain and seed 703 slewed the slave's time by a wrong measurement after a long replay at 8 lanes | `dv/top/test_top_soak.py` |
 | Replay restart, nak in to replayed beat at the PHY | design budget 6 cycles at 16 lanes, 8 at 8 lanes, one more with a marker word | 5 to 6 at 16 lanes (7 with a marker word), 5 to 8 at 8 lanes (9 with a marker word) | `dv/unit/replay/test_replay.py` (`nak_offsets_16`, `restart_budget_8`) |
 | Nak out, bad CRC to nak at the lane | design budget 6 cycles at 16 lanes, 8 at 8 lanes, one more with a marker word | 4 to 6 at 16 lanes, 5 to 8 at 8 lanes (9 with a marker word) | `test_replay.py` (`nak_offsets_16`, `restart_budget_8`) |
 | Deterministic message wait in the packer, acceptance to hand-over, full load | 8 cycles (16 lanes), 4 (8 lanes) | 7 and 3 cycles, 5 at 8 lanes when slots arrive late | `dv/unit/packer/test_packer_review.py` (`handover_bound_16_lanes`, `handover_bound_8_lanes`), `test_packer.py` (`eight_lanes_late_slots` an expected failure) |
@@ -346,6 +347,11 @@ weakness found by reasoning, with its reason.
   flit in every top-level test. A flit that no lane order fits is recorded
   and reported in the summary but does not fail the test, because a die
   reset in the middle of a flit drops one legitimately.
+- A slave whose time flits are all lost keeps `tm_locked` high with no
+  measurement at all, so at 100 ppm its offset can pass one cycle after
+  about 100,000 cycles (review row T5, found by reasoning, no test). The
+  time unit's rule of one time flit in flight was reviewed after its RTL,
+  not before.
 - The register-window session rule is tested in the link unit testbench and
   the sideband proof. Between two adapters a resend always reaches the far
   die while it is still in SBINIT, so the top-level test
