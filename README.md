@@ -251,6 +251,11 @@ to assume, and the port delays follow it through the reference flop.
 | `abd_link` | whole | 4,738 | 648 um2 | 44% | +731.8 ps, +40.1 ps | +937.1 ps, +26.6 ps | 0 | WC 132 to 152 ps, BC 67 to 78 ps | 56 min, 2.6 GB | pass | `make -C syn pnr PNR_UNITS=abd_link` |
 | `abd_det_release` | whole | 5,165 | 2,300 um2 | 43% | +447.5 ps, +31.8 ps | +822.8 ps, +15.9 ps | 0 | WC 139 to 167 ps, BC 76 to 98 ps | 68 min, 3.2 GB | pass (third attempt, with the hold buffer budget) | `make -C syn pnr PNR_UNITS=abd_det_release` |
 | `abd_regs` | whole | 7,436 | 1,039 um2 | 45% | +192.1 ps, +52.2 ps | +683.3 ps, +27.0 ps | 0 | WC 118 to 140 ps, BC 65 to 80 ps | 144 min, 6.8 GB | pass | `make -C syn pnr PNR_UNITS=abd_regs` |
+| `abd_replay` | `abd_crc32`, one of its two CRC engines | 9,388 | 1,474 um2 | 42% | +1,459.8 ps, +87.0 ps | +1,781.6 ps, +32.7 ps | 0 | WC 88 to 101 ps, BC 49 to 57 ps | 65 min, 4.0 GB | pass | `make -C syn pnr PNR_UNITS=abd_crc32` |
+| `abd_lane_tx` | `abd_lane_tx_lane`, one of its 18 lanes | 713 | 100 um2 | 48% | +1,627.8 ps, +72.2 ps | +1,856.1 ps, +28.3 ps | 0 | WC 87 to 98 ps, BC 43 to 49 ps | 7 min, 1.2 GB | pass | `make -C syn pnr PNR_UNITS=abd_lane_tx_lane` |
+| `abd_lane_rx` | `abd_lane_rx_lane`, one of its 18 lanes | 1,183 | 170 um2 | 46% | +974.5 ps, +42.7 ps | +1,068.5 ps, +27.8 ps | 0 | WC 111 to 127 ps, BC 52 to 61 ps | 16 min, 3.2 GB | pass | `make -C syn pnr PNR_UNITS=abd_lane_rx_lane` |
+| `abd_axi_master` | `abd_axi_master_arq`, the AR request queue | 5,227 | 1,464 um2 | 46% | +1,203.2 ps, +87.7 ps | +1,654.9 ps, +29.0 ps | 0 | WC 128 to 151 ps, BC 72 to 111 ps | 40 min, 2.6 GB | pass | `make -C syn pnr PNR_UNITS=abd_axi_master_arq` |
+| `abd_time` | whole, on its RTL before the last change of `abd_time_sync.v` (13 lines, the two soak fixes) | 18,667 | 2,680 um2 | 43% | +535.7 ps, +57.5 ps | +1,012.1 ps, +26.9 ps | 0 | WC 157 to 188 ps, BC 90 to 109 ps | 94 min, 6.6 GB | pass on the previous RTL, not run on this one | `make -C syn pnr PNR_UNITS=abd_time` |
 
 The cell counts after layout exclude filler, decap and tap cells only for
 `abd_link`, `abd_det_release` and `abd_regs`. `abd_stream_rx` (one class
