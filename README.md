@@ -203,29 +203,29 @@ only. `make synth` synthesizes each unit on its own with
 `make -C syn synth-unit UNIT=<module>` (the packer and both AXI sides keep
 their larger submodules), synthesizes `abd_top` with the units as black boxes,
 joins the sixteen netlists and times the whole adapter as one design. Every
-row below is from one `make synth` run on this RTL. A figure in parentheses
-is the previous one, from this table or, for the packer and the AXI master,
-from a unit run of their previous RTL. The macros are fakeram7 (`ram`) and
-fakeregfile (`regfile`) shapes.
+row below is from one `make synth` run on this RTL. Eight units whose RTL did
+not change were taken from a run earlier the same day (`doc/design/synthesis.rst`
+says which). A figure in parentheses is the previous one from this table.
+The macros are fakeram7 (`ram`) and fakeregfile (`regfile`) shapes.
 
 | Unit | Cells | Flops | RAM macros | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
-| `abd_lane_tx` | 63,874 | 2,409 | none | +894 ps | `ls_tx_mode[0]` to `lt_beat_ready` |
+| `abd_lane_tx` | 49,897 (63,874) | 2,409 | none | +828 ps (+894 ps) | `ls_tx_mode[0]` to `lt_beat_ready` |
 | `abd_deskew` | 35,357 | 5,735 | none | +936 ps | `ls_rx_map[14]` to `dk_lane_failed[14]` |
-| `abd_lane_rx` | 57,946 | 4,020 | none | +1,054 ps | `ls_rx_map[5]` to `sel_reg[32]` |
-| `abd_link` | 4,346 (4,310) | 680 | none | +1,506 ps (+1,445 ps) | `dk_lane_failed[10]` to the training request's try count |
+| `abd_lane_rx` | 57,475 (57,946) | 4,020 | none | +1,051 ps | `ls_rx_map[3]` to `sel_reg[10]` |
+| `abd_link` | 4,344 (4,346) | 681 | none | +1,449 ps (+1,506 ps) | `dk_lane_failed[13]` to the ltsm's cycle count |
 | `abd_credit` | 2,284 | 169 | none | +1,317 ps | `pk_cr_use_valid` to `cr_avail[58]` |
-| `abd_packer` | 202,938 (146,239) | 18,741 (18,680) | none | -520 ps (+167 ps) | `u_plan.pos_reg[0]` to `u_plan.st_index_reg[1]`, 69 cells |
-| `abd_replay` (before the retrain count change) | 58,220 (58,675) | 7,600 | 8 ram 64x256 | +351 ps (+418 ps) | `rx_ack_seq[0]` to `rp_beat_data` |
+| `abd_packer` | 206,277 (202,938) | 18,746 | none | +217 ps (-520 ps) | `ls_active` to `pk_rsp_take[2]` |
+| `abd_replay` | 58,806 (58,220) | 7,606 | 8 ram 64x256 | +339 ps (+351 ps) | `rx_ack_seq[0]` to `rp_beat_data` |
 | `abd_rxcheck` | 25,317 | 4,417 | none | +1,499 ps | `lr_beat_data[401]` to the CRC register |
-| `abd_axi_master` | 232,584 (271,916) | 25,068 (32,487) | 32 ram 128x64, 6 regfile 32x46, 6 regfile 64x64 (2 regfile 64x64) | +740 ps (+728 ps) | `ls_flush` to `am_rcv_free[0]` |
+| `abd_axi_master` | 232,584 | 25,068 | 32 ram 128x64, 6 regfile 32x46, 6 regfile 64x64 | +740 ps | `ls_flush` to `am_rcv_free[0]` |
 | `abd_axi_slave` | 225,898 | 24,110 | 20 regfile 128x64, 32 regfile 64x64 | +270 ps | `s_axi_awlen[3]` to `s_axi_awready` |
 | `abd_stream` | 84,830 | 6,208 | 64 regfile 64x64 | +1,027 ps | `m_stream_ready[2]` to `st_rcv_free[8]` |
 | `abd_det_tx` | 5,146 | 988 | none | +655 ps | `tm_mono[0]` to `s_det_ready` |
 | `abd_det_release` | 3,475 | 908 | 1 ram 64x256 | +560 ps | `tm_mono[13]` to `m_det_late` |
-| `abd_time` | 18,000 | 2,808 | none | +761 ps | `cfg_time_master` to `tp_locked` |
-| `abd_regs` | 6,596 (6,359) | 1,037 (971) | none | +495 ps (+484 ps) | `s_apb_penable` to `s_apb_prdata[15]` |
-| whole adapter (`abd_top`) | 1,026,811 (1,025,237) | 104,898 (111,276) | 169: 41 ram, 128 regfile (175) | -520 ps (+244 ps) | the packer path; worst path between units +1,084 ps |
+| `abd_time` | 18,277 (18,000) | 2,808 | none | +796 ps (+761 ps) | `cfg_time_master` to `tp_locked` |
+| `abd_regs` | 6,833 (6,596) | 1,075 | none | +533 ps (+495 ps) | `s_apb_penable` to `s_apb_prdata[0]` |
+| whole adapter (`abd_top`) | 1,016,800 (1,026,811) | 104,948 | 169: 41 ram, 128 regfile | +270 ps (-520 ps) | the AXI slave path; worst path between units +1,163 ps |
 
 The port delays of `syn/abd.sdc` are given against the clock at a reference
 flop of the block (`-reference_pin`), so after CTS they follow the insertion
