@@ -264,20 +264,22 @@ routing at 2,304 violations in its first pass, and the runs of `abd_time`
 and `abd_rxcheck` were stopped before routing because they could not finish
 in the session.
 
-Gate-level checks (`make gatesim` targets, outside CI): the top-level AXI
-test `tb_axi_same_id` passes in Verilator with the netlist of `abd_lane_tx`,
-`abd_deskew`, `abd_lane_rx`, `abd_replay`, `abd_rxcheck` or `abd_stream` in
-place of its RTL in both dies (`make -C syn gatesim-axi GATESIM_UNITS=<module>`),
-and with `abd_credit`, `abd_link`, `abd_det_tx`, `abd_det_release`,
-`abd_time` and `abd_regs` as gates together in one build, all on the
-netlists of the `make synth` run above. The whole joined netlist has not
-been simulated, because its Icarus reset run needs about 11 GB and the
-machine never had that much to spare while layout runs were going. Each
-of the fifteen unit netlists, in place of its RTL, left reset from X in
-Icarus with every control output known for 200 cycles
-(`make -C syn gatesim-reset-units`).
-`doc/design/synthesis.rst` gives the build times and memory of each run and
-the runs not made.
+Gate-level checks (`make gatesim` targets, outside CI). The whole joined
+netlist of the `make synth` run above (both dies' adapter, 1,016,800 cells)
+left reset from X in Icarus with all 24 control outputs known for 200 cycles
+(`make -C syn gatesim-reset`, build 165 s and 10.2 GB, run 188 s and
+3.6 GB). The top-level AXI test `tb_axi_same_id` passed in Verilator with the
+netlist of `abd_lane_tx`, `abd_deskew`, `abd_lane_rx`, `abd_replay`,
+`abd_rxcheck` or `abd_stream` in place of its RTL in both dies
+(`make -C syn gatesim-axi GATESIM_UNITS=<module>`), and with `abd_credit`,
+`abd_link`, `abd_det_tx`, `abd_det_release`, `abd_time` and `abd_regs` as
+gates together in one build. Those AXI runs used the netlists of the
+previous `make synth` run. Since then the RTL of `abd_lane_tx`,
+`abd_lane_rx`, `abd_replay`, `abd_link`, `abd_regs` and `abd_time` has
+changed, and their AXI runs have not been repeated. The AXI test has not
+been run with the packer, the AXI master or the AXI slave as gates (see the
+known issues). `doc/design/synthesis.rst` gives the build times and memory
+of each run and the runs not made.
 
 ## Known issues
 
