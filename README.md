@@ -265,7 +265,7 @@ and `abd_rxcheck` were stopped before routing because they could not finish
 in the session.
 
 Gate-level checks (`make gatesim` targets, outside CI). The whole joined
-netlist of the `make synth` run above (both dies' adapter, 1,016,800 cells)
+netlist of the `make synth` run above (`abd_top`, 1,016,800 cells)
 left reset from X in Icarus with all 24 control outputs known for 200 cycles
 (`make -C syn gatesim-reset`, build 165 s and 10.2 GB, run 188 s and
 3.6 GB). The top-level AXI test `tb_axi_same_id` passed in Verilator with the
