@@ -344,23 +344,26 @@ units, for example ``GATESIM_EACH="abd_credit abd_link"``.
 Results
 -------
 
-The unit figures come from the ``make synth`` run on this RTL, before
-layout (the two lane units before their split into submodules), at the slow
-corner with a 3,000 ps clock and data pins only. Cell counts include macros and tie cells, and the macros are fakeram7 (``ram``)
-and fakeregfile (``regfile``) shapes. The AXI master and packer netlists
-come from ``make -C syn synth-unit`` runs of the same RTL made just before
-the join, and ``make synth`` found them up to date.
+The unit figures come from the last ``make synth`` run, before layout, at
+the slow corner with a 3,000 ps clock and data pins only. Cell counts include
+macros and tie cells, and the macros are fakeram7 (``ram``) and fakeregfile
+(``regfile``) shapes. Eight units whose RTL was the same as in a run made
+earlier that day (``abd_rxcheck``, ``abd_credit``, ``abd_deskew``,
+``abd_stream``, ``abd_det_tx``, ``abd_det_release``, ``abd_axi_slave`` and
+``abd_axi_master``) were copied from that run into the build folder, and
+``make synth`` found them up to date. The other seven were synthesized in
+this run.
 
 ==============================  =======  ======  ===================================  ================
 Unit                            Cells    Flops   Macros                               Setup slack (ps)
 ==============================  =======  ======  ===================================  ================
-``abd_lane_tx``                 63,874   2,409   none                                 +894.0
+``abd_lane_tx``                 49,897   2,409   none                                 +827.5
 ``abd_deskew``                  35,357   5,735   none                                 +935.9
-``abd_lane_rx``                 57,946   4,020   none                                 +1,054.3
-``abd_link``                    4,346    680     none                                 +1,506.3
+``abd_lane_rx``                 57,475   4,020   none                                 +1,051.2
+``abd_link``                    4,344    681     none                                 +1,448.8
 ``abd_credit``                  2,284    169     none                                 +1,316.9
-``abd_packer``                  202,938  18,741  none                                 -520.4
-``abd_replay``                  58,220   7,600   8 ram 64x256                         +351.4
+``abd_packer``                  206,277  18,746  none                                 +216.8
+``abd_replay``                  58,806   7,606   8 ram 64x256                         +339.0
 ``abd_rxcheck``                 25,317   4,417   none                                 +1,498.8
 ``abd_axi_master``              232,584  25,068  32 ram 128x64, 6 regfile 32x46,      +739.5
                                                  6 regfile 64x64
@@ -368,8 +371,8 @@ Unit                            Cells    Flops   Macros                         
 ``abd_stream``                  84,830   6,208   64 regfile 64x64                     +1,027.1
 ``abd_det_tx``                  5,146    988     none                                 +654.8
 ``abd_det_release``             3,475    908     1 ram 64x256                         +559.6
-``abd_time``                    18,000   2,808   none                                 +760.6
-``abd_regs``                    6,596    1,037   none                                 +495.0
+``abd_time``                    18,277   2,808   none                                 +795.8
+``abd_regs``                    6,833    1,075   none                                 +532.5
 ==============================  =======  ======  ===================================  ================
 
 The worst path of each unit is:
@@ -377,63 +380,50 @@ The worst path of each unit is:
 ==============================  ==========================  =================================  =====
 Unit                            Worst path starts at        Ends at                            Depth
 ==============================  ==========================  =================================  =====
-``abd_lane_tx``                 ``ls_tx_mode[0]``           ``lt_beat_ready``                  6
+``abd_lane_tx``                 ``ls_tx_mode[0]``           ``lt_beat_ready``                  7
 ``abd_deskew``                  ``ls_rx_map[14]``           ``dk_lane_failed[14]``             4
-``abd_lane_rx``                 ``ls_rx_map[5]``            ``sel_reg[32]``                    20
-``abd_link``                    ``dk_lane_failed[10]``      ``u_ltsm.u_request.tries_reg[2]``  12
+``abd_lane_rx``                 ``ls_rx_map[3]``            ``sel_reg[10]``                    23
+``abd_link``                    ``dk_lane_failed[13]``      ``u_ltsm.cycle_reg[0]``            13
 ``abd_credit``                  ``pk_cr_use_valid``         ``cr_avail[58]``                   15
-``abd_packer``                  ``u_plan.pos_reg[0]``       ``u_plan.st_index_reg[1]``         69
-``abd_replay``                  ``rx_ack_seq[0]``           ``rp_beat_data[1008]``             38
+``abd_packer``                  ``ls_active``               ``pk_rsp_take[2]``                 18
+``abd_replay``                  ``rx_ack_seq[0]``           ``rp_beat_data[1016]``             36
 ``abd_rxcheck``                 ``lr_beat_data[401]``       ``u_crc.part_reg[1][9]``           11
 ``abd_axi_master``              ``ls_flush``                ``am_rcv_free[0]``                 8
 ``abd_axi_slave``               ``s_axi_awlen[3]``          ``s_axi_awready``                  18
 ``abd_stream``                  ``m_stream_ready[2]``       ``st_rcv_free[8]``                 3
 ``abd_det_tx``                  ``tm_mono[0]``              ``s_det_ready``                    10
 ``abd_det_release``             ``tm_mono[13]``             ``m_det_late``                     16
-``abd_time``                    ``cfg_time_master``         ``tp_locked``                      8
-``abd_regs``                    ``s_apb_penable``           ``s_apb_prdata[15]``               15
+``abd_time``                    ``cfg_time_master``         ``tp_locked``                      7
+``abd_regs``                    ``s_apb_penable``           ``s_apb_prdata[0]``                14
 ==============================  ==========================  =================================  =====
 
-Most worst paths run from an input to an output or from an input to a flop,
-so they use the port budgets of the constraints. The packer is the one
-unit that misses the clock. Its two-run planner has a path of 69 cells
-between two of its own registers, from the position register to the index
-register of the second run, and misses 3,000 ps by 520.4 ps (packer
-design). The AXI slave's worst path ends at ``s_axi_awready``, which
-depends through 18 cells on the AW burst length of the same cycle. The
-replay unit's worst path now runs through 38 cells from ``rx_ack_seq`` into
-the beat data register, 6 more than before its read-ahead change.
+Every unit meets the clock. Most worst paths run from an input to an output
+or from an input to a flop, so they use the port budgets of the constraints.
+The packer's worst path now runs from ``ls_active`` through its response
+buffer to ``pk_rsp_take``, and its planner's worst path is +297.9 ps (packer
+design). The AXI slave's worst path ends at ``s_axi_awready``, which depends
+through 18 cells on the AW burst length of the same cycle.
 
 Before figures
 --------------
 
-The before figures of the packer and the AXI master come from unit runs of
-their previous RTL made alongside this run, and the others are the figures
-this page gave before.
+The before figures are those of the previous ``make synth`` run.
 
 ======================  ============  ========  ============================================
 Unit                    Before        After     Change
 ======================  ============  ========  ============================================
-``abd_stream``          131,289       84,830    rotation per class, receive buffers in
-                                                register files
-``abd_packer``          146,239       202,938   two-run planner with a second copy stage
-                                                (+166.7 ps before, -520.4 ps after)
-``abd_axi_master``      271,916       232,584   request queues in register files, 7,419
-                                                fewer flops (+728.4 ps before, +739.5 ps
-                                                after)
-``abd_axi_slave``       240,283       225,898   8 staging banks of 40 rows instead of 16 of
-                                                20 (48 to 32 ``fakeregfile_64x64``), area
-                                                down from 45,042 to 40,074 um2
-``abd_replay``          58,675        58,220    read-ahead as the second beat leaves the RAM
-                                                register (+417.8 ps before, +351.4 ps after)
-``abd_regs``            6,359         6,596     two new counters and an interrupt bit
-``abd_link``            4,151         4,346     link taken down on a response stream error
+``abd_packer``          202,938       206,277   second run's figures worked out for every
+                                                candidate beside the choice (-520.4 ps
+                                                before, +216.8 ps after)
+``abd_lane_tx``         63,874        49,897    lanes and two lane-map slices as submodules,
+                                                one 16:1 select per lane
+``abd_lane_rx``         57,946        57,475    lanes and two unmap slices as submodules
+``abd_replay``          58,220        58,806    count of retrains without progress
+``abd_regs``            6,596         6,833     ``STAT_LINK_FAIL``, ``REPLAY_LIMIT[11:8]``
+                                                and interrupt bit 9
+``abd_time``            18,000        18,277    interval end gated with ``ls_active``, one
+                                                time flit in flight
 ======================  ============  ========  ============================================
-
-The AXI master and slave counts are dominated by flops with an enable, each
-of which maps to about four to five cells. A push into an AXI master request
-queue with nothing left to read goes straight into the read-ahead flops, so
-a request issues in the same cycle as it did from the flop queues.
 
 Whole-adapter run
 -----------------
@@ -444,22 +434,19 @@ timed the result as one design.
 =========================  ===================================================================
 Figure                     Value
 =========================  ===================================================================
-joined netlist             ``abd_top`` and fifteen units, 1,026,811 cells, 104,898 flops and
+joined netlist             ``abd_top`` and fifteen units, 1,016,800 cells, 104,948 flops and
                            169 macros (41 ram, 128 regfile), no module defined twice
 unit lines                 each of the fifteen equal to the unit's own report
-worst setup                -520.4 ps, the packer path above, and 261 failing endpoints, all in
-                           the packer (total -97,787 ps)
-worst crossing setup       +1,084.2 ps, 36 cells from ``u_link/u_ltsm.ls_state[1]`` to
+worst setup                +270.3 ps, the AXI slave path above, no failing endpoint
+worst crossing setup       +1,162.9 ps, 33 cells from ``u_link/u_ltsm.ls_state[3]`` to
                            ``u_axi_master/u_rsp/data_used[5]``
-OpenSTA                    245 s and 4.0 GB peak with three threads
-``make synth``             308 s, with ``abd_credit`` synthesized again and the rest up to
-                           date
+OpenSTA                    285 s and 4.0 GB peak with three threads
+``make synth``             7 min, with ``abd_time`` synthesized again and the rest up to date
 =========================  ===================================================================
 
-The packer's failing endpoints are the same 261 in its own report, so the
-join adds no failing path. The crossing path starts at the link state,
-passes the packer's output stage and ends in the AXI master's response
-queue. It crosses unit boundaries combinationally and still leaves 1.1 ns.
+The crossing path starts at the link state, passes the packer's output stage
+and ends in the AXI master's response queue. It crosses unit boundaries
+combinationally and still leaves 1.2 ns.
 
 Gate-level runs
 ---------------
@@ -504,16 +491,16 @@ bodies took 12 s of CPU at ``-O0`` and 21 s at ``-O1``, without the
 precompiled header, so the gate-level build compiles at ``-O0``. The test
 runs slower for it, but it never took more than 13 minutes here.
 
-The reset check on the whole joined netlist (``make -C syn gatesim-reset``)
-has not been run. A reset run on fourteen joined units (751,568 cells, an
-earlier state of the AXI units) built in Icarus in 135 s with 7.6 GB, which
-scales to about 11 GB for the whole adapter, and the machine never had
-13 GB free while this run's layouts were going.
+The reset check on the whole joined netlist of the run above
+(``make -C syn gatesim-reset``) passed: all 24 control outputs were known for
+200 cycles after reset from X. Icarus built it in 165 s with a peak of
+10.2 GB and ran it in 188 s with 3.6 GB, with no layout running beside it.
 
-The reset check passed for each of the fifteen unit netlists of this run
-on its own, with the other units as RTL (``make -C syn gatesim-reset-units``,
-after the two-run packer and the AXI master's register-file queues were
-merged). The largest runs, with the AXI master, AXI slave and packer
+The reset check also passed for each of the fifteen unit netlists of the
+previous run on its own, with the other units as RTL
+(``make -C syn gatesim-reset-units``). Six of those netlists have changed
+since (the lane units, the replay unit, the link, the registers and the
+time unit). The largest runs, with the AXI master, AXI slave and packer
 netlists, built in Icarus in 49 to 58 s with a peak of 2.1 to 2.3 GB and
 ran in 34 to 39 s.
 
@@ -523,9 +510,12 @@ Runs not made
 * The AXI check with the packer, the AXI master or the AXI slave as gates.
   Their netlists are 203,000 to 233,000 cells, and at the Verilator rate
   above each build would have needed several hours on this machine.
-* The reset check on the whole joined netlist, for want of memory (above),
-  and the AXI check on it. Two adapters at gate level are too large for
-  Verilator here.
+* The AXI check on the whole joined netlist. Two adapters at gate level are
+  too large for Verilator here.
+* The AXI check again with the netlists of the six units whose RTL changed
+  since those runs. One build with the AXI slave netlist was started and
+  stopped after 25 minutes of Verilating (5.7 GB) because a layout run
+  needed the memory.
 * ``make pnr`` and the sign-off script on every unit not in the README's
   layout table.
 
