@@ -316,23 +316,32 @@ weakness found by reasoning, with its reason.
   deterministic rate.
 - An AW in slot 14 at 16 lanes is rare with the two-run planner (about 2 in
   1,500 flits), so the review test for it aims its messages at such flits.
-- Layout (`make pnr`) passes sign-off for `abd_credit`, `abd_det_tx`,
-  `abd_link`, `abd_det_release` and `abd_regs` only. `abd_stream_rx` did
-  not finish routing in the session, and `abd_time`, `abd_rxcheck`,
-  `abd_deskew`, the packer, the AXI master, the larger AXI slave submodules
-  and `abd_stream_tx` have not been laid out. The lane units are single
-  modules past 40,000 cells with no size parameter, so they cannot be laid
-  out at reduced size without an RTL change, and a depth parameter does not
-  shrink `abd_replay` (49,814 cells at 16 flits), so only its CRC engine is
-  configured for layout.
-- The whole joined netlist has not been simulated at gate level, neither
-  the reset check in Icarus nor the AXI test. The gate-level AXI test has
-  not been run with the packer, the AXI master or the AXI slave as gates.
-  Their netlists are 203,000, 233,000 and 226,000 cells, and the Verilator builds
-  of the smaller units already took 35 to 81 minutes each on a shared
-  machine. The runs that passed were built before the two-run packer and
-  the AXI master's register-file queues were merged, so those two units ran
-  as their previous RTL in them.
+- Layout (`make pnr`) has not covered the adapter. Whole units pass for
+  `abd_credit`, `abd_det_tx`, `abd_link`, `abd_det_release` and `abd_regs`,
+  and `abd_time` passed on its RTL before the last change. Of the reduced
+  configurations only `abd_crc32`, one lane of each lane unit and the AXI
+  master's AR queue have passed. `abd_deskew` and `abd_rxcheck` were stopped
+  in their first pass of detailed routing (9,069 violations in the deskew
+  after 34 minutes) to free memory, `abd_stream_rx` was stopped there in an
+  earlier run, and the AXI master's W buffer banks failed CTS on the hold
+  buffer limit at one buffer per instance (32 macros on 877 cells). The
+  runs still going when this tree was measured and the configurations never
+  started are listed in `doc/design/synthesis.rst`. Three configured parts
+  already miss 3.0 ns before layout on port-to-port paths that the SDC's
+  900 ps port budgets leave 1,150 ps (the AXI master's AW queue -394 ps, the
+  AXI slave's tag table -98 ps) or on the packer planner alone. Parts past
+  40,000 cells with no size parameter have no configuration and need a finer
+  RTL split: the AXI slave's staging (76,133 cells), W buffer (61,035) and
+  reorder engine (64,556), the AXI master's W path (79,814), response queue
+  (42,731) and top-level logic (51,510), the packer's copy stages (42,491
+  each) and top-level logic, and the replay unit without its CRC engines
+  (about 41,000).
+- The gate-level AXI test has not been run with the packer, the AXI master or
+  the AXI slave as gates (each netlist about 206,000 to 233,000 cells; a
+  build with the AXI slave was stopped after 25 minutes and 5.7 GB of
+  Verilating to free memory for layout), nor again with the six unit
+  netlists whose RTL changed after their AXI runs. The whole joined netlist
+  passes the reset check in Icarus.
 - The AXI slave's W buffer uses 8 of the 64 rows of its register files,
   because its 1,024-bit read port, which lets the packer take 8 slots a
   cycle, needs 16 macros of 64 bits whatever the depth.
