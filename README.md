@@ -326,10 +326,10 @@ weakness found by reasoning, with its reason.
   earlier run, and the AXI master's W buffer banks failed CTS on the hold
   buffer limit at one buffer per instance (32 macros on 877 cells). The
   runs still going when this tree was measured and the configurations never
-  started are listed in `doc/design/synthesis.rst`. Three configured parts
+  started are listed in `doc/design/synthesis.rst`. Two configured parts
   already miss 3.0 ns before layout on port-to-port paths that the SDC's
   900 ps port budgets leave 1,150 ps (the AXI master's AW queue -394 ps, the
-  AXI slave's tag table -98 ps) or on the packer planner alone. Parts past
+  AXI slave's tag table -98 ps). Parts past
   40,000 cells with no size parameter have no configuration and need a finer
   RTL split: the AXI slave's staging (76,133 cells), W buffer (61,035) and
   reorder engine (64,556), the AXI master's W path (79,814), response queue
