@@ -119,18 +119,15 @@ the tree and compile through ccache, so only the modules a mutant changes
 are compiled again. `make formal` runs the tasks of every proof side by
 side, longest first.
 
-`.ci/run` on a fresh clone of this tree with an empty home took 55 minutes
-on 8 cores (48 of them in `make test`, 139 passed and 2 expected failures,
-about 2 in `make formal` and 4 in `make mutants`) and 153 CPU-minutes, on a
-machine that was running a layout and gate-level builds beside it. Most of
-the CPU time goes to the top-level simulations, then to Verilator builds
-and the mutants. Before the models were shared the same run took about 200
-CPU-minutes. The two-adapter testbench was then built three times at about
-7 CPU-minutes each, and it is now built once. A mutant built through ccache
-takes about 0.4 CPU-minutes instead of 1.5. The run has not been made on two
-cores. From its CPU time we expect about 80 minutes there
-(`taskset -c 0,1 bash .ci/run`), which misses the aim of one hour, and the aim
-of 30 minutes on eight cores has not been shown either.
+`.ci/run` on a fresh clone of this tree with an empty home passed in 8
+minutes 39 seconds on 8 cores (7 of them in `make test`, 148 passed and 2
+expected failures) and used 49 CPU-minutes, with the machine otherwise idle.
+Run as `taskset -c 0,1 bash .ci/run` it passed in 48 minutes 40 seconds (43
+in `make test`) and used 83 CPU-minutes, while layout and synthesis runs kept
+the other six cores busy. The two-adapter testbench is built once, and its
+build (about 7 CPU-minutes with coverage counters) holds up the top-level
+tests at the start. The longest tests are the time and deterministic load
+tests at 2 to 3 minutes each on one core.
 
 Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Python 3.11 must be
 on the path.
@@ -356,9 +353,6 @@ weakness found by reasoning, with its reason.
   0) and every ack lost no replay starts, so there is no bound. A fault
   that stays repeats the loss and a full training about every 15,000
   cycles at the register defaults (an estimate, not measured).
-- `.ci/run` has not been timed on two cores. Its 153 CPU-minutes on eight
-  cores point to about 80 minutes there against the aim of 60, and the 55
-  minutes measured on eight cores, beside a layout run, miss the aim of 30.
 - The flit monitor searches for a lane order that suits both beats of a
   flit in every top-level test. A flit that no lane order fits is recorded
   and reported in the summary but does not fail the test, because a die
