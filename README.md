@@ -126,8 +126,8 @@ Run as `taskset -c 0,1 bash .ci/run` it passed in 48 minutes 40 seconds (43
 in `make test`) and used 83 CPU-minutes, while layout and synthesis runs kept
 the other six cores busy. The two-adapter testbench is built once, and its
 build (about 7 CPU-minutes with coverage counters) holds up the top-level
-tests at the start. The longest tests are the time and deterministic load
-tests at 2 to 3 minutes each on one core.
+tests at the start. The time and deterministic load tests are the longest
+after it.
 
 Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Python 3.11 must be
 on the path.
