@@ -265,7 +265,7 @@ Review of the flit organisation by source and of the release field
 Runs typed by source, the self-describing response stream, the wide W and
 response ports, the release time in the header, the commit of L on the
 sending die and the registered ``rp_flit_ready`` were reviewed against the
-requirements and the changed rules alone, before their RTL. The reviewer
+requirements and the changed rules alone, before their RTL. The review
 worked split response runs, replays from the middle of a run, flushes,
 reserved slots inside runs, commits of L in both directions and the one-replay
 budget at both lane counts. The six findings are below.
@@ -352,7 +352,7 @@ A register request given up after five sends used to toggle the one-bit tag,
 so the far die could answer the next request from the stored reply of an older
 one. The proposed fix (a 4-bit register tag that steps on each first send, and
 at most seven give-ups in a row) was reviewed against the requirements and the
-changed rules alone, before its RTL. The reviewer worked lost requests and
+changed rules alone, before its RTL. The review worked lost requests and
 replies, late replies, crossing resends, resets and SBINIT in mid-request, tag
 wrap and the two channels sharing the line. The four findings are below. The
 cases named are in ``dv/unit/link/test_sideband_window.py::test_sideband_window``.
@@ -412,7 +412,7 @@ The planner change that lets one decision place a lead run and a second run
 behind it was reviewed against the flit format and packing specifications
 and the new planning rules alone, before its RTL. It was built first as a
 general second run and shipped as a control run ahead of a flit's first run
-(packer design, Planner). The reviewer worked three runs in every flit, a
+(packer design, Planner). The review worked three runs in every flit, a
 source running dry, slot 14 claimed late at both lane counts, credit
 returning in a run, flushes with two flits planned, link initialisation and
 ``ls_active`` low between decisions. P1 to P5 are the findings, and P6 was
@@ -632,7 +632,7 @@ sent after its store was emptied, and a software retrain request dropped
 without a trace outside ACTIVE. The changed rules (session numbers with a
 refusal, the training reply drop and the refused retrain pulse) were reviewed
 against the link specification alone, before the RTL of the session rule. The
-reviewer worked resends across a far SBINIT, lost SBINIT messages, resets of
+review worked resends across a far SBINIT, lost SBINIT messages, resets of
 either die, flushes with a stale stamp, tag wrap, late refusals and retrain
 requests in every state. The rows W1 to W3 are the weaknesses and L1 to L3 the
 findings of that review. The cases named are in
@@ -864,7 +864,7 @@ Review of the packing-rate revision
 
 The packer revision that plans every flit of up to three runs within one flit
 time (architecture, section Packing rate) was reviewed against the packing
-specification and the packer design page before its RTL. The reviewer worked
+specification and the packer design page before its RTL. The review worked
 a deterministic message arriving while the flit ahead waits for hand-over,
 credit held and returned a unit at a time, the 8-lane schedule and the
 payload budget at the full deterministic rate. Rows 14 to 17 continue the
@@ -957,7 +957,7 @@ progress already at the limit, so its first replay asked for a second
 retrain and the first die then asked for a third. The new rule restarts the
 count whenever ``ls_retrain`` is high and never lets the replay that a
 return starts ask for a retrain. It was reviewed against the requirements
-and the changed rules alone, before its RTL. The reviewer worked persistent
+and the changed rules alone, before its RTL. The review worked persistent
 errors, a replay-limit retrain, a software retrain with replays pending, a
 nak and a lost ack across a retrain, both dies retraining at once, a refused
 and a timed-out retrain and a sequence-number wrap, and found them sound.
@@ -1031,7 +1031,7 @@ lane test pass while its data words are corrupted) retraining the link for
 ever, so AXI requests that the far die never answered waited for ever. The
 first rule counted the replay unit's own retrain requests since ``A`` last
 moved and took the link down at the fourth one in a row. It was reviewed
-against the requirements and the rules alone, before its RTL. The reviewer
+against the requirements and the rules alone, before its RTL. The review
 worked a one-way fault, errors both ways, intermittent errors, lane and
 software retrains in mid-sequence, meetings with the other link-down causes,
 limits of 0 and 255 with the timer off, acks during a retrain, naks with
@@ -1190,7 +1190,7 @@ fault is ``dv/top/test_top_retrain_limit.py``.
      - ``retrain_count_any_cause`` (progress clears the level). No test of an
        ack in the first cycle of a retrain.
 
-The reviewer also proposed the retrain limit as a register field rather than
+The review also proposed the retrain limit as a register field rather than
 a parameter, so that software and tests can set it, and an interrupt bit of
 its own. Both were taken: ``REPLAY_LIMIT[11:8]`` and ``IRQ_STATUS[9]``
 (``link_fail_counter``, ``retrain_limit_values``).
@@ -1239,7 +1239,7 @@ departure stamp belongs to).
 
 The two send rules behind T1 and T2 were reviewed against the requirements
 and the time specification alone after their RTL was written, not before.
-The reviewer worked held time flits at 8 and 16 lanes, link stops between
+The review worked held time flits at 8 and 16 lanes, link stops between
 hand-over and stamp, retrains, lost time flits in a row, 100 ppm, a master
 and slave swap and software steps, and found no serious fault. The rows
 below are the minor ones.
