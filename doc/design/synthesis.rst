@@ -825,16 +825,66 @@ layout table). The release buffer failed twice before the hold budget above,
 once by -9.0 ps of hold at the fast corner without the 30 ps margin, and once
 in CTS on the resizer's buffer limit with it.
 
+Runs of the reduced configurations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made with two threads each, up to four at a time, next
+to synthesis and test runs. ``abd_time`` ran on its RTL before the last
+change of ``abd_time_sync.v`` (13 lines, the interval end gated with
+``ls_active`` and one time flit in flight) and has not been laid out again.
+
+======================  =======================  ===============  ==========  ===========  =========  ============  ======
+Unit                    Design laid out          Cells            Area (um2)  Utilization  Router     Run time,     Result
+                                                 (synthesis,                               DRC        peak memory
+                                                 layout)
+======================  =======================  ===============  ==========  ===========  =========  ============  ======
+``abd_replay``          ``abd_crc32``            8,639 / 9,388    1,474       42%          0          65 min,       pass
+                                                                                                      4.0 GB
+``abd_lane_tx``         ``abd_lane_tx_lane``     539 / 713        100         48%          0          7 min,        pass
+                                                                                                      1.2 GB
+``abd_lane_rx``         ``abd_lane_rx_lane``     1,039 / 1,183    170         46%          0          16 min,       pass
+                                                                                                      3.2 GB
+``abd_axi_master``      ``abd_axi_master_arq``   2,889 / 5,227    1,464       46%          0          40 min,       pass
+                                                                                                      2.6 GB
+``abd_time``            whole, previous RTL      18,000 / 18,667  2,680       43%          0          94 min,       pass
+                                                                                                      6.6 GB
+======================  =======================  ===============  ==========  ===========  =========  ============  ======
+
+======================  ==========  =========  ==========  =========  ================  ================
+Design                  WC setup    WC hold    BC setup    BC hold    WC tree           BC tree
+======================  ==========  =========  ==========  =========  ================  ================
+``abd_crc32``           +1,459.8    +87.0      +1,781.6    +32.7      88 to 101 ps      49 to 57 ps
+``abd_lane_tx_lane``    +1,627.8    +72.2      +1,856.1    +28.3      87 to 98 ps       43 to 49 ps
+``abd_lane_rx_lane``    +974.5      +42.7      +1,068.5    +27.8      111 to 127 ps     52 to 61 ps
+``abd_axi_master_arq``  +1,203.2    +87.7      +1,654.9    +29.0      128 to 151 ps     72 to 111 ps
+``abd_time``            +535.7      +57.5      +1,012.1    +26.9      157 to 188 ps     90 to 109 ps
+======================  ==========  =========  ==========  =========  ================  ================
+
+Slacks are in ps. Each row was made with ``make -C syn pnr PNR_UNITS=<design>
+PNR_CORES=2`` (``PNR_CORES=3`` for ``abd_time``), several designs to a chain.
+
+Runs that did not pass:
+
+* ``abd_axi_master_wbuf`` (32 ``fakeram7_128x64`` macros on 877 cells)
+  stopped in CTS on the resizer's buffer limit with the budget of one
+  buffer per instance, because hold repair into the macro pins needs more
+  buffers than the design has instances. A second run with a budget of 400%
+  was refused by the resizer, which takes at most 100%. It needs a smaller
+  hold margin for this design or a different hold fix at the macro pins.
+* ``abd_deskew`` was stopped in detailed routing after its first pass (34
+  minutes, 9,069 violations, 11 GB), and ``abd_rxcheck`` in its first pass
+  (40 minutes, 8.8 GB), to free memory for the whole-netlist reset check.
+  ``abd_stream_rx`` was stopped in its first pass in an earlier run.
+
 Layout runs not made
 ~~~~~~~~~~~~~~~~~~~~
 
-* ``abd_deskew`` (35,357 cells), whole. At the pace of the runs above it
-  would have taken several hours next to a second layout run, and it was
-  left for a quieter machine.
-* ``abd_lane_tx`` and ``abd_lane_rx`` whole. Their submodules can be laid
-  out now.
-* Every reduced configuration of the packer, the AXI master, the AXI slave,
-  the replay unit and the stream unit. ``abd_stream_rx`` was stopped (above),
-  and the others have not been started.
-* The parts of those units that have no configuration (Reduced
-  configurations, above).
+* ``abd_deskew``, ``abd_rxcheck`` and ``abd_stream_rx`` to the end (above),
+  and ``abd_time`` on its current RTL.
+* ``abd_lane_tx_map`` and ``abd_lane_rx_unmap``, ``abd_packer_buf``,
+  ``abd_packer_buf_wide``, ``abd_packer_out``, ``abd_axi_master_r``,
+  ``abd_axi_master_awq`` and ``abd_axi_slave_tags``. The runs of
+  ``abd_stream_tx``, ``abd_axi_master_idq`` and ``abd_packer_plan`` were in
+  detailed routing when this page was written.
+* The parts of the packer, the AXI master, the AXI slave, the replay unit and
+  the stream unit that have no configuration (Reduced configurations, above).
