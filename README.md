@@ -321,7 +321,8 @@ weakness found by reasoning, with its reason.
   in their first pass of detailed routing (9,069 violations in the deskew
   after 34 minutes) to free memory, `abd_stream_rx` was stopped there in an
   earlier run, and the AXI master's W buffer banks failed CTS on the hold
-  buffer limit at one buffer per instance (32 macros on 877 cells). The
+  buffer limit at one buffer per instance (32 macros on 877 cells), the
+  most the resizer takes. The
   runs still going when this tree was measured and the configurations never
   started are listed in `doc/design/synthesis.rst`. Two configured parts
   already miss 3.0 ns before layout on port-to-port paths that the SDC's
