@@ -237,9 +237,11 @@ at the WC and BC corners. Hold into a RAM macro needs more buffers than the
 flow allows by default, so every layout with a RAM wrapper lets hold repair
 insert up to one buffer per instance (`syn/hold_buffers.tcl`). A unit past
 40,000 cells is laid out submodule by submodule, each named by its module in
-`PNR_UNITS` (`doc/design/synthesis.rst`, section Layout, lists them). The
-clock tree inserts 50 to 167 ps, about a quarter of the latency the SDC used
-to assume, and the port delays follow it through the reference flop.
+`PNR_UNITS` (`doc/design/synthesis.rst`, section Layout, lists them, and a
+part that its unit instantiates with other parameters goes through a wrapper
+of `syn/abd_reduced.v`). The clock tree inserts 43 to 188 ps, well under the
+latency the SDC used to assume, and the port delays follow it through the
+reference flop.
 
 | Unit | Size | Cells after layout | Area | Utilization | WC setup, hold | BC setup, hold | Router DRC | Clock tree insertion | Run time, peak memory | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -254,12 +256,9 @@ to assume, and the port delays follow it through the reference flop.
 | `abd_axi_master` | `abd_axi_master_arq`, the AR request queue | 5,227 | 1,464 um2 | 46% | +1,203.2 ps, +87.7 ps | +1,654.9 ps, +29.0 ps | 0 | WC 128 to 151 ps, BC 72 to 111 ps | 40 min, 2.6 GB | pass | `make -C syn pnr PNR_UNITS=abd_axi_master_arq` |
 | `abd_time` | whole, on its RTL before the last change of `abd_time_sync.v` (13 lines, the two soak fixes) | 18,667 | 2,680 um2 | 43% | +535.7 ps, +57.5 ps | +1,012.1 ps, +26.9 ps | 0 | WC 157 to 188 ps, BC 90 to 109 ps | 94 min, 6.6 GB | pass on the previous RTL, not run on this one | `make -C syn pnr PNR_UNITS=abd_time` |
 
-The cell counts after layout exclude filler, decap and tap cells only for
-`abd_link`, `abd_det_release` and `abd_regs`. `abd_stream_rx` (one class
-receive buffer of `abd_stream`, 13,407 cells) was stopped in detailed
-routing at 2,304 violations in its first pass, and the runs of `abd_time`
-and `abd_rxcheck` were stopped before routing because they could not finish
-in the session.
+The cell counts after layout exclude filler, decap and tap cells for every
+row but `abd_credit` and `abd_det_tx`. The runs that were stopped or failed
+are in the known issues.
 
 Gate-level checks (`make gatesim` targets, outside CI). The whole joined
 netlist of the `make synth` run above (`abd_top`, 1,016,800 cells)
