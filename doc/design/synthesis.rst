@@ -848,6 +848,10 @@ Unit                    Design laid out          Cells            Area (um2)  Ut
                                                                                                       2.6 GB
 ``abd_time``            whole, previous RTL      18,000 / 18,667  2,680       43%          0          94 min,       pass
                                                                                                       6.6 GB
+``abd_axi_master``      ``abd_axi_master_idq``   8,899 / 8,558    1,351       41%          0          55 min,       pass
+                                                                                                      3.9 GB
+``abd_stream``          ``abd_stream_tx``        8,623 / 8,045    1,084       41%          0          57 min,       pass
+                                                                                                      3.4 GB
 ======================  =======================  ===============  ==========  ===========  =========  ============  ======
 
 ======================  ==========  =========  ==========  =========  ================  ================
@@ -858,6 +862,8 @@ Design                  WC setup    WC hold    BC setup    BC hold    WC tree   
 ``abd_lane_rx_lane``    +974.5      +42.7      +1,068.5    +27.8      111 to 127 ps     52 to 61 ps
 ``abd_axi_master_arq``  +1,203.2    +87.7      +1,654.9    +29.0      128 to 151 ps     72 to 111 ps
 ``abd_time``            +535.7      +57.5      +1,012.1    +26.9      157 to 188 ps     90 to 109 ps
+``abd_axi_master_idq``  +301.4      +72.8      +745.1      +31.4      128 to 154 ps     72 to 91 ps
+``abd_stream_tx``       +988.8      +48.0      +1,074.9    +30.8      119 to 140 ps     67 to 80 ps
 ======================  ==========  =========  ==========  =========  ================  ================
 
 Slacks are in ps. Each row was made with ``make -C syn pnr PNR_UNITS=<design>
@@ -875,16 +881,20 @@ Runs that did not pass:
   minutes, 9,069 violations, 11 GB), and ``abd_rxcheck`` in its first pass
   (40 minutes, 8.8 GB), to free memory for the whole-netlist reset check.
   ``abd_stream_rx`` was stopped in its first pass in an earlier run.
+* ``abd_packer_buf`` and ``abd_packer_buf_wide`` stopped in pin placement,
+  because their 2,611 and 3,127 ports do not fit around a core at 40%
+  utilization. They need a lower ``CORE_UTILIZATION`` or a die size of
+  their own.
 
 Layout runs not made
 ~~~~~~~~~~~~~~~~~~~~
 
 * ``abd_deskew``, ``abd_rxcheck`` and ``abd_stream_rx`` to the end (above),
   and ``abd_time`` on its current RTL.
-* ``abd_lane_tx_map`` and ``abd_lane_rx_unmap``, ``abd_packer_buf``,
-  ``abd_packer_buf_wide``, ``abd_packer_out``, ``abd_axi_master_r``,
-  ``abd_axi_master_awq`` and ``abd_axi_slave_tags``. The runs of
-  ``abd_stream_tx``, ``abd_axi_master_idq`` and ``abd_packer_plan`` were in
-  detailed routing when this page was written.
+* ``abd_lane_tx_map``, ``abd_lane_rx_unmap``, ``abd_packer_out``,
+  ``abd_axi_master_r``, ``abd_axi_master_awq`` and ``abd_axi_slave_tags``.
+  The run of ``abd_packer_plan`` was in detailed routing when this page was
+  written (1,461 violations after its first passes), and ``abd_stream_rx``
+  had started again.
 * The parts of the packer, the AXI master, the AXI slave, the replay unit and
   the stream unit that have no configuration (Reduced configurations, above).

@@ -254,6 +254,8 @@ reference flop.
 | `abd_lane_tx` | `abd_lane_tx_lane`, one of its 18 lanes | 713 | 100 um2 | 48% | +1,627.8 ps, +72.2 ps | +1,856.1 ps, +28.3 ps | 0 | WC 87 to 98 ps, BC 43 to 49 ps | 7 min, 1.2 GB | pass | `make -C syn pnr PNR_UNITS=abd_lane_tx_lane` |
 | `abd_lane_rx` | `abd_lane_rx_lane`, one of its 18 lanes | 1,183 | 170 um2 | 46% | +974.5 ps, +42.7 ps | +1,068.5 ps, +27.8 ps | 0 | WC 111 to 127 ps, BC 52 to 61 ps | 16 min, 3.2 GB | pass | `make -C syn pnr PNR_UNITS=abd_lane_rx_lane` |
 | `abd_axi_master` | `abd_axi_master_arq`, the AR request queue | 5,227 | 1,464 um2 | 46% | +1,203.2 ps, +87.7 ps | +1,654.9 ps, +29.0 ps | 0 | WC 128 to 151 ps, BC 72 to 111 ps | 40 min, 2.6 GB | pass | `make -C syn pnr PNR_UNITS=abd_axi_master_arq` |
+| `abd_axi_master` | `abd_axi_master_idq`, the W or R ID list | 8,558 | 1,351 um2 | 41% | +301.4 ps, +72.8 ps | +745.1 ps, +31.4 ps | 0 | WC 128 to 154 ps, BC 72 to 91 ps | 55 min, 3.9 GB | pass | `make -C syn pnr PNR_UNITS=abd_axi_master_idq` |
+| `abd_stream` | `abd_stream_tx`, the transmit side of one class | 8,045 | 1,084 um2 | 41% | +988.8 ps, +48.0 ps | +1,074.9 ps, +30.8 ps | 0 | WC 119 to 140 ps, BC 67 to 80 ps | 57 min, 3.4 GB | pass | `make -C syn pnr PNR_UNITS=abd_stream_tx` |
 | `abd_time` | whole, on its RTL before the last change of `abd_time_sync.v` (13 lines, the two soak fixes) | 18,667 | 2,680 um2 | 43% | +535.7 ps, +57.5 ps | +1,012.1 ps, +26.9 ps | 0 | WC 157 to 188 ps, BC 90 to 109 ps | 94 min, 6.6 GB | pass on the previous RTL, not run on this one | `make -C syn pnr PNR_UNITS=abd_time` |
 
 The cell counts after layout exclude filler, decap and tap cells for every
@@ -315,8 +317,10 @@ weakness found by reasoning, with its reason.
 - Layout (`make pnr`) has not covered the adapter. Whole units pass for
   `abd_credit`, `abd_det_tx`, `abd_link`, `abd_det_release` and `abd_regs`,
   and `abd_time` passed on its RTL before the last change. Of the reduced
-  configurations only `abd_crc32`, one lane of each lane unit and the AXI
-  master's AR queue have passed. `abd_deskew` and `abd_rxcheck` were stopped
+  configurations only `abd_crc32`, one lane of each lane unit, the AXI
+  master's AR queue and ID list and one class of the stream transmit side
+  have passed. The packer's input buffers stopped in pin placement (2,611
+  and 3,127 ports do not fit around a core at 40% utilization). `abd_deskew` and `abd_rxcheck` were stopped
   in their first pass of detailed routing (9,069 violations in the deskew
   after 34 minutes) to free memory, `abd_stream_rx` was stopped there in an
   earlier run, and the AXI master's W buffer banks failed CTS on the hold
