@@ -602,28 +602,29 @@ test reached, a total below 90%, or a listed cover point that no test logged,
 and it lists what failed. The SVA cover properties of the checkers are counted
 and the ones never hit are listed.
 
-Results of the ``make test`` run in ``.ci/run`` on a fresh clone (117 passed,
-4 expected failures, 89 data files, 30 minutes on 8 cores shared with a
-synthesis run):
+Results of the ``make test`` run in ``.ci/run`` on a fresh clone (148 passed,
+2 expected failures, 128 data files, 7 minutes on 8 cores):
 
 ================  ===============  ===============
 Unit folder       Lines            Branches
 ================  ===============  ===============
-``rtl/axi``       99.9%            98.5%
+``rtl/axi``       100.0%           99.3%
 ``rtl/common``    100.0%           100.0%
-``rtl/flit``      93.1%            99.7%
-``rtl/lane``      100.0%           95.4%
-``rtl/link``      99.1%            92.3%
-``rtl/regs``      100.0%           85.5%
-``rtl/stream``    100.0%           97.8%
-``rtl/time``      98.5%            93.1%
-Total             98.0% (3,781 of  96.9% (3,931 of
-                  3,860)           4,056)
+``rtl/flit``      94.4%            99.5%
+``rtl/lane``      100.0%           95.7%
+``rtl/link``      99.1%            94.3%
+``rtl/regs``      100.0%           96.1%
+``rtl/stream``    100.0%           99.5%
+``rtl/time``      98.5%            93.5%
+Total             98.1% (4,095 of  97.3% (5,972 of
+                  4,173)           6,138)
 ================  ===============  ===============
 
-All 49 test plan cover points were hit. 39 of the 44 SVA cover property
-instances were hit; the five never hit are listed in the README known issues,
-and the target reports them without failing.
+All 49 test plan cover points were hit. 56 of the 59 SVA cover property
+instances were hit; the three never hit are listed in the README known issues,
+and the target reports them without failing. The branch count of
+``rtl/lane`` grew from 146 to 2,082 points when the lane units were split
+into per-lane modules, because Verilator counts branches per instance.
 
 Status
 ------
