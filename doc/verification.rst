@@ -623,7 +623,7 @@ Total             98.1% (4,095 of  97.3% (5,972 of
 All 49 test plan cover points were hit. 56 of the 59 SVA cover property
 instances were hit; the three never hit are listed in the README known issues,
 and the target reports them without failing. The branch count of
-``rtl/lane`` grew from 146 to 2,082 points when the lane units were split
+``rtl/lane`` grew from 438 to 2,082 points when the lane units were split
 into per-lane modules, because Verilator counts branches per instance.
 
 Status
