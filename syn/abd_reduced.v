@@ -66,6 +66,19 @@ module abd_axi_master_awq (
     input  wire [  5:0] truncate_keep
 );
 
+  // The unit drives written straight from its written_reg, so the wrapper
+  // gives it a flop too. Without it the 1,150 ps that the SDC leaves a path
+  // from port to port would have to hold the completion search as well.
+  reg [10:0] written_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= 11'd0;
+    end else begin
+      written_reg <= written;
+    end
+  end
+
   abd_axi_master_reqq #(
       .WIDTH(129),
       .DEPTH(`ABD_AWQ_DEPTH),
@@ -87,7 +100,7 @@ module abd_axi_master_awq (
       .head_old      (head_old),
       .count         (count),
       .mark_old      (mark_old),
-      .written       (written),
+      .written       (written_reg),
       .complete_count(complete_count),
       .complete_end  (complete_end),
       .truncate      (truncate),
@@ -143,6 +156,69 @@ module abd_axi_master_arq (
       .complete_end  (unused_done_end),
       .truncate      (1'b0),
       .truncate_keep (6'd0)
+  );
+
+endmodule
+
+// Both tag tables of abd_axi_slave_reorder (u_tags), with the unit's
+// registers in front of the completion and serve inputs
+module abd_axi_slave_tag_table (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    output wire                     free_any,
+    output wire [   `ABD_TAG_W-1:0] alloc_tag,
+    input  wire                     alloc_valid,
+    input  wire [`ABD_AXI_ID_W-1:0] alloc_id,
+    input  wire [    `ABD_TAGS-1:0] complete,
+    output wire                     pick_valid,
+    output wire [   `ABD_TAG_W-1:0] pick_tag,
+    output wire [`ABD_AXI_ID_W-1:0] pick_id,
+    input  wire                     release_valid,
+    input  wire [   `ABD_TAG_W-1:0] release_tag,
+    output wire [    `ABD_TAGS-1:0] busy,
+    input  wire                     serve_valid,
+    input  wire [   `ABD_TAG_W-1:0] serve_tag
+);
+
+  reg  [ `ABD_TAGS-1:0] complete_reg;
+  reg                   out_active_reg;
+  reg  [`ABD_TAG_W-1:0] out_tag_reg;
+  wire [ `ABD_TAGS-1:0] serving;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_reg   <= {`ABD_TAGS{1'b0}};
+      out_active_reg <= 1'b0;
+    end else begin
+      complete_reg   <= complete;
+      out_active_reg <= serve_valid;
+    end
+    out_tag_reg <= serve_tag;
+  end
+
+  // Hide the tag being served, as the reorder engine does
+  assign serving = out_active_reg ? ({{(`ABD_TAGS - 1) {1'b0}}, 1'b1} << out_tag_reg) : {`ABD_TAGS{1'b0}};
+
+  abd_axi_slave_tags #(
+      .TAGS (`ABD_TAGS),
+      .TAG_W(`ABD_TAG_W),
+      .ID_W (`ABD_AXI_ID_W)
+  ) u_tags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .free_any     (free_any),
+      .alloc_tag    (alloc_tag),
+      .alloc_valid  (alloc_valid),
+      .alloc_id     (alloc_id),
+      .done         (complete_reg & ~serving),
+      .pick_valid   (pick_valid),
+      .pick_tag     (pick_tag),
+      .pick_id      (pick_id),
+      .release_valid(release_valid),
+      .release_tag  (release_tag),
+      .busy         (busy),
+      .serve_valid  (out_active_reg),
+      .serve_tag    (out_tag_reg)
   );
 
 endmodule

@@ -41,7 +41,6 @@ ABD_LIST_abd_time        = abd_time.f
 ABD_LIST_abd_crc32              = abd_replay.f
 ABD_LIST_abd_stream_rx          = abd_stream.f
 ABD_LIST_abd_stream_tx          = abd_stream.f
-ABD_LIST_abd_axi_slave_tags     = abd_axi_slave.f
 ABD_LIST_abd_axi_master_idq     = abd_axi_master.f
 ABD_LIST_abd_axi_master_r       = abd_axi_master.f
 ABD_LIST_abd_axi_master_wbuf    = abd_axi_master.f
@@ -61,7 +60,9 @@ ABD_LIST_abd_lane_rx_lane       = abd_lane.f
 ABD_LIST_abd_packer_buf_wide    = abd_packer.f
 ABD_LIST_abd_axi_master_awq     = abd_axi_master.f
 ABD_LIST_abd_axi_master_arq     = abd_axi_master.f
-ABD_WRAPPERS = abd_packer_buf_wide abd_axi_master_awq abd_axi_master_arq
+ABD_LIST_abd_axi_slave_tag_table = abd_axi_slave.f
+ABD_WRAPPERS = abd_packer_buf_wide abd_axi_master_awq abd_axi_master_arq \
+               abd_axi_slave_tag_table
 
 # Synthesis only, each of these is past the layout limit on its own
 ABD_LIST_abd_axi_slave_stage    = abd_axi_slave.f
