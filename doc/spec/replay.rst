@@ -372,13 +372,13 @@ ready output of both units is low.
 Latency
 -------
 
-===========================================================  ========  ========
-Path (cycles at the lane transmit input)                     16 lanes  8 lanes
-===========================================================  ========  ========
-bad second beat at rxcheck to the nak's first beat taken     3 to 5    4 to 7
-nak's first beat at rxcheck to the replayed first beat taken 4 or 5    4 to 7
-flit handed over to its first beat offered                   2         2
-===========================================================  ========  ========
+============================================================  ========  ========
+Path (cycles at the lane transmit input)                      16 lanes  8 lanes
+============================================================  ========  ========
+bad second beat at rxcheck to the nak's first beat taken      3 to 5    4 to 7
+nak's first beat at rxcheck to the replayed first beat taken  4 or 5    4 to 7
+flit handed over to its first beat offered                    2         2
+============================================================  ========  ========
 
 The lane transmit unit adds one cycle to the PHY port, and an alignment
 marker word in the window adds one more. The first two rows were measured by
