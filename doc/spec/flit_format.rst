@@ -29,27 +29,27 @@ lanes. At 8 lanes, bytes 0 to 63 travel first on logical lanes 0 to 7 and bytes
 Header
 ------
 
-===========  ======  =======================================================
-Bits         Field   Meaning
-===========  ======  =======================================================
-1:0          kind    0 null, 1 sequenced, 2 time, 3 reserved
-9:2          seq     sequence number (sequenced flits only, else 0)
-17:10        ack     expected sequence number of the sender's receiver; every
-                     flit before it is acknowledged
-18           nak     the flit numbered ``ack`` is requested again
-19           nak id  toggles for every new nak
-22:20        class   credit class of the return (sequenced flits only)
-27:23        count   credit units returned, 0 for none
-28           det     slot 14 holds a deterministic message
-29           late    that message is already late
-45:30        release release time of the message, in 1/16 ns, modulo 2^16
-49:46        b0      end of run 0 (first slot after it)
-53:50        b1      end of run 1
-56:54        type 0  run type of slots ``0 .. b0-1``
-59:57        type 1  run type of slots ``b0 .. b1-1``
-62:60        type 2  run type of slots ``b1 .. N-1``
-63           -       reserved, sent as 0
-===========  ======  =======================================================
+===========  =======  =======================================================
+Bits         Field    Meaning
+===========  =======  =======================================================
+1:0          kind     0 null, 1 sequenced, 2 time, 3 reserved
+9:2          seq      sequence number (sequenced flits only, else 0)
+17:10        ack      expected sequence number of the sender's receiver; every
+                      flit before it is acknowledged
+18           nak      the flit numbered ``ack`` is requested again
+19           nak id   toggles for every new nak
+22:20        class    credit class of the return (sequenced flits only)
+27:23        count    credit units returned, 0 for none
+28           det      slot 14 holds a deterministic message
+29           late     that message is already late
+45:30        release  release time of the message, in 1/16 ns, modulo 2^16
+49:46        b0       end of run 0 (first slot after it)
+53:50        b1       end of run 1
+56:54        type 0   run type of slots ``0 .. b0-1``
+59:57        type 1   run type of slots ``b0 .. b1-1``
+62:60        type 2   run type of slots ``b1 .. N-1``
+63           -        reserved, sent as 0
+===========  =======  =======================================================
 
 ``N`` is 14 when slot 14 holds a deterministic message or is reserved, and 15
 otherwise. ``0 <= b0 <= b1 <= N``. Runs are typed by their source: 0 idle, 1
