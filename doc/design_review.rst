@@ -1283,3 +1283,103 @@ below are the minor ones.
      - minor
      - None. The offset target still holds.
      - No test.
+
+Review of the far lock for the deterministic port
+-------------------------------------------------
+
+Top-level tests found that a die's deterministic port opened as soon as the
+die itself was locked. After a reset of the slave alone, the master's
+messages reached a slave that had not yet stepped to the master's base and
+were released up to 188 cycles early. After a reset of the master alone,
+they reached a slave still on the old base, came out late without the flag
+and overflowed its release buffer. The new rule puts the sender's lock in
+bit 11 of every time flit, keeps the far die's flag in the time unit
+(``tm_far_locked``) and lets the send queue take messages only while both
+dies are locked. It was reviewed against the requirements and the changed
+rules alone, before its RTL. The rows below take the review's findings with
+what the rest of the specification already says about them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Both dies leave reset together. The master's port now opens one sync
+       interval after the slave locks, instead of at link up.
+     - note
+     - None needed. Nothing is released early.
+     - ``dv/unit/time/test_time.py::test_time`` (``retrain_and_link_loss``
+       checks the flag on both dies); the top-level deterministic tests wait
+       for both locks.
+   * - K2
+     - Messages accepted before a reset of the slave, still queued, waiting
+       for an ack or on the wire, could reach the slave after the link is
+       back and be released on its unlocked base.
+     - serious, if it could happen
+     - None needed. A far die's reset alone is always a link loss (Link,
+       Link loss, far reset and failure), and a link loss drops every queued,
+       unacknowledged and held message. Stated in the time specification.
+     - ``test_top_det_reset_slave`` and ``test_top_det_reset_master`` in
+       ``dv/top/test_top_class_rules.py``.
+   * - K3
+     - The same after a reset of the master, with the slave's messages on the
+       old base.
+     - serious, if it could happen
+     - As K2.
+     - As K2.
+   * - K4
+     - A lost time flit delays the flag by an interval. A flit with a bad CRC
+       or a replayed duplicate could set or clear it wrongly.
+     - minor
+     - None needed. Only a time flit with good CRCs (``rx_time_valid``)
+       touches the flag, and time flits are never stored or replayed.
+     - No test of a corrupted flag bit.
+   * - K5
+     - A retrain keeps both locks and both flags, and replayed messages come
+       out late with the flag.
+     - note
+     - None.
+     - Existing retrain tests of the deterministic class.
+   * - K6
+     - The slave's forward step skips release times of messages already in
+       its release buffer, which are then released in the step cycle without
+       the late flag. This is older than the far lock.
+     - serious
+     - None yet. Listed in the README known issues.
+     - No test.
+   * - K7
+     - Software that moves the master role writes ``cfg_time_master`` on
+       one die first, and both dies can then be master with both ports open
+       and no servo. This is older than the far lock.
+     - serious
+     - None yet. The registers specification should require the role to be
+       moved with the link down. Listed in the README known issues.
+     - No test.
+   * - K8
+     - ``cfg_sync_interval`` written to 0 while locked freezes the slave's
+       lock and both far flags, so both ports stay open without measurements.
+       This is older than the far lock.
+     - serious
+     - None yet. Listed in the README known issues, next to row T5.
+     - No test.
+   * - K9
+     - A very large sync interval delays lock and the port by as much.
+     - minor
+     - None.
+     - No test.
+   * - K10
+     - A far die that never sets bit 11 keeps our port closed for ever.
+     - note
+     - None. Both dies run this design.
+     - No test.
+   * - K11
+     - No register shows ``tm_far_locked``, so a closed port cannot be told
+       apart from a slave that is not yet locked on the far die.
+     - minor
+     - None yet. The far die's STATUS shows its own lock.
+     - No test.

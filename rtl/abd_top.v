@@ -289,6 +289,7 @@ module abd_top (
   wire [                 `ABD_TIME_W-1:0] tm_mono;
   wire [                 `ABD_TIME_W-1:0] tm_time;
   wire                                    tm_locked;
+  wire                                    tm_far_locked;
   wire [                            31:0] tm_offset;
   wire [                 `ABD_EVENTS-1:0] st_evt_pending;
   wire [                             7:0] st_det_l_active;
@@ -719,7 +720,7 @@ module abd_top (
       .st_rcv_used   (st_rcv_used)
   );
 
-  // Deterministic send queue
+  // Deterministic send queue, open while both dies are locked
   abd_det_tx u_det_tx (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -729,7 +730,7 @@ module abd_top (
       .ls_active       (ls_active),
       .ls_width8       (ls_tx_width8),
       .ls_flush        (ls_flush),
-      .tm_locked       (tm_locked),
+      .tm_locked       (tm_locked && tm_far_locked),
       .tm_mono         (tm_mono),
       .cfg_det_l       (cfg_det_l),
       .cfg_det_l_commit(cfg_det_l_commit),
@@ -787,6 +788,7 @@ module abd_top (
       .tm_mono            (tm_mono),
       .tm_time            (tm_time),
       .tm_locked          (tm_locked),
+      .tm_far_locked      (tm_far_locked),
       .tm_offset          (tm_offset),
       .tp_time            (tp_time),
       .tp_locked          (tp_locked),

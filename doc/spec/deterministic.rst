@@ -27,7 +27,8 @@ Port                   Dir  Bits  Meaning
 ``ls_active``          in   1     link is ACTIVE
 ``ls_width8``          in   1     link runs on 8 lanes
 ``ls_flush``           in   1     link lost, one-cycle pulse
-``tm_locked``          in   1     time is locked to the other die
+``tm_locked``          in   1     time is locked on both dies (the time
+                                  unit's ``tm_locked`` and ``tm_far_locked``)
 ``tm_mono``            in   64    monotonic time, 48.16 ns
 ``cfg_det_l``          in   8     L shadow
 ``cfg_det_l_commit``   in   1     commit the shadow, one-cycle pulse

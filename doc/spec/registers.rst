@@ -24,7 +24,8 @@ effect and reads as 0, in these cases:
 * the address is not in the map, including any address whose two low bits are
   not zero;
 * a write to ``DET_L`` with byte 0 strobed and a value below 32;
-* a write to ``REMOTE_CTRL`` with ``go`` set while the window is busy;
+* a write to ``REMOTE_CTRL`` with byte 0 strobed and ``go`` set while the
+  window is busy;
 * a write to ``REMOTE_ADDR`` or ``REMOTE_WDATA`` while the window is busy.
 
 Writes to read-only registers and read-only fields are ignored without an
@@ -50,7 +51,7 @@ Offset  Name                Access  Reset       Fields
                                                 [9] receive reversed, [10] time locked
 0x00C   TX_MAP              RO      --          [17:0] physical lanes used to transmit
 0x010   RX_MAP              RO      --          [17:0] physical lanes used to receive
-0x014   DET_L               RW      00000060    [7:0] L shadow (RW, 32 to 255), [15:8]
+0x014   DET_L               RW      00006060    [7:0] L shadow (RW, 32 to 255), [15:8]
                                                 committed L of the send queue (RO)
 0x018   DET_COMMIT          CMD     00000000    [0] commit the L shadow
 0x01C   ARB_WEIGHT          RW      01111111    [27:0] seven 4-bit packer weights
@@ -67,7 +68,7 @@ Offset  Name                Access  Reset       Fields
 0x03C   LANE_FAIL_LIMIT     RW      00000003    [3:0] bad markers in a row that fail a lane
 0x040   IRQ_STATUS          W1C     00000000    [9:0] interrupt sources, see below
 0x044   IRQ_ENABLE          RW      00000000    [9:0] enable per source
-0x048   TIME_INC            RW      03000000    [31:0] time increment per cycle
+0x048   TIME_INC            RW      03000000    [31:0] time increment per cycle, not 0
 0x04C   TIME_CTRL           CMD     00000000    [0] set, [1] step
 0x050   TIME_VALUE_LO       RW      00000000    [31:0] value for set and step, low half
 0x054   TIME_VALUE_HI       RW      00000000    [31:0] value for set and step, high half
@@ -102,8 +103,8 @@ Offset  Name                Access  Reset       Fields
 0x2FC   STAT_CLEAR          WO      00000000    any write clears every counter
 0x300   REMOTE_ADDR         RW      00000000    [11:0] far-die register address
 0x304   REMOTE_WDATA        RW      00000000    [31:0] data for a remote write
-0x308   REMOTE_CTRL         CMD/RO  00000000    [0] go (CMD), [1] write, [2] busy, [3]
-                                                done, [4] err
+0x308   REMOTE_CTRL         CMD/RO  00000000    [0] go (CMD), [1] write (CMD, reads
+                                                0), [2] busy, [3] done, [4] err
 0x30C   REMOTE_RDATA        RO      00000000    [31:0] data of the last good remote read
 0x400   LANE_ERR[0..17]     RO      --          [15:0] PRBS error count of lane ``n`` at
                                                 ``0x400 + 4*n``
@@ -162,7 +163,7 @@ Statistics counters
 
 Each counter adds its event input every cycle (``ev_payload_slots`` adds 0 to
 15, the others 0 or 1) and saturates at ``0xFFFFFFFF``. A write of any value
-to ``STAT_CLEAR`` sets every counter to the count of the events of that same
+to ``STAT_CLEAR``, with any strobes or none, sets every counter to the count of the events of that same
 cycle, so no event is lost to a clear. ``STAT_DET_SLACK`` is a status input
 and is not cleared. An event pulsed in cycle ``e`` is in the counter from cycle
 ``e+1``, so a read returns every event pulsed before its access phase. Each counter counts exactly this:

@@ -4,7 +4,9 @@ Time unit
 The time unit keeps two 64-bit counters in 48.16 ns. ``tm_mono`` is the
 monotonic base. It advances every cycle by ``cfg_time_inc`` (8.24 ns, 3.0 ns
 by default) plus the servo's rate trim and phase slew, and it is stepped only
-by the servo before lock. Software never moves it, so deterministic launch
+by the servo before lock. ``cfg_time_inc`` must not be 0, and a new value
+shows in the steps of ``tm_time`` four cycles after ``cfg_time_inc``
+changes. Software never moves it, so deterministic launch
 times and release deadlines, which run on it, are not disturbed by a time set
 or step. ``tm_time`` is the visible time, ``tm_mono`` plus an offset. On the
 time master (``cfg_time_master``) software sets and steps the offset. The
@@ -70,7 +72,9 @@ Payload bits          Content
 8                     master flag, the sender's ``cfg_time_master``
 9                     the departure stamp below is valid
 10                    the arrival stamp below is valid
-15:11                 zero
+11                    lock flag, the sender's ``tm_locked`` when the payload
+                      was built
+15:12                 zero
 23:16                 number of the flit whose departure stamp follows
 31:24                 number of the far flit whose arrival stamp follows
 95:32                 departure stamp of our previous time flit (our ``tm_mono``)
@@ -139,6 +143,19 @@ one cycle. The lock is lost on a link loss and when a measurement exceeds
 eight cycles, in which case that same measurement steps the base. The master
 is locked while its link is active or retraining.
 
+Each die also keeps the lock flag of the last time flit it received, as
+``tm_far_locked``. A time flit with good CRCs sets or clears it, and reset
+and a link loss clear it, while a retrain keeps it. The deterministic send
+queue takes messages only while both ``tm_locked`` and ``tm_far_locked`` are
+high, because the far die releases them on its own base, which means nothing
+to us until it is locked (Deterministic class, Send queue). After a link up
+the master's queue therefore opens at most one sync interval, plus the
+flight of a time flit, after the slave locks. A far die's reset alone is
+always a link loss (Link, Link loss, far reset and failure), and a link
+loss drops every message that was queued, waiting for an ack or held for
+release, so no message accepted against the old base is released on the
+new one.
+
 Event timers
 ------------
 
@@ -150,8 +167,9 @@ which ``tm_time`` is at or past the target. Firing is a one-cycle pulse on
 forward over a target fires the timer, and a step back never fires it again.
 A target already in the past fires at once. A cancel in cycle ``c`` drops the
 pending bit in cycle ``c+1`` and no pulse follows. An arm of a pending timer
-replaces its target, and an arm or cancel in the cycle a timer would fire
-wins over the firing.
+replaces its target. The firing is decided in cycle ``k+1``, so an arm or
+cancel in ``k+1`` wins over it, while one in ``k+2`` comes too late to stop
+the pulse and only acts on the timer after it.
 
 Register pulses (``cfg_evt_wr``, ``cfg_evt_cancel``) act in their own cycle.
 A timing-port transfer (``tp_sched_valid`` and ``tp_sched_ready`` both high)
@@ -199,6 +217,8 @@ Port                       Dir  Bits  Meaning
 ``tm_mono``                out  64    monotonic base, 48.16 ns
 ``tm_time``                out  64    visible time, 48.16 ns
 ``tm_locked``              out  1     time is locked
+``tm_far_locked``          out  1     the far die's last time flit had its
+                                      lock flag set
 ``tm_offset``              out  32    last measured offset, signed ns
 ``tp_time``                out  64    same as ``tm_time``
 ``tp_locked``              out  1     same as ``tm_locked``

@@ -38,6 +38,7 @@ module abd_time (
     output wire [        `ABD_TIME_W-1:0] tm_mono,
     output wire [        `ABD_TIME_W-1:0] tm_time,
     output wire                           tm_locked,
+    output wire                           tm_far_locked,
     output wire [                   31:0] tm_offset,
     // timing port
     output wire [        `ABD_TIME_W-1:0] tp_time,
@@ -61,6 +62,7 @@ module abd_time (
   // Exchange results
   wire                   far_valid;
   wire                   far_master;
+  wire                   far_locked;
   wire [`ABD_TIME_W-1:0] far_offset;
   wire                   meas_valid;
   wire                   meas_master;
@@ -97,6 +99,7 @@ module abd_time (
       .rst_n              (rst_n),
       .cfg_time_master    (cfg_time_master),
       .cfg_sync_interval  (cfg_sync_interval),
+      .locked             (tm_locked),
       .ls_active          (ls_active),
       .flush              (flush),
       .offset             (offset),
@@ -110,6 +113,7 @@ module abd_time (
       .rx_time_stamp      (rx_time_stamp),
       .far_valid          (far_valid),
       .far_master         (far_master),
+      .far_locked         (far_locked),
       .far_offset         (far_offset),
       .meas_valid         (meas_valid),
       .meas_master        (meas_master),
@@ -164,7 +168,21 @@ module abd_time (
     end
   end
 
-  assign tm_locked = cfg_time_master ? master_locked_reg : servo_locked;
+  // Far die's lock, as its last time flit gave it. The deterministic send
+  // queue waits for it, because the far die releases our messages on its
+  // own base and that base means nothing until it is locked.
+  reg far_locked_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_lost) begin
+      far_locked_reg <= 1'b0;
+    end else if (far_valid) begin
+      far_locked_reg <= far_locked;
+    end
+  end
+
+  assign tm_locked     = cfg_time_master ? master_locked_reg : servo_locked;
+  assign tm_far_locked = far_locked_reg;
   assign tp_time   = tm_time;
   assign tp_locked = tm_locked;
 

@@ -10,6 +10,7 @@ module abd_time_sync (
     input  wire                           rst_n,
     input  wire                           cfg_time_master,
     input  wire [                   15:0] cfg_sync_interval,
+    input  wire                           locked,
     input  wire                           ls_active,
     input  wire                           flush,
     input  wire [        `ABD_TIME_W-1:0] offset,
@@ -26,6 +27,7 @@ module abd_time_sync (
     // results
     output wire                           far_valid,
     output wire                           far_master,
+    output wire                           far_locked,
     output wire [        `ABD_TIME_W-1:0] far_offset,
     output wire                           meas_valid,
     output wire                           meas_master,
@@ -40,6 +42,7 @@ module abd_time_sync (
   localparam integer PlMaster = 8;
   localparam integer PlDepValid = 9;
   localparam integer PlArrValid = 10;
+  localparam integer PlLocked = 11;
   localparam integer PlDepNumLo = 16;
   localparam integer PlArrNumLo = 24;
   localparam integer PlDepLo = 32;
@@ -145,6 +148,7 @@ module abd_time_sync (
       payload_reg[PlMaster]          <= cfg_time_master;
       payload_reg[PlDepValid]        <= dep_valid_reg[dep_last_reg];
       payload_reg[PlArrValid]        <= arr_valid_reg[arr_last_reg];
+      payload_reg[PlLocked]          <= locked;
       payload_reg[PlDepNumLo+:NumW]  <= dep_num_reg[dep_last_reg];
       payload_reg[PlArrNumLo+:NumW]  <= arr_num_reg[arr_last_reg];
       payload_reg[PlDepLo+:TimeW]    <= dep_stamp_reg[dep_last_reg];
@@ -160,6 +164,7 @@ module abd_time_sync (
   reg             rx_valid_reg;
   reg [ NumW-1:0] rx_num_reg;
   reg             rx_master_reg;
+  reg             rx_locked_reg;
   reg             rx_dep_valid_reg;
   reg             rx_arr_valid_reg;
   reg [ NumW-1:0] rx_dep_num_reg;
@@ -181,6 +186,7 @@ module abd_time_sync (
     if (rx_time_valid) begin
       rx_num_reg       <= rx_time_payload[PlNumLo+:NumW];
       rx_master_reg    <= rx_time_payload[PlMaster];
+      rx_locked_reg    <= rx_time_payload[PlLocked];
       rx_dep_valid_reg <= rx_time_payload[PlDepValid];
       rx_arr_valid_reg <= rx_time_payload[PlArrValid];
       rx_dep_num_reg   <= rx_time_payload[PlDepNumLo+:NumW];
@@ -282,6 +288,7 @@ module abd_time_sync (
 
   assign far_valid   = rx_valid_reg;
   assign far_master  = rx_master_reg;
+  assign far_locked  = rx_locked_reg;
   assign far_offset  = rx_offset_reg;
 
 endmodule

@@ -196,6 +196,9 @@ async def retrain_and_link_loss(dut):
     pair = Pair(dut, seed=18, slow_b=True)
     await lock_pair(pair)
 
+    await pair.cycles(pair.b, 600)
+    assert pair.a.values["tm_far_locked"] == 1 and pair.b.values["tm_far_locked"] == 1
+
     # Retrain: the rate is held and the lock kept
     trim = int(dut.u_b.u_servo.trim_reg.value)
     for die in (pair.a, pair.b):
@@ -204,6 +207,7 @@ async def retrain_and_link_loss(dut):
     await pair.cycles(pair.b, 3_000)
     assert int(dut.u_b.u_servo.trim_reg.value) == trim, "rate moved during a retrain"
     assert pair.b.values["tm_locked"] == 1 and pair.a.values["tm_locked"] == 1
+    assert pair.a.values["tm_far_locked"] == 1 and pair.b.values["tm_far_locked"] == 1
     retrain_worst = max(abs(o) for _, o, _ in pair.offsets[-2_900:])
     for die in (pair.a, pair.b):
         die.active = 1
@@ -216,12 +220,15 @@ async def retrain_and_link_loss(dut):
         die.active = 0
     await pair.cycles(pair.b, 500)
     assert pair.b.values["tm_locked"] == 0 and pair.a.values["tm_locked"] == 0
+    assert pair.a.values["tm_far_locked"] == 0 and pair.b.values["tm_far_locked"] == 0
     for die in (pair.a, pair.b):
         die.active = 1
     restart = pair.b.cycle
     await pair.cycles(pair.b, LOCK_LIMIT)
     relock = pair.lock_cycle(restart)
     assert relock is not None and relock - restart <= LOCK_LIMIT
+    await pair.cycles(pair.b, 600)
+    assert pair.a.values["tm_far_locked"] == 1 and pair.b.values["tm_far_locked"] == 1
     worst, _ = worst_offset(pair, relock)
     dut._log.info(f"retrain: worst offset {retrain_worst:.3f} ns during, {after_retrain:.3f} ns after; "
                   f"relock {relock - restart} cycles after link loss, worst {worst:.3f} ns")

@@ -24,6 +24,7 @@ PL_NUM = 0
 PL_MASTER = 8
 PL_DEP_VALID = 9
 PL_ARR_VALID = 10
+PL_LOCKED = 11
 PL_DEP_NUM = 16
 PL_ARR_NUM = 24
 PL_DEP = 32
@@ -116,10 +117,17 @@ class Die:
             self.set("rx_time_stamp", rx[1])
 
     def sample(self):
-        for name in ("tm_mono", "tm_time", "tm_locked", "tm_tx_req", "tp_event",
+        was_locked = self.values.get("tm_locked", 0)
+        was_requested = self.values.get("tm_tx_req", 0)
+        for name in ("tm_mono", "tm_time", "tm_locked", "tm_far_locked", "tm_tx_req", "tp_event",
                      "st_evt_pending", "tp_sched_ready", "tm_offset"):
             self.values[name] = self.get(name)
         mono = self.values["tm_mono"]
+
+        # The lock flag of a new payload is our lock when it was built
+        if self.values["tm_tx_req"] and not was_requested:
+            flag = field(self.get("tm_tx_payload"), PL_LOCKED, 1)
+            assert flag in (was_locked, self.values["tm_locked"]), "payload lock flag"
 
         # Packer handover
         req = self.values["tm_tx_req"]
@@ -214,7 +222,7 @@ class Pair:
         for _, payload in die.sent:
             number = field(payload, PL_NUM, 8)
             assert field(payload, PL_MASTER, 1) == int(master)
-            assert field(payload, 11, 5) == 0 and field(payload, 224, 32) == 0
+            assert field(payload, 12, 4) == 0 and field(payload, 224, 32) == 0
             if previous is not None:
                 assert number == (previous + 1) & 0xFF, "time flit numbers not consecutive"
                 if field(payload, PL_DEP_VALID, 1):
