@@ -1,0 +1,10 @@
+"""Register map, interrupt sources and the remote window, from the register table."""
+import pytest
+
+from abd_tb_run import run_top_case
+
+
+@pytest.mark.parametrize("case", ["regs_map", "irq_link_events", "irq_det_late", "counters_clear",
+                                  "remote_window"])
+def test_top_regs(case):
+    run_top_case("tb_regs", case)
