@@ -849,9 +849,10 @@ async def remote_window(dut):
     ctrl, _ = await remote(env, a, REG["DET_L"], 0x10)
     flags(ctrl, True, True, "a remote write of DET_L below 32")
     checks.equal(await b.read(REG["DET_L"]), 0x6060, "b: DET_L after a refused far write")
-    ctrl, _ = await remote(env, a, REG["ID"], 0)
+    ctrl, data = await remote(env, a, REG["ID"], 0)
     flags(ctrl, True, False, "a remote write of the read-only ID")
     checks.equal(await b.read(REG["ID"]), 0xABD20100, "b: ID after a far write")
+    checks.equal(data, 0xABD20100, "a: REMOTE_RDATA after a good remote write")
 
     # A far write of IRQ_STATUS clears with all strobes
     ctrl, data = await remote(env, b, REG["ID"])
@@ -916,4 +917,158 @@ async def remote_window(dut):
     await a.write(REG["REMOTE_CTRL"], REMOTE_GO)
     ctrl = await a.read(REG["REMOTE_CTRL"])
     checks.expect(ctrl & (REMOTE_DONE | REMOTE_ERR) == 0, f"a: REMOTE_CTRL {ctrl:#x} right after a new go")
+    checks.finish()
+
+
+# STATUS and the lane maps after a training with reversal, a dead lane and a noisy one, side effects of
+# reads, and every register back at its reset value after a reset of one die
+@cocotb.test()
+async def status_and_reset(dut):
+    env, ports = start_env(dut, 1151)
+    checks = Checks(env)
+    cocotb.start_soon(watchdog(env, 80000))
+    env.channel["a"].reverse = True
+    env.channel["b"].fail_lane(3, "stuck0")
+    env.channel["b"].error_lanes = [7]
+    env.channel["b"].error_rate = 0.05
+    await env.start()
+    await wait_active(env, ports)
+    env.channel["b"].error_rate = 0
+    a, b = ports["a"], ports["b"]
+
+    # a transmits reversed on lanes 2 to 17, b transmits straight around lanes 3 and 7
+    status = {side: await ports[side].read(REG["STATUS"]) for side in SIDES}
+    checks.equal(status["a"], 1 << 8 | STATUS_LINK_UP | LS_ACTIVE, "a: STATUS")
+    checks.equal(status["b"], 1 << 9 | STATUS_LINK_UP | LS_ACTIVE, "b: STATUS")
+    checks.equal(await a.read(REG["TX_MAP"]), 0x3FFFC, "a: TX_MAP with the link reversed")
+    checks.equal(await b.read(REG["RX_MAP"]), 0x0FFFF, "b: RX_MAP with the link reversed")
+    checks.equal(await a.read(REG["RX_MAP"]), 0x3FF77, "a: RX_MAP without lanes 3 and 7")
+    checks.equal(await b.read(REG["TX_MAP"]), 0x3FF77, "b: TX_MAP without lanes 3 and 7")
+    errors = {side: [await ports[side].read(REG[f"LANE_ERR{n}"]) for n in range(18)] for side in SIDES}
+    env.log.info("LANE_ERR a %s b %s", errors["a"], errors["b"])
+    checks.expect(errors["a"][7] >= 4 and not any(errors["a"][:7] + errors["a"][8:]) and not any(errors["b"]),
+                  f"LANE_ERR a {errors['a']} b {errors['b']}, expected lane 7 of a alone at 4 or more")
+
+    # Reads have no side effects
+    await axi_round(env, "a", [Burst(True, 1, 0x40000, 1, 64, INCR, data=[0] * 1, strobes=[(1 << 64) - 1])])
+    payload = await a.read(REG["STAT_PAYLOAD"])
+    checks.equal(payload, 5, "a: STAT_PAYLOAD after one 64-byte write")
+    await a.write(REG["DET_L"], 0x50)
+    for name in ("STAT_CLEAR", "DET_COMMIT", "TIME_CTRL", "REMOTE_CTRL", "IRQ_STATUS", "IRQ_STATUS"):
+        await a.read(REG[name])
+    checks.equal(await a.read(REG["STAT_PAYLOAD"]), payload, "a: STAT_PAYLOAD after a read of STAT_CLEAR")
+    checks.equal(await a.read(REG["DET_L"]), 0x6050, "a: DET_L after a read of DET_COMMIT")
+    checks.equal(await a.read(REG["REMOTE_CTRL"]) & REMOTE_FLAGS, 0, "a: REMOTE_CTRL after reads of it")
+    checks.equal(await a.read(REG["IRQ_STATUS"]), IRQ_LINK_UP, "a: IRQ_STATUS after reads of it")
+
+    # A retrain request needs its byte strobed
+    retrains = await a.read(REG["STAT_RETRAIN"])
+    await a.write(REG["CTRL"], CTRL_RETRAIN, strobe=0xE)
+    await env.wait_cycles(2000)
+    checks.equal(await a.read(REG["STAT_RETRAIN"]), retrains, "a: STAT_RETRAIN after CTRL[1] without its byte")
+    checks.equal(await a.read(REG["STAT_RETRAIN_DROP"]), 0, "a: STAT_RETRAIN_DROP after CTRL[1] without its byte")
+
+    # When a new TIME_INC shows in the visible time is not given, so it is measured and logged
+    await a.write(REG["CTRL"], CTRL_TIME_MASTER)
+    await a.write(REG["TIME_INC"], 0x02000000)
+    access = a.last_edge
+    samples = []
+    for _ in range(6):
+        samples.append((await a.read(REG["TIME_NOW_LO"]), a.last_edge))
+    steps = [((y - x) & 0xFFFFFFFF) // (later - edge) for (x, edge), (y, later) in zip(samples, samples[1:])]
+    env.log.info("a: TIME_INC written in cycle %d, time per cycle over the reads in cycles %s: %s", access,
+                 [edge - access for _, edge in samples], [hex(step) for step in steps])
+    checks.expect(steps[-1] == 2 << 16, f"a: time per cycle {steps[-1]:#x} with TIME_INC 2 ns")
+    await a.write(REG["TIME_INC"], ENTRY["TIME_INC"][2])
+    await a.write(REG["CTRL"], 0)
+
+    # b: remote data, every read-write field away from its reset value, a commit, a pending timer,
+    # a stored time half, and a remote access left open on a cut sideband
+    ctrl, data = await remote(env, b, REG["ID"])
+    checks.equal(data, 0xABD20100, "b: REMOTE_RDATA after a read of ID")
+    for name, offset, access, reset, bits in TABLE:
+        if access != RW or name in ("REMOTE_ADDR", "REMOTE_WDATA"):
+            continue
+        value = {"CTRL": CTRL_TIME_MASTER, "DET_L": 0x50, "SB_BIT_TIME": 6, "TIME_INC": 0x02000000,
+                 "EVT_TIME_HI": 0x7FFF0000}.get(name, (reset ^ 0x5A5A5A5A) & bits)
+        await b.write(offset, value)
+    await b.write(REG["DET_COMMIT"], 1)
+    await b.write(REG["EVT_CTRL"], 4 | EVT_ARM)
+    await b.write(REG["TIME_CTRL"], TIME_SET)
+    await env.wait_cycles(4, "b")
+    await b.read(REG["TIME_NOW_LO"])
+    checks.expect(await b.read(REG["TIME_NOW_HI"]) != 0, "b: TIME_NOW_HI after a set from a non-zero value")
+    checks.equal(await b.read(REG["EVT_STATUS"]), 1 << 4, "b: EVT_STATUS with timer 4 armed")
+    checks.equal(await b.read(REG["DET_L"]), 0x5050, "b: DET_L after a commit of 0x50")
+    dut.sb_cut_ba.value = 1
+    await b.write(REG["REMOTE_ADDR"], REG["SCRATCH"])
+    await b.write(REG["REMOTE_WDATA"], 0x13579BDF)
+    await b.write(REG["REMOTE_CTRL"], REMOTE_GO | REMOTE_WRITE)
+    checks.equal(await b.read(REG["REMOTE_CTRL"]) & REMOTE_FLAGS, REMOTE_BUSY, "b: REMOTE_CTRL before its reset")
+    await env.reset_die("b")
+
+    # Setup phase in the first cycle after reset
+    env.log.info("b: reset, reading its registers from the first cycle after it")
+    for name, offset, access, reset, bits in TABLE:
+        value = await b.read(offset)
+        if reset is not None and name != "STATUS":
+            checks.equal(value, reset, f"b: {name} after a reset of b alone")
+    checks.expect(not dut.b_irq.value, "b: irq high after its reset")
+    dut.sb_cut_ba.value = 0
+    await wait_active(env, ports)
+    await env.wait_cycles(2000)
+    checks.equal(await b.read(REG["IRQ_STATUS"]), IRQ_LINK_UP, "b: IRQ_STATUS after the new link, no remote done")
+    checks.equal(await b.read(REG["REMOTE_CTRL"]) & REMOTE_FLAGS, 0, "b: REMOTE_CTRL after the new link")
+    checks.equal(await a.read(REG["SCRATCH"]), 0, "a: SCRATCH, written by no one")
+    checks.finish()
+
+
+# No-progress source: a software retrain with the retrain limit at 0 and flits outstanding takes the link down
+@cocotb.test()
+async def irq_no_progress(dut):
+    quiet_none()
+    env, ports = start_env(dut, 1161)
+    checks = Checks(env)
+    cocotb.start_soon(watchdog(env, 60000))
+    await env.start()
+    await wait_active(env, ports)
+    a, b = ports["a"], ports["b"]
+
+    # Stream class traffic from a that nobody checks keeps sequenced flits outstanding
+    await a.write(REG["REPLAY_LIMIT"], 0x008)
+    dut.a_s_stream_data.value = random.Random(1161).getrandbits(2048)
+    dut.a_s_stream_valid.value = 0xF
+    dut.b_m_stream_ready.value = 0xF
+    await env.wait_cycles(1000)
+    before = {side: await read_counters(ports[side]) for side in SIDES}
+    for side in SIDES:
+        await ports[side].write(REG["IRQ_STATUS"], IRQ_ALL)
+    await a.write(REG["IRQ_ENABLE"], IRQ_NO_PROGRESS)
+    await a.write(REG["CTRL"], CTRL_RETRAIN)
+    await wait_state(env, a, lambda s: not s & STATUS_LINK_UP, "link down", 2000, poll=4)
+    await env.wait_cycles(IRQ_DELAY + 1, "a")
+    checks.expect(bool(dut.a_irq.value), "a: irq low with the no-progress source enabled and set")
+    await wait_active(env, ports)
+    await env.wait_cycles(500)
+
+    change, irq = {}, {}
+    for side in SIDES:
+        change[side] = delta(before[side], await read_counters(ports[side]))
+        irq[side] = await ports[side].read(REG["IRQ_STATUS"])
+        env.log.info("%s: IRQ_STATUS %#x, counters %s", side, irq[side], {k: v for k, v in change[side].items() if v})
+        check_irq_counters(checks, side, irq[side], change[side], "software retrain without progress")
+        checks.equal(irq[side] & (IRQ_LINK_UP | IRQ_LINK_LOST), IRQ_LINK_UP | IRQ_LINK_LOST,
+                     f"{side}: link bits after the link was taken down")
+    checks.expect(change["a"]["STAT_LINK_FAIL"] == 1 and change["a"]["STAT_RETRAIN_DROP"] == 1
+                  and change["a"]["STAT_RETRAIN"] == 0,
+                  f"a: {change['a']['STAT_LINK_FAIL']} link failures, {change['a']['STAT_RETRAIN_DROP']} refused "
+                  f"and {change['a']['STAT_RETRAIN']} retrains for one request turned into a link loss")
+    checks.expect(change["b"]["STAT_LINK_FAIL"] == 0, "b: link failure counted on the far die")
+
+    # Bit 9 sits in byte 1, so a clear needs that byte strobed
+    await timed_write(env, a, checks, REG["IRQ_STATUS"], IRQ_NO_PROGRESS, 1, "W1C of bit 9 with byte 0 alone",
+                      strobe=0x1)
+    await timed_write(env, a, checks, REG["IRQ_STATUS"], IRQ_NO_PROGRESS, 0, "W1C of bit 9 with byte 1",
+                      strobe=0x2)
+    checks.equal(await a.read(REG["IRQ_STATUS"]), IRQ_LINK_UP | IRQ_LINK_LOST, "a: IRQ_STATUS after W1C of bit 9")
     checks.finish()
