@@ -892,8 +892,14 @@ async def remote_window(dut):
     for name, value in (("REMOTE_ADDR", 0x0FC), ("REMOTE_WDATA", 0xBAD)):
         _, error = await a.access(REG[name], value)
         checks.expect(error, f"a: write to {name} while busy without PSLVERR")
+    for name in ("REMOTE_ADDR", "REMOTE_WDATA"):
+        _, error = await a.access(REG[name], 0, strobe=0)
+        checks.expect(error, f"a: write to {name} with no byte strobed while busy without PSLVERR")
     _, error = await a.access(REG["REMOTE_CTRL"], REMOTE_GO)
     checks.expect(error, "a: go while busy without PSLVERR")
+    # Whether go counts as set when its byte is not strobed is not given, so this is only logged
+    _, error = await a.access(REG["REMOTE_CTRL"], REMOTE_GO, strobe=0xE)
+    env.log.info("a: REMOTE_CTRL write of go with byte 0 not strobed while busy: PSLVERR %d", error)
     _, error = await a.access(REG["REMOTE_CTRL"], REMOTE_WRITE)
     checks.expect(not error, "a: REMOTE_CTRL write without go while busy answers PSLVERR")
     checks.equal(await a.read(REG["REMOTE_ADDR"]), REG["SCRATCH"], "a: REMOTE_ADDR after a refused write")
@@ -1071,4 +1077,161 @@ async def irq_no_progress(dut):
     await timed_write(env, a, checks, REG["IRQ_STATUS"], IRQ_NO_PROGRESS, 0, "W1C of bit 9 with byte 1",
                       strobe=0x2)
     checks.equal(await a.read(REG["IRQ_STATUS"]), IRQ_LINK_UP | IRQ_LINK_LOST, "a: IRQ_STATUS after W1C of bit 9")
+    checks.finish()
+
+
+class AccessTrace:
+    """Per-cycle record of one die's APB write access phases and its irq pin."""
+
+    def __init__(self, env, side):
+        dut = env.dut
+        self.env = env
+        self.side = side
+        self.select = Sig(getattr(dut, f"{side}_s_apb_psel"))
+        self.enable = Sig(getattr(dut, f"{side}_s_apb_penable"))
+        self.write = Sig(getattr(dut, f"{side}_s_apb_pwrite"))
+        self.irq = Sig(getattr(dut, f"{side}_irq"))
+        self.accesses = set()
+        self.levels = {}
+        self.running = True
+
+    async def run(self):
+        period = self.env.period[self.side]
+        while self.running:
+            await RisingEdge(self.env.clock[self.side])
+            edge = round(get_sim_time("fs") / period)
+            if self.select.get() and self.enable.get() and self.write.get():
+                self.accesses.add(edge)
+            self.levels[edge] = self.irq.get()
+
+    def pulses(self):
+        edges = sorted(self.levels)
+        found, start = [], None
+        for edge in edges:
+            if self.levels[edge] and start is None:
+                start = edge
+            if not self.levels[edge] and start is not None:
+                found.append((start, edge - start))
+                start = None
+        return found
+
+
+# Remote done raised while IRQ_STATUS[7] is cleared every other cycle: an event in the cycle of a
+# clear must survive it
+@cocotb.test()
+async def irq_clear_race(dut):
+    env, ports = start_env(dut, 1171)
+    checks = Checks(env)
+    cocotb.start_soon(watchdog(env, 60000))
+    await env.start()
+    await wait_active(env, ports)
+    a = ports["a"]
+    await a.write(REG["IRQ_STATUS"], IRQ_ALL)
+    await a.write(REG["IRQ_ENABLE"], IRQ_REMOTE_DONE)
+    await a.write(REG["REMOTE_ADDR"], REG["SCRATCH"])
+    cases = {1: 0, 2: 0}
+    for trial in range(12):
+        await a.write(REG["REMOTE_CTRL"], REMOTE_GO)
+        go = a.last_edge
+        trace = AccessTrace(env, "a")
+        task = cocotb.start_soon(trace.run())
+        await env.wait_cycles(1 + trial % 2, "a")
+        while True:
+            await a.write(REG["IRQ_STATUS"], IRQ_REMOTE_DONE)
+            pulses = trace.pulses()
+            if pulses and a.last_edge > pulses[-1][0] + pulses[-1][1] + 4:
+                break
+            if a.last_edge - go > 6000:
+                break
+        trace.running = False
+        await task
+        pulses = trace.pulses()
+        ctrl = await a.read(REG["REMOTE_CTRL"])
+        status = await a.read(REG["IRQ_STATUS"])
+        what = f"a: remote access {trial}"
+        if not checks.expect(len(pulses) == 1, f"{what}: irq pulses {pulses} under a clear every other cycle, "
+                                               f"REMOTE_CTRL {ctrl:#x}"):
+            continue
+        rise, width = pulses[0]
+        # The event is two cycles before the rise; on an access phase the bit lives until the next clear
+        on_clear = rise - IRQ_DELAY in trace.accesses
+        cases[2 if on_clear else 1] += 1
+        checks.expect(width == (2 if on_clear else 1),
+                      f"{what}: irq high for {width} cycles from cycle {rise}, event "
+                      f"{'in' if on_clear else 'between'} clear access phases")
+        checks.expect(ctrl & REMOTE_FLAGS == REMOTE_DONE and not status & IRQ_REMOTE_DONE,
+                      f"{what}: REMOTE_CTRL {ctrl:#x}, IRQ_STATUS {status:#x} after the clears")
+    env.log.info("remote done events between clears %d, in the cycle of a clear %d", cases[1], cases[2])
+    checks.expect(cases[2] > 0, "no remote done event fell in the cycle of a clear")
+    checks.finish()
+
+
+# STAT_FLITS against the sequenced flits seen on the lanes, read and cleared back to back: a clear keeps
+# the events of its own cycle, and a read returns every event before its access phase
+@cocotb.test()
+async def counter_clear_exact(dut):
+    quiet_none()
+    from abd_tb_channel import ReadyGaps
+    from abd_tb_flit import KIND_SEQ, FlitMonitor
+    env, ports = start_env(dut, 1181)
+    checks = Checks(env)
+    cocotb.start_soon(watchdog(env, 80000))
+    for side in SIDES:
+        env.gaps[side] = ReadyGaps(random.Random(0), 0, 0)
+    channel = env.channel["a"]
+    monitor = FlitMonitor(channel.name)
+    channel.monitor = monitor
+    taken = []
+    plain_send = channel.send
+
+    def send(word, now_fs):
+        taken.append(round(now_fs / env.period["a"]))
+        plain_send(word, now_fs)
+    channel.send = send
+    await env.start()
+    await wait_active(env, ports)
+    a = ports["a"]
+    # Stream class traffic that nobody checks, in bursts as b's consumer stalls, so that windows hold
+    # anything from no flit to many
+    dut.a_s_stream_data.value = random.Random(1181).getrandbits(2048)
+    dut.a_s_stream_valid.value = 0xF
+
+    async def bursts():
+        pick = random.Random(1182)
+        while True:
+            dut.b_m_stream_ready.value = pick.choice((0, 0x1, 0xF))
+            await env.wait_cycles(pick.randrange(1, 60), "b")
+    cocotb.start_soon(bursts())
+    await env.wait_cycles(500)
+
+    rng = random.Random(1181)
+    windows = []
+    clear = None
+    for _ in range(150):
+        if rng.random() < 0.7:
+            await a.write(REG["STAT_CLEAR"], 0)
+            clear = a.last_edge
+        value = await a.read(REG["STAT_FLITS"])
+        if clear is not None:
+            windows.append((clear, a.last_edge, value))
+        await env.wait_cycles(rng.randrange(1, 6), "a")
+    await env.wait_cycles(200)
+
+    # The lane transmitter takes a first beat a fixed number of cycles before the PHY does, with no ready gaps
+    starts = sorted(taken[f["cycle"] - 1] for f in monitor.flits if f["kind"] == KIND_SEQ)
+    replays = monitor.rewinds
+    fits = []
+    for lag in range(0, 64):
+        misses = [(c, r, v, sum(1 for s in starts if c <= s - lag < r)) for c, r, v in windows]
+        misses = [m for m in misses if m[2] != m[3]]
+        fits.append((len(misses), lag, misses[:4]))
+    best = min(fits)
+    perfect = [lag for count, lag, _ in fits if count == 0]
+    env.log.info("lags that explain every window: %s", perfect)
+    checks.expect(len(perfect) <= 1, f"the windows do not tell lags {perfect} apart")
+    env.log.info("%d windows holding %d flits, %d sequenced flits, %d rewinds, best lag %d with %d misses %s",
+                 len(windows), sum(v for _, _, v in windows), len(starts), replays, best[1], best[0], best[2])
+    checks.expect(best[0] == 0, f"no fixed lag explains STAT_FLITS after a clear: best lag {best[1]} misses "
+                                f"{best[0]} of {len(windows)} windows, (clear, read, value, flits) {best[2]}")
+    checks.expect(sum(v for _, _, v in windows) > 100, "too few flits in the windows to judge")
     checks.finish()
