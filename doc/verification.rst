@@ -541,6 +541,118 @@ new session. That case, where the session stamps of the register window
 matter, can be produced only by a unit testbench that drives the session of a
 die directly.
 
+Register map and interrupts
+---------------------------
+
+``test_top_regs`` checks the register block from the APB ports of both dies
+against a table of its own (``TABLE`` in ``dv/top/tb_regs.py``), written from
+the register map with the offset, access type, reset value and readable bits
+of every register. It drives APB with a small requester of its own in place
+of the cocotbext-apb master, because it needs the cycle of every access phase
+and ``PSLVERR`` without an exception. Every case has a cycle watchdog, and
+every mismatch is collected and reported at the end. An interrupt change on
+``irq`` is checked to the cycle, two cycles after the access phase that
+enables, masks or clears it. Sources raised by an event inside the die are
+checked through ``IRQ_STATUS`` and against the counter that counts the same
+event.
+
+=====================================  ===============================================================
+Test                                   Stimulus and checks
+=====================================  ===============================================================
+test_top_regs[regs_map]                Every register of both dies read after reset against the
+                                       table. Die b is then held in reset. On a, every RW field takes
+                                       all ones, zeros, two patterns, each byte alone and a write with
+                                       no strobe, and reads back exactly its bits. RO, WO and CMD
+                                       registers ignore writes without an error and CMD registers read
+                                       0. Every unmapped word and every unaligned address of a mapped
+                                       register answers ``PSLVERR`` with data 0 and changes nothing.
+                                       ``PPROT`` is ignored. DET_L refuses a shadow below 32 only with
+                                       byte 0 strobed, and a commit needs its byte. Event timers: arm,
+                                       cancel, arm with cancel, the index byte alone, and a target in
+                                       the past firing on ``tp_event`` 4 cycles after the access
+                                       phase. Time set, step, set with step and a step without its
+                                       byte, each exact to the cycle, the TIME_NOW_HI snapshot, no
+                                       effect when not the master, and TIME_INC. STAT_RETRAIN_DROP
+                                       counts every CTRL[1] pulse outside ACTIVE. a then fails
+                                       training: STATUS, STAT_TRAIN_FAIL, IRQ_STATUS bit 2 alone, and
+                                       ``irq`` with bit 2 masked and enabled. STAT_CLEAR zeroes every
+                                       counter and not STAT_DET_SLACK.
+test_top_regs[irq_link_events]         Link up is the only source after bring-up, and reads do not
+                                       clear it. Enable, mask and W1C (with and without its byte) move
+                                       ``irq`` to the cycle. With every source enabled under AXI load
+                                       both ways: a lane from a stuck (retrain on both dies, repair on
+                                       b only), a software retrain from b (retrain on both, no repair,
+                                       no refusal) and 350 damaged words from b (CRC errors at a, a
+                                       replay timeout). Each source with a counter is set exactly when
+                                       its counter rose, ``irq`` follows IRQ_STATUS, and the link bits
+                                       stay clear. Then b is reset alone: a shows link lost and link
+                                       up, b shows link up only, and b's ``irq`` stays low.
+test_top_regs[irq_det_late]            Die a the time master, L committed at 32 and messages from a at
+                                       every chance, then three bursts of damaged words from a. b's
+                                       STAT_DET_LATE equals the ``m_det_late`` flags seen and is above
+                                       0, bit 5 and ``irq`` on b only, STAT_DET_SLACK below 32 on b
+                                       and 0xFFFF on a. STAT_CLEAR zeroes STAT_DET_LATE and leaves the
+                                       slack.
+test_top_regs[irq_no_progress]         Retrain limit 0 on a, saturated stream traffic from a, then a
+                                       software retrain on a. The link is taken down: bit 9, link lost
+                                       and link up on a, no bit 9 on b, STAT_LINK_FAIL 1 and
+                                       STAT_RETRAIN_DROP 1 on a with no retrain. Bit 9 is cleared only
+                                       with byte 1 strobed.
+test_top_regs[irq_clear_race]          Twelve remote reads from a, each while a clears IRQ_STATUS bit
+                                       7 every other cycle, the start shifted by one cycle every other
+                                       time. ``irq`` must pulse exactly once, two cycles long when the
+                                       event fell in a clear's access phase and one cycle otherwise.
+                                       Both cases must occur.
+test_top_regs[counters_clear]          On an idle link every counter stays 0 after STAT_CLEAR. Ten
+                                       64-byte writes from a give STAT_PAYLOAD 50 on a and 0 on b,
+                                       four 256-byte reads give 4 on a and 64 on b. A write to a
+                                       counter is ignored. A STAT_CLEAR with no byte strobed is
+                                       logged.
+test_top_regs[counter_clear_exact]     Stream traffic from a in bursts, no PHY ready gaps, and 150
+                                       rounds of STAT_CLEAR and a read of STAT_FLITS. One fixed lag
+                                       from a flit's first beat at the PHY to its count must explain
+                                       every read, so a clear keeps the events of its own cycle and a
+                                       read returns every event before its access phase.
+test_top_regs[remote_window]           Remote writes and reads of b's registers from a: flags, IRQ
+                                       bit 7 on a alone, REMOTE_RDATA kept on every error and on a
+                                       write. The far die gets an error for an unmapped word, an
+                                       unaligned address, its own window and DET_L below 32, and a
+                                       far write to a RO register is ignored without one. A far W1C
+                                       and a far commit act as with all strobes, and a far read of
+                                       TIME_NOW_LO replaces the stored high half. With the sideband
+                                       cut while busy: ``PSLVERR`` on REMOTE_ADDR and REMOTE_WDATA
+                                       writes (also with no strobe) and on go, none on a write without
+                                       go, then the resent write lands. The next go clears done.
+test_top_regs[status_and_reset]        Training with a reversed direction, a dead lane and a noisy
+                                       lane: STATUS, TX_MAP, RX_MAP and LANE_ERR exactly. Reads of
+                                       command registers and IRQ_STATUS have no side effect, and
+                                       CTRL[1] without its byte starts nothing. Every RW field of b
+                                       is moved from its reset value, with a commit, a pending timer,
+                                       a stored time half and a remote access open, and b is reset
+                                       alone. From the first cycle after reset every register reads
+                                       its reset value, and the open access never ends.
+test_top_regs[far_apb_order]           A far-die write or read of b's SCRATCH against a b APB write
+                                       or read, with the APB access phase swept over 17 cycles around
+                                       the end of the request frame on ``sb_tx``. For write and
+                                       write, read and write, and write and read, the far access must
+                                       come after the APB access up to one boundary, the same for the
+                                       three kinds.
+=====================================  ===============================================================
+
+The whole file takes about a minute with two workers, and no case takes more
+than 30 s. All ten cases pass. The specification leaves a few points open,
+which the cases log without judging: the reset value that the register table
+gives for DET_L (``00000060``) against its committed-L field, which reads 96
+after reset, whether a STAT_CLEAR with no byte strobed clears (it does),
+the read value of REMOTE_CTRL bit 1 (0), whether go without its byte counts
+for the busy error (it does not), and the range of TIME_INC and the delay of
+a new increment in the visible time (a new increment first shows four cycles
+after ``cfg_time_inc`` changes). TIME_INC 0 stops the simulation in the time
+checker, so the walk writes 0x100 in its place. Counter saturation at
+0xFFFFFFFF is out of reach at the top level. The response-error source
+(bit 8) is raised only by ``test_top_rsp_malformed``, which needs a force
+inside the far die.
+
 Running
 -------
 
@@ -695,5 +807,4 @@ part of ``make test``.
 The deterministic class, time sync and event timers are covered by the
 tests of ``doc/verification_det.rst``, and link loss during stream and
 deterministic traffic by ``test_top_reset_classes``. Not covered yet: 8-lane
-frames in the flit monitor, and register contents beyond the ID, SCRATCH,
-STATUS, map and statistics registers that the tests read.
+frames in the flit monitor.

@@ -1235,3 +1235,87 @@ async def counter_clear_exact(dut):
                                 f"{best[0]} of {len(windows)} windows, (clear, read, value, flits) {best[2]}")
     checks.expect(sum(v for _, _, v in windows) > 100, "too few flits in the windows to judge")
     checks.finish()
+
+
+# A far-die access against an APB access on one register, swept cycle by cycle across the end of
+# the request frame on the sideband
+SWEEP = range(-4, 13)
+FRAME_BITS = 74
+
+
+async def frame_start(env, line, limit=4000):
+    """Edge of the first low cycle on a sideband line."""
+    period = env.period["a"]
+    for _ in range(limit):
+        await RisingEdge(env.clock["a"])
+        if not line.get():
+            return round(get_sim_time("fs") / period)
+    env._fail(f"no sideband frame within {limit} cycles")
+
+
+async def access_at(env, apb, edge, address, value=None):
+    """Access phase in exactly cycle ``edge``."""
+    period = env.period[apb.side]
+    while round(get_sim_time("fs") / period) < edge - 2:
+        await RisingEdge(env.clock[apb.side])
+    if round(get_sim_time("fs") / period) != edge - 2:
+        env._fail(f"{apb.side}: too late for an access phase in cycle {edge}")
+    data, error = await apb.access(address, value)
+    if apb.last_edge != edge or error:
+        env._fail(f"{apb.side}: access phase in cycle {apb.last_edge}, PSLVERR {error}, wanted cycle {edge}")
+    return data
+
+
+@cocotb.test()
+async def far_apb_order(dut):
+    env, ports = start_env(dut, 1191)
+    checks = Checks(env)
+    cocotb.start_soon(watchdog(env, 150000))
+    await env.start()
+    await wait_active(env, ports)
+    a, b = ports["a"], ports["b"]
+    line = Sig(dut.u_die_a.sb_tx)
+    bit_time = ENTRY["SB_BIT_TIME"][2]
+    old, local, far = 0x0000AAAA, 0x0000BBBB, 0x0000CCCC
+    after = {}
+
+    # Each kind answers one question per offset: did the far access run after the APB access?
+    for kind in ("write_write", "read_write", "write_read"):
+        for offset in SWEEP:
+            await b.write(REG["SCRATCH"], old)
+            far_write = kind != "read_write"
+            await a.write(REG["REMOTE_ADDR"], REG["SCRATCH"])
+            await a.write(REG["REMOTE_WDATA"], far)
+            await a.write(REG["REMOTE_CTRL"], REMOTE_GO | (REMOTE_WRITE if far_write else 0))
+            end = await frame_start(env, line) + FRAME_BITS * bit_time
+            seen = await access_at(env, b, end + offset, REG["SCRATCH"], None if kind == "write_read" else local)
+            start = env.cycles["a"]
+            while (ctrl := await a.read(REG["REMOTE_CTRL"])) & REMOTE_BUSY:
+                if env.cycles["a"] - start > 6000:
+                    env._fail(f"a: remote access of the {kind} sweep still busy")
+                await env.wait_cycles(16)
+            checks.expect(ctrl & REMOTE_FLAGS == REMOTE_DONE, f"{kind} {offset}: REMOTE_CTRL {ctrl:#x}")
+            final = await b.read(REG["SCRATCH"])
+            if kind == "write_write":
+                checks.expect(final in (local, far), f"{kind} {offset}: SCRATCH {final:#x}")
+                after[kind, offset] = final == far
+            elif kind == "read_write":
+                data = await a.read(REG["REMOTE_RDATA"])
+                checks.expect(data in (old, local) and final == local,
+                              f"{kind} {offset}: far read {data:#x}, SCRATCH {final:#x}")
+                after[kind, offset] = data == local
+            else:
+                checks.expect(seen in (old, far) and final == far, f"{kind} {offset}: APB read {seen:#x}, "
+                                                                   f"SCRATCH {final:#x}")
+                after[kind, offset] = seen == old
+
+    # The far access runs after the APB access exactly up to one boundary, the same for every kind
+    rows = {kind: "".join("A" if after[kind, offset] else "B" for offset in SWEEP)
+            for kind in ("write_write", "read_write", "write_read")}
+    env.log.info("far access after (A) or before (B) the APB access, offsets %d to %d from the frame end: %s",
+                 SWEEP[0], SWEEP[-1], rows)
+    for kind, row in rows.items():
+        checks.expect(row == "A" * row.count("A") + "B" * row.count("B") and 0 < row.count("A") < len(row),
+                      f"{kind}: order {row} over the sweep is not one boundary inside it")
+    checks.expect(len(set(rows.values())) == 1, f"the three kinds place the boundary differently: {rows}")
+    checks.finish()
