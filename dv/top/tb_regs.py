@@ -218,10 +218,10 @@ class IrqWatch:
         self.trace = {}
 
     async def run(self, cycles):
-        port_edge = lambda: round(get_sim_time("fs") / self.env.period[self.side])
+        period = self.env.period[self.side]
         for _ in range(cycles):
             await RisingEdge(self.env.clock[self.side])
-            self.trace[port_edge()] = self.pin.get()
+            self.trace[round(get_sim_time("fs") / period)] = self.pin.get()
 
 
 async def timed_write(env, apb, checks, address, value, level_after, what, strobe=0xF):
@@ -280,7 +280,7 @@ async def regs_map(dut):
     quiet_none()
     env, ports = start_env(dut, 1101)
     checks = Checks(env)
-    cocotb.start_soon(watchdog(env, 80000))
+    cocotb.start_soon(watchdog(env, 100000))
     await env.start()
 
     # Reset value of every register on both dies, before the first sideband frame has ended
@@ -441,6 +441,32 @@ async def regs_map(dut):
         checks.equal(fired[0][0] - armed, 4, "a: cycles from the arm access phase to tp_event")
     checks.equal(await apb.read(REG["EVT_STATUS"]), 0, "a: EVT_STATUS after the timer fired")
 
+    # Timers armed on the timing port show in EVT_STATUS and are cancelled from the registers
+    sched = {name: getattr(dut, f"a_tp_sched_{name}") for name in ("valid", "idx", "time")}
+    sched_ready = Sig(dut.a_tp_sched_ready)
+    for index, target in ((5, 0x7FFF0000 << 32), (1, 0)):
+        fired.clear()
+        watcher = cocotb.start_soon(watch_events(40))
+        sched["idx"].value = index
+        sched["time"].value = target
+        sched["valid"].value = 1
+        while True:
+            await RisingEdge(env.clock["a"])
+            if sched_ready.get():
+                break
+        sched["valid"].value = 0
+        await watcher
+        pending = await apb.read(REG["EVT_STATUS"])
+        if target:
+            checks.equal(pending, 1 << index, "a: EVT_STATUS after an arm on the timing port")
+            checks.expect(not fired, f"a: timer {index} armed in the future fired {fired}")
+            await apb.write(REG["EVT_CTRL"], index | EVT_CANCEL)
+            checks.equal(await apb.read(REG["EVT_STATUS"]), 0, "a: EVT_STATUS after a register cancel")
+        else:
+            checks.equal(pending, 0, "a: EVT_STATUS after a timing-port arm in the past")
+            checks.expect([bits for _, bits in fired] == [1 << index],
+                          f"a: timer {index} armed in the past on the timing port fires {fired}")
+
     # Time set, step, set with step, the TIME_NOW_HI snapshot, and no effect when not the master.
     # A pulse in cycle c moves the offset from cycle c+2, and a set reads its value in c+1.
     async def now():
@@ -516,6 +542,24 @@ async def regs_map(dut):
     for name in COUNTERS:
         checks.equal(await apb.read(REG[name]), 0, f"a: {name} after STAT_CLEAR")
     checks.equal(await apb.read(REG["STAT_DET_SLACK"]), 0xFFFF, "a: STAT_DET_SLACK after STAT_CLEAR")
+
+    # A remote read waits, unsent, for as long as no sideband session is open, then runs
+    await apb.write(REG["REMOTE_ADDR"], REG["ID"])
+    await apb.write(REG["REMOTE_CTRL"], REMOTE_GO)
+    await env.wait_cycles(3000)
+    checks.equal(await apb.read(REG["REMOTE_CTRL"]) & REMOTE_FLAGS, REMOTE_BUSY,
+                 "a: REMOTE_CTRL with the far die in reset")
+    env.reset_n["b"].value = 1
+    env.in_reset["b"] = False
+    start = env.cycles["a"]
+    while (ctrl := await apb.read(REG["REMOTE_CTRL"])) & REMOTE_BUSY:
+        if env.cycles["a"] - start > 30000:
+            env._fail("a: remote read still busy 30,000 cycles after b left reset")
+        await env.wait_cycles(64)
+    env.log.info("remote read ended %d cycles after b left reset", env.cycles["a"] - start)
+    checks.equal(ctrl & REMOTE_FLAGS, REMOTE_DONE, "a: REMOTE_CTRL after the session opened")
+    checks.equal(await apb.read(REG["REMOTE_RDATA"]), 0xABD20100, "a: REMOTE_RDATA of the far ID")
+    checks.expect(await apb.read(REG["IRQ_STATUS"]) & IRQ_REMOTE_DONE, "a: remote done not set")
     checks.finish()
 
 
@@ -682,6 +726,9 @@ async def irq_det_late(dut):
     await ports["a"].write(REG["CTRL"], CTRL_TIME_MASTER)
     for side in SIDES:
         await wait_state(env, ports[side], lambda s: s & STATUS_LOCKED, "time locked", 30000)
+    await env.wait_cycles(2000)
+    for side in SIDES:
+        checks.equal(await ports[side].read(REG["TIME_OFFSET"]), 0, f"{side}: TIME_OFFSET locked on a shared clock")
     await ports["a"].write(REG["DET_L"], DET_L_MIN)
     await ports["a"].write(REG["DET_COMMIT"], 1)
     checks.equal(await ports["a"].read(REG["DET_L"]), DET_L_MIN << 8 | DET_L_MIN, "a: DET_L after a commit of 32")
@@ -836,9 +883,12 @@ async def remote_window(dut):
     # Errors of the far die: unmapped, unaligned, its own window, a shadow below 32
     for address, what in ((0x0FC, "an unmapped word"), (0x091, "an unaligned address"),
                           (REG["REMOTE_ADDR"], "its REMOTE_ADDR"), (REG["REMOTE_RDATA"], "its REMOTE_RDATA")):
+        await a.write(REG["IRQ_STATUS"], IRQ_REMOTE_DONE)
         ctrl, data = await remote(env, a, address)
         flags(ctrl, True, True, f"a remote read of {what}")
         checks.equal(data, 0xABD20100, f"a: REMOTE_RDATA after a refused remote read of {what}")
+        checks.equal(await a.read(REG["IRQ_STATUS"]) & IRQ_REMOTE_DONE, IRQ_REMOTE_DONE,
+                     f"a: remote done after a refused remote read of {what}")
     await b.write(REG["REMOTE_ADDR"], 0x123)
     ctrl, _ = await remote(env, a, REG["REMOTE_ADDR"], 0x456)
     flags(ctrl, True, True, "a remote write of the far REMOTE_ADDR")
