@@ -291,6 +291,9 @@ async def regs_map(dut):
             checks.expect(not value & ~bits, f"{side}: {name} reads {value:#010x}, bits outside {bits:#x} set")
             if reset is not None and name != "STATUS":
                 checks.equal(value, reset, f"{side}: {name} after reset")
+            if name == "STATUS":
+                checks.expect(value in (0, 1), f"{side}: STATUS reads {value:#x} a few cycles after reset, "
+                                               "expected RESET or SBINIT with no flag")
         checks.equal(await apb.read(REG["TX_MAP"]), 0, f"{side}: TX_MAP before training")
         checks.equal(await apb.read(REG["RX_MAP"]), 0, f"{side}: RX_MAP before training")
     tasks = [cocotb.start_soon(reset_values(side)) for side in SIDES]
@@ -692,6 +695,9 @@ class DetPorts:
         self.data = Sig(getattr(dut, f"{sender}_s_det_data"))
         self.out_valid = Sig(getattr(dut, f"{self.receiver}_m_det_valid"))
         self.out_late = Sig(getattr(dut, f"{self.receiver}_m_det_late"))
+        self.irq = Sig(getattr(dut, f"{self.receiver}_irq"))
+        self.late_edges = []
+        self.irq_levels = {}
         self.rng = random.Random(77)
         self.sending = False
         self.accepted = 0
@@ -700,14 +706,19 @@ class DetPorts:
 
     async def run(self):
         offered = False
+        period = self.env.period[self.sender]
         while True:
             await RisingEdge(self.env.clock[self.sender])
+            edge = round(get_sim_time("fs") / period)
+            self.irq_levels[edge] = self.irq.get()
             if offered and self.ready.get():
                 self.accepted += 1
                 offered = False
             if self.out_valid.get():
                 self.released += 1
-                self.late += self.out_late.get()
+                if self.out_late.get():
+                    self.late += 1
+                    self.late_edges.append(edge)
             if self.sending and not offered:
                 self.data.set(self.rng.getrandbits(128))
                 offered = True
@@ -743,9 +754,19 @@ async def irq_det_late(dut):
     det.sending = True
     await env.wait_cycles(1500)
     checks.equal(await ports["b"].read(REG["STAT_DET_LATE"]), det.late, "b: STAT_DET_LATE on a clean link")
+    # The late release is the event, so bit 5 is set in the next cycle and irq rises one later
     for burst in range(3):
+        await ports["b"].write(REG["IRQ_STATUS"], IRQ_DET_LATE)
+        cleared = ports["b"].last_edge
         env.channel["a"].burst_at(6 + 4 * burst)
         await env.wait_cycles(1200)
+        first = next((edge for edge in det.late_edges if edge > cleared + 1), None)
+        if not checks.expect(first is not None, f"b: no late release after burst {burst}"):
+            continue
+        levels = [det.irq_levels.get(first + k) for k in range(IRQ_DELAY + 2)]
+        checks.expect(levels == [0] * IRQ_DELAY + [1, 1],
+                      f"b: irq {levels} from the late release in cycle {first} on, expected a rise "
+                      f"{IRQ_DELAY} cycles later")
     det.sending = False
     await env.wait_cycles(1000)
     env.log.info("%d messages accepted at a, %d released at b, %d of them late",
@@ -1069,6 +1090,8 @@ async def status_and_reset(dut):
         value = await b.read(offset)
         if reset is not None and name != "STATUS":
             checks.equal(value, reset, f"b: {name} after a reset of b alone")
+        if name == "STATUS":
+            checks.expect(value in (0, 1), f"b: STATUS reads {value:#x} a few cycles after its reset")
     checks.expect(not dut.b_irq.value, "b: irq high after its reset")
     dut.sb_cut_ba.value = 0
     await wait_active(env, ports)
