@@ -568,15 +568,17 @@ test_top_regs[regs_map]                Every register of both dies read after re
                                        register answers ``PSLVERR`` with data 0 and changes nothing.
                                        ``PPROT`` is ignored. DET_L refuses a shadow below 32 only with
                                        byte 0 strobed, and a commit needs its byte. Event timers: arm,
-                                       cancel, arm with cancel, the index byte alone, and a target in
-                                       the past firing on ``tp_event`` 4 cycles after the access
-                                       phase. Time set, step, set with step and a step without its
+                                       cancel, arm with cancel, the index byte alone, a target in the
+                                       past firing on ``tp_event`` 4 cycles after the access phase,
+                                       and arms on the timing port shown in EVT_STATUS. Time set, step, set with step and a step without its
                                        byte, each exact to the cycle, the TIME_NOW_HI snapshot, no
                                        effect when not the master, and TIME_INC. STAT_RETRAIN_DROP
                                        counts every CTRL[1] pulse outside ACTIVE. a then fails
                                        training: STATUS, STAT_TRAIN_FAIL, IRQ_STATUS bit 2 alone, and
                                        ``irq`` with bit 2 masked and enabled. STAT_CLEAR zeroes every
-                                       counter and not STAT_DET_SLACK.
+                                       counter and not STAT_DET_SLACK. A remote read waits unsent
+                                       until b leaves reset and the session opens, then ends with
+                                       b's ID.
 test_top_regs[irq_link_events]         Link up is the only source after bring-up, and reads do not
                                        clear it. Enable, mask and W1C (with and without its byte) move
                                        ``irq`` to the cycle. With every source enabled under AXI load
@@ -587,8 +589,10 @@ test_top_regs[irq_link_events]         Link up is the only source after bring-up
                                        its counter rose, ``irq`` follows IRQ_STATUS, and the link bits
                                        stay clear. Then b is reset alone: a shows link lost and link
                                        up, b shows link up only, and b's ``irq`` stays low.
-test_top_regs[irq_det_late]            Die a the time master, L committed at 32 and messages from a at
-                                       every chance, then three bursts of damaged words from a. b's
+test_top_regs[irq_det_late]            Die a the time master, TIME_OFFSET 0 on both dies once locked,
+                                       L committed at 32 and messages from a at every chance, then
+                                       three bursts of damaged words from a. ``irq`` of b rises two
+                                       cycles after the first late release of each burst. b's
                                        STAT_DET_LATE equals the ``m_det_late`` flags seen and is above
                                        0, bit 5 and ``irq`` on b only, STAT_DET_SLACK below 32 on b
                                        and 0xFFFF on a. STAT_CLEAR zeroes STAT_DET_LATE and leaves the
