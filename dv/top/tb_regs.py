@@ -781,6 +781,7 @@ async def irq_det_late(dut):
                   f"IRQ_STATUS a {irq['a']:#x} b {irq['b']:#x}, expected bit 5 on b alone")
     checks.expect(bool(dut.b_irq.value) and not dut.a_irq.value, "irq should be high on b alone")
     slack = await ports["b"].read(REG["STAT_DET_SLACK"])
+    env.log.info("b: STAT_DET_SLACK %d", slack)
     checks.expect(slack < 32, f"b: STAT_DET_SLACK {slack:#x} at L = 32")
     checks.equal(await ports["a"].read(REG["STAT_DET_SLACK"]), 0xFFFF, "a: STAT_DET_SLACK with nothing received")
 
@@ -799,9 +800,30 @@ async def axi_round(env, side, items):
     await env.drain(20000)
 
 
+async def stream_messages(env, side, stream, count, limit=4000):
+    """Offer ``count`` messages on one stream class and return how many were taken."""
+    dut = env.dut
+    valid = getattr(dut, f"{side}_s_stream_valid")
+    data = getattr(dut, f"{side}_s_stream_data")
+    ready = Sig(getattr(dut, f"{side}_s_stream_ready"))
+    getattr(dut, f"{other(side)}_m_stream_ready").value = 0xF
+    data.value = random.Random(count).getrandbits(512) << (512 * stream)
+    valid.value = 1 << stream
+    taken = 0
+    for _ in range(limit):
+        await RisingEdge(env.clock[side])
+        if ready.get() >> stream & 1:
+            taken += 1
+            if taken == count:
+                break
+    valid.value = 0
+    return taken
+
+
 # Counters: exact payload counts, clear, writes ignored
 @cocotb.test()
 async def counters_clear(dut):
+    quiet_none()
     env, ports = start_env(dut, 1131)
     checks = Checks(env)
     cocotb.start_soon(watchdog(env, 40000))
@@ -845,6 +867,16 @@ async def counters_clear(dut):
     for side in SIDES:
         for name in ("STAT_CRC_ERR", "STAT_NAK_SENT", "STAT_REPLAY", "STAT_TIMEOUT", "STAT_RETRAIN"):
             checks.equal(await ports[side].read(REG[name]), 0, f"{side}: {name} on a clean link")
+
+    # Stream messages of class 2: four payload slots each
+    for side in SIDES:
+        await ports[side].write(REG["STAT_CLEAR"], 0)
+    sent = await stream_messages(env, "a", 2, 25)
+    checks.equal(sent, 25, "a: stream messages of class 2 taken")
+    await env.wait_cycles(500)
+    payload = {side: await ports[side].read(REG["STAT_PAYLOAD"]) for side in SIDES}
+    checks.equal(payload["a"], 4 * sent, f"a: STAT_PAYLOAD after {sent} stream messages")
+    checks.equal(payload["b"], 0, "b: STAT_PAYLOAD with nothing sent")
 
     # A write with no byte strobed: the specification does not say whether it clears
     await ports["b"].write(REG["STAT_CLEAR"], 0, strobe=0)
