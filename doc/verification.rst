@@ -609,9 +609,9 @@ test_top_regs[irq_clear_race]          Twelve remote reads from a, each while a 
                                        Both cases must occur.
 test_top_regs[counters_clear]          On an idle link every counter stays 0 after STAT_CLEAR. Ten
                                        64-byte writes from a give STAT_PAYLOAD 50 on a and 0 on b,
-                                       four 256-byte reads give 4 on a and 64 on b. A write to a
-                                       counter is ignored. A STAT_CLEAR with no byte strobed is
-                                       logged.
+                                       four 256-byte reads give 4 on a and 64 on b, and 25 stream
+                                       messages give 100 on a. A write to a counter is ignored. A
+                                       STAT_CLEAR with no byte strobed is logged.
 test_top_regs[counter_clear_exact]     Stream traffic from a in bursts, no PHY ready gaps, and 150
                                        rounds of STAT_CLEAR and a read of STAT_FLITS. One fixed lag
                                        from a flit's first beat at the PHY to its count must explain
