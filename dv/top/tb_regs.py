@@ -1424,3 +1424,69 @@ async def far_apb_order(dut):
                       f"{kind}: order {row} over the sweep is not one boundary inside it")
     checks.expect(len(set(rows.values())) == 1, f"the three kinds place the boundary differently: {rows}")
     checks.finish()
+
+
+async def read_time(apb):
+    """Visible time from TIME_NOW_LO and the stored high half, with the cycle it belongs to."""
+    low = await apb.read(REG["TIME_NOW_LO"])
+    edge = apb.last_edge
+    return (await apb.read(REG["TIME_NOW_HI"])) << 32 | low, edge
+
+
+class EventWatch:
+    """Cycle and bits of every ``tp_event`` pulse of one die."""
+
+    def __init__(self, env, side):
+        self.env = env
+        self.side = side
+        self.pin = Sig(getattr(env.dut, f"{side}_tp_event"))
+        self.fired = []
+
+    async def run(self, cycles):
+        period = self.env.period[self.side]
+        for _ in range(cycles):
+            await RisingEdge(self.env.clock[self.side])
+            if self.pin.get():
+                self.fired.append((round(get_sim_time("fs") / period), self.pin.get()))
+
+
+# A timer due in cycle X fires in X+2, unless a cancel or a new arm comes in that same cycle
+@cocotb.test()
+async def timer_races(dut):
+    quiet_none()
+    env, ports = start_env(dut, 1201)
+    checks = Checks(env)
+    cocotb.start_soon(watchdog(env, 30000))
+    await env.start()
+    env.reset_n["b"].value = 0
+    env.in_reset["b"] = True
+    apb = ports["a"]
+    await apb.write(REG["CTRL"], CTRL_TIME_MASTER)
+    far_future = 0x7FFF0000 << 32
+
+    # Pulse cycle relative to X, command, and whether the timer still fires in X+2
+    for lag, command, fires in ((None, None, True), (1, EVT_CANCEL, False), (2, EVT_CANCEL, False),
+                                (3, EVT_CANCEL, True), (1, EVT_ARM, False), (2, EVT_ARM, False),
+                                (3, EVT_ARM, True)):
+        now_value, now_edge = await read_time(apb)
+        arm = now_edge + 20
+        due = arm + 30
+        target = now_value + (due - now_edge) * TIME_PER_CYCLE
+        await apb.write(REG["EVT_TIME_HI"], target >> 32)
+        await apb.write(REG["EVT_TIME_LO"], target & 0xFFFFFFFF)
+        watch = EventWatch(env, "a")
+        watcher = cocotb.start_soon(watch.run(arm + 60 - apb.edge()))
+        await access_at(env, apb, arm, REG["EVT_CTRL"], 4 | EVT_ARM)
+        if command == EVT_ARM:
+            await apb.write(REG["EVT_TIME_HI"], far_future >> 32)
+        if lag is not None:
+            await access_at(env, apb, due + lag - 1, REG["EVT_CTRL"], 4 | command)
+        await watcher
+        wanted = [(due + 2, 1 << 4)] if fires else []
+        what = "no pulse" if lag is None else f"{'cancel' if command == EVT_CANCEL else 'arm'} pulse in X+{lag}"
+        checks.expect(watch.fired == wanted, f"a: timer 4 due in cycle X = {due}, {what}: fired {watch.fired}, "
+                                             f"expected {wanted}")
+        pending = await apb.read(REG["EVT_STATUS"])
+        checks.equal(pending, 1 << 4 if command == EVT_ARM else 0, f"a: EVT_STATUS after {what}")
+        await apb.write(REG["EVT_CTRL"], 4 | EVT_CANCEL)
+    checks.finish()
