@@ -641,10 +641,20 @@ test_top_regs[far_apb_order]           A far-die write or read of b's SCRATCH ag
                                        write, read and write, and write and read, the far access must
                                        come after the APB access up to one boundary, the same for the
                                        three kinds.
+test_top_regs_timer_races              Die a the time master with b in reset, so its visible time is
+                                       known to the cycle. Timer 4 is armed for cycle X and fires in
+                                       X+2, and a cancel, or an arm to a far target, is pulsed in X+1,
+                                       X+2 or X+3. A pulse in X+1 or X+2 must stop the firing, and one
+                                       in X+3 must not. Kept as an expected failure, because a pulse
+                                       in X+2 does not stop it.
 =====================================  ===============================================================
 
 The whole file takes about a minute with two workers, and no case takes more
-than 30 s. All ten cases pass. The specification leaves a few points open,
+than 30 s. The ten cases of ``test_top_regs`` pass, also with ``ABD_TB_SEED``
+1 and 2. ``test_top_regs_timer_races`` fails as expected: a cancel or an arm
+pulsed in the cycle a timer fires does not stop its ``tp_event`` pulse, while
+the time unit specification (Event timers) says that it wins over the
+firing. A pulse one cycle earlier does stop it. The specification leaves a few points open,
 which the cases log without judging: the reset value that the register table
 gives for DET_L (``00000060``) against its committed-L field, which reads 96
 after reset, whether a STAT_CLEAR with no byte strobed clears (it does),
