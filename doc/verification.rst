@@ -641,6 +641,12 @@ test_top_regs[far_apb_order]           A far-die write or read of b's SCRATCH ag
                                        write, read and write, and write and read, the far access must
                                        come after the APB access up to one boundary, the same for the
                                        three kinds.
+test_top_regs[timer_step_and_port]     Die a the time master with b in reset. A step forward over a
+                                       pending target fires the timer 4 cycles after the step's
+                                       access phase, and a step back never fires it again. A
+                                       timing-port arm of a past target fires 4 cycles after its
+                                       transfer, and one cycle later when a register pulse comes in
+                                       the cycle after the transfer.
 test_top_regs_timer_races              Die a the time master with b in reset, so its visible time is
                                        known to the cycle. Timer 4 is armed for cycle X and fires in
                                        X+2, and a cancel, or an arm to a far target, is pulsed in X+1,
@@ -650,8 +656,8 @@ test_top_regs_timer_races              Die a the time master with b in reset, so
 =====================================  ===============================================================
 
 The whole file takes about a minute with two workers, and no case takes more
-than 30 s. The ten cases of ``test_top_regs`` pass, also with ``ABD_TB_SEED``
-1 and 2. ``test_top_regs_timer_races`` fails as expected: a cancel or an arm
+than 30 s. The eleven cases of ``test_top_regs`` pass, and the first ten were
+also run with ``ABD_TB_SEED`` 1 and 2. ``test_top_regs_timer_races`` fails as expected: a cancel or an arm
 pulsed in the cycle a timer fires does not stop its ``tp_event`` pulse, while
 the time unit specification (Event timers) says that it wins over the
 firing. A pulse one cycle earlier does stop it. The specification leaves a few points open,

@@ -1490,3 +1490,78 @@ async def timer_races(dut):
         checks.equal(pending, 1 << 4 if command == EVT_ARM else 0, f"a: EVT_STATUS after {what}")
         await apb.write(REG["EVT_CTRL"], 4 | EVT_CANCEL)
     checks.finish()
+
+
+async def at_edge(env, side, edge):
+    """Resume in the callback of rising edge ``edge`` of one die."""
+    period = env.period[side]
+    while round(get_sim_time("fs") / period) < edge:
+        await RisingEdge(env.clock[side])
+
+
+async def schedule_at(env, side, edge, index, target):
+    """Timing-port transfer in exactly cycle ``edge``."""
+    dut = env.dut
+    await at_edge(env, side, edge - 1)
+    getattr(dut, f"{side}_tp_sched_idx").value = index
+    getattr(dut, f"{side}_tp_sched_time").value = target
+    getattr(dut, f"{side}_tp_sched_valid").value = 1
+    await at_edge(env, side, edge)
+    if not getattr(dut, f"{side}_tp_sched_ready").value:
+        env._fail(f"{side}: tp_sched_ready low in cycle {edge}")
+    getattr(dut, f"{side}_tp_sched_valid").value = 0
+
+
+# Steps of the visible time over a pending target, and timing-port arms held back by register pulses
+@cocotb.test()
+async def timer_step_and_port(dut):
+    quiet_none()
+    env, ports = start_env(dut, 1211)
+    checks = Checks(env)
+    cocotb.start_soon(watchdog(env, 30000))
+    await env.start()
+    env.reset_n["b"].value = 0
+    env.in_reset["b"] = True
+    apb = ports["a"]
+    await apb.write(REG["CTRL"], CTRL_TIME_MASTER)
+
+    # A step forward over the target fires the timer, a step back never fires it again
+    now_value, now_edge = await read_time(apb)
+    target = now_value + 200 * TIME_PER_CYCLE
+    await apb.write(REG["EVT_TIME_HI"], target >> 32)
+    await apb.write(REG["EVT_TIME_LO"], target & 0xFFFFFFFF)
+    await apb.write(REG["EVT_CTRL"], 3 | EVT_ARM)
+    await apb.write(REG["TIME_VALUE_HI"], 0)
+    await apb.write(REG["TIME_VALUE_LO"], 400 * TIME_PER_CYCLE)
+    watch = EventWatch(env, "a")
+    watcher = cocotb.start_soon(watch.run(900))
+    step = apb.edge() + 10
+    await access_at(env, apb, step, REG["TIME_CTRL"], TIME_STEP)
+    await env.wait_cycles(40, "a")
+    back = (-800 * TIME_PER_CYCLE) & TIME_MASK
+    await apb.write(REG["TIME_VALUE_HI"], back >> 32)
+    await apb.write(REG["TIME_VALUE_LO"], back & 0xFFFFFFFF)
+    await apb.write(REG["TIME_CTRL"], TIME_STEP)
+    await watcher
+    # Pulse in step+1, new offset from step+3, so the target is reached in step+3 and fires in step+5
+    checks.expect(watch.fired == [(step + 5, 1 << 3)],
+                  f"a: timer 3 stepped over in cycle {step}: fired {watch.fired}, expected {[(step + 5, 8)]}")
+    checks.equal(await apb.read(REG["EVT_STATUS"]), 0, "a: EVT_STATUS after the steps")
+
+    # A timing-port transfer in cycle t arms in t+1, or in t+2 when a register pulse comes in t+1
+    for pulse in (False, True):
+        now_value, now_edge = await read_time(apb)
+        transfer = now_edge + 20
+        watch = EventWatch(env, "a")
+        watcher = cocotb.start_soon(watch.run(60))
+        port = cocotb.start_soon(schedule_at(env, "a", transfer, 6, 0))
+        if pulse:
+            await access_at(env, apb, transfer, REG["EVT_CTRL"], 7 | EVT_CANCEL)
+        await port
+        await watcher
+        # A target in the past fires three cycles after the arm
+        fire = transfer + (2 if pulse else 1) + 3
+        checks.expect(watch.fired == [(fire, 1 << 6)],
+                      f"a: timing-port arm of a past target in cycle {transfer}, register pulse in the next "
+                      f"cycle {pulse}: fired {watch.fired}, expected {[(fire, 1 << 6)]}")
+    checks.finish()
