@@ -642,7 +642,7 @@ test_top_regs[far_apb_order]           A far-die write or read of b's SCRATCH ag
                                        come after the APB access up to one boundary, the same for the
                                        three kinds.
 test_top_regs[timer_step_and_port]     Die a the time master with b in reset. A step forward over a
-                                       pending target fires the timer 4 cycles after the step's
+                                       pending target fires the timer 5 cycles after the step's
                                        access phase, and a step back never fires it again. A
                                        timing-port arm of a past target fires 4 cycles after its
                                        transfer, and one cycle later when a register pulse comes in
