@@ -647,6 +647,10 @@ test_top_regs[timer_step_and_port]     Die a the time master with b in reset. A 
                                        timing-port arm of a past target fires 4 cycles after its
                                        transfer, and one cycle later when a register pulse comes in
                                        the cycle after the transfer.
+test_top_regs[time_snapshot_carry]     Die a the time master, its time set 40 cycles short of a carry
+                                       into the high half. TIME_NOW_LO read 2 and 1 cycles before the
+                                       carry, in its cycle and one after, each followed by
+                                       TIME_NOW_HI, gives exactly the time of the low read's cycle.
 test_top_regs_timer_races              Die a the time master with b in reset, so its visible time is
                                        known to the cycle. Timer 4 is armed for cycle X and fires in
                                        X+2, and a cancel, or an arm to a far target, is pulsed in X+1,
@@ -656,7 +660,7 @@ test_top_regs_timer_races              Die a the time master with b in reset, so
 =====================================  ===============================================================
 
 The whole file takes about a minute with two workers, and no case takes more
-than 30 s. The eleven cases of ``test_top_regs`` pass, and the first ten were
+than 30 s. The twelve cases of ``test_top_regs`` pass, and the first ten were
 also run with ``ABD_TB_SEED`` 1 and 2. ``test_top_regs_timer_races`` fails as expected: a cancel or an arm
 pulsed in the cycle a timer fires does not stop its ``tp_event`` pulse, while
 the time unit specification (Event timers) says that it wins over the

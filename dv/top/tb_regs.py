@@ -1565,3 +1565,29 @@ async def timer_step_and_port(dut):
                       f"a: timing-port arm of a past target in cycle {transfer}, register pulse in the next "
                       f"cycle {pulse}: fired {watch.fired}, expected {[(fire, 1 << 6)]}")
     checks.finish()
+
+
+# TIME_NOW_LO read on either side of a carry into the high half: the stored half is of the same cycle
+@cocotb.test()
+async def time_snapshot_carry(dut):
+    env, ports = start_env(dut, 1221)
+    checks = Checks(env)
+    cocotb.start_soon(watchdog(env, 20000))
+    await env.start()
+    env.reset_n["b"].value = 0
+    env.in_reset["b"] = True
+    apb = ports["a"]
+    await apb.write(REG["CTRL"], CTRL_TIME_MASTER)
+    for offset in (-2, -1, 0, 1):
+        value = (5 << 32) - 40 * TIME_PER_CYCLE
+        await apb.write(REG["TIME_VALUE_HI"], value >> 32)
+        await apb.write(REG["TIME_VALUE_LO"], value & 0xFFFFFFFF)
+        await apb.write(REG["TIME_CTRL"], TIME_SET)
+        # The set value is the time of the cycle two after the access phase, so the carry is in that plus 40
+        carry = apb.last_edge + 2 + 40
+        low = await access_at(env, apb, carry + offset, REG["TIME_NOW_LO"])
+        high = await apb.read(REG["TIME_NOW_HI"])
+        wanted = (5 << 32) + offset * TIME_PER_CYCLE
+        checks.expect(high << 32 | low == wanted, f"a: TIME_NOW read {offset} cycles from the carry: "
+                                                  f"{high:#x}_{low:08x}, expected {wanted >> 32:#x}_{wanted & 0xFFFFFFFF:08x}")
+    checks.finish()
