@@ -653,10 +653,10 @@ test_top_regs[time_snapshot_carry]     Die a the time master, its time set 40 cy
                                        TIME_NOW_HI, gives exactly the time of the low read's cycle.
 test_top_regs_timer_races              Die a the time master with b in reset, so its visible time is
                                        known to the cycle. Timer 4 is armed for cycle X and fires in
-                                       X+2, and a cancel, or an arm to a far target, is pulsed in X+1,
-                                       X+2 or X+3. A pulse in X+1 or X+2 must stop the firing, and one
-                                       in X+3 must not. Kept as an expected failure, because a pulse
-                                       in X+2 does not stop it.
+                                       X+2, and a cancel, an arm to a far target, or a timing-port arm
+                                       acts in X+1, X+2 or X+3. One in X+1 or X+2 must stop the
+                                       firing, and one in X+3 must not. Kept as an expected failure,
+                                       because none of the three stops it in X+2.
 =====================================  ===============================================================
 
 The whole file takes about a minute with two workers, and no case takes more

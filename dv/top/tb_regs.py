@@ -1464,10 +1464,12 @@ async def timer_races(dut):
     await apb.write(REG["CTRL"], CTRL_TIME_MASTER)
     far_future = 0x7FFF0000 << 32
 
-    # Pulse cycle relative to X, command, and whether the timer still fires in X+2
+    # Cycle of the arm or cancel relative to X, its kind, and whether the timer still fires in X+2.
+    # A timing-port transfer in cycle t arms in t+1.
+    port = "port"
     for lag, command, fires in ((None, None, True), (1, EVT_CANCEL, False), (2, EVT_CANCEL, False),
                                 (3, EVT_CANCEL, True), (1, EVT_ARM, False), (2, EVT_ARM, False),
-                                (3, EVT_ARM, True)):
+                                (3, EVT_ARM, True), (1, port, False), (2, port, False), (3, port, True)):
         now_value, now_edge = await read_time(apb)
         arm = now_edge + 20
         due = arm + 30
@@ -1479,15 +1481,18 @@ async def timer_races(dut):
         await access_at(env, apb, arm, REG["EVT_CTRL"], 4 | EVT_ARM)
         if command == EVT_ARM:
             await apb.write(REG["EVT_TIME_HI"], far_future >> 32)
-        if lag is not None:
+        if command == port:
+            await schedule_at(env, "a", due + lag - 1, 4, far_future)
+        elif lag is not None:
             await access_at(env, apb, due + lag - 1, REG["EVT_CTRL"], 4 | command)
         await watcher
         wanted = [(due + 2, 1 << 4)] if fires else []
-        what = "no pulse" if lag is None else f"{'cancel' if command == EVT_CANCEL else 'arm'} pulse in X+{lag}"
+        kind = {EVT_CANCEL: "cancel pulse", EVT_ARM: "arm pulse", port: "timing-port arm"}.get(command)
+        what = "no pulse" if lag is None else f"{kind} in X+{lag}"
         checks.expect(watch.fired == wanted, f"a: timer 4 due in cycle X = {due}, {what}: fired {watch.fired}, "
                                              f"expected {wanted}")
         pending = await apb.read(REG["EVT_STATUS"])
-        checks.equal(pending, 1 << 4 if command == EVT_ARM else 0, f"a: EVT_STATUS after {what}")
+        checks.equal(pending, 1 << 4 if command in (EVT_ARM, port) else 0, f"a: EVT_STATUS after {what}")
         await apb.write(REG["EVT_CTRL"], 4 | EVT_CANCEL)
     checks.finish()
 
