@@ -360,7 +360,8 @@ weakness found by reasoning, with its reason.
 - An event timer still fires when a cancel, an arm or a timing-port arm
   acts in the very cycle it would fire, which the time unit specification
   says they win over (`test_top_regs_timer_races`, expected failure). One
-  cycle earlier they do stop it. The register map leaves a few points open
+  cycle earlier they do stop it, as the time unit's own unit test models it,
+  so the design or that sentence of the specification has to change. The register map leaves a few points open
   that the register tests log without judging: the DET_L reset value in the
   table (`00000060`, while its committed-L field reads 96), a STAT_CLEAR
   with no byte strobed (it clears), REMOTE_CTRL bit 1 (reads 0), and the
