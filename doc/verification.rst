@@ -664,7 +664,9 @@ than 30 s. The twelve cases of ``test_top_regs`` pass, and the first ten were
 also run with ``ABD_TB_SEED`` 1 and 2. ``test_top_regs_timer_races`` fails as expected: a cancel or an arm
 pulsed in the cycle a timer fires does not stop its ``tp_event`` pulse, while
 the time unit specification (Event timers) says that it wins over the
-firing. A pulse one cycle earlier does stop it. The specification leaves a few points open,
+firing. A pulse one cycle earlier does stop it, and that is also how the unit
+test of the time unit models the rule, so either the design or the sentence
+of the specification has to change. The specification leaves a few points open,
 which the cases log without judging: the reset value that the register table
 gives for DET_L (``00000060``) against its committed-L field, which reads 96
 after reset, whether a STAT_CLEAR with no byte strobed clears (it does),
