@@ -6,8 +6,10 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from abd_tb_axi import INCR, Burst, Sig, fill_write
+from abd_tb_channel import ReadyGaps
 from abd_tb_det import quiet_none
 from abd_tb_env import SIDES, RandomTraffic, TbEnv, watchdog
+from abd_tb_flit import KIND_SEQ, FlitMonitor
 from abd_tb_model import other
 
 # Register table: name, offset, access, reset value (None for a status input), readable bits
@@ -472,11 +474,6 @@ async def regs_map(dut):
 
     # Time set, step, set with step, the TIME_NOW_HI snapshot, and no effect when not the master.
     # A pulse in cycle c moves the offset from cycle c+2, and a set reads its value in c+1.
-    async def now():
-        low = await apb.read(REG["TIME_NOW_LO"])
-        edge = apb.last_edge
-        return (await apb.read(REG["TIME_NOW_HI"])) << 32 | low, edge
-
     async def command(bits, strobe=0xF):
         await apb.write(REG["TIME_CTRL"], bits, strobe)
         access = apb.last_edge
@@ -491,35 +488,35 @@ async def regs_map(dut):
         checks.expect(seen == wanted & TIME_MASK, f"a: time {seen:#018x} {what}, expected {wanted & TIME_MASK:#018x}")
 
     await time_value(0x1234_0000_0000)
-    start, edge = await now()
+    start, edge = await read_time(apb)
     await command(TIME_SET)
-    seen, later = await now()
+    seen, later = await read_time(apb)
     check_time(seen, start + (later - edge) * TIME_PER_CYCLE, "after a set while not the master")
     await apb.write(REG["CTRL"], CTRL_TIME_MASTER)
     access = await command(TIME_SET)
-    seen, edge = await now()
+    seen, edge = await read_time(apb)
     check_time(seen, 0x1234_0000_0000 + (edge - access - 2) * TIME_PER_CYCLE, "after a set")
     await time_value(0x10_0000_0000)
     await command(TIME_STEP)
     checks.equal(await apb.read(REG["TIME_NOW_HI"]), seen >> 32, "a: TIME_NOW_HI before a new read of TIME_NOW_LO")
-    stepped, later = await now()
+    stepped, later = await read_time(apb)
     check_time(stepped, seen + 0x10_0000_0000 + (later - edge) * TIME_PER_CYCLE, "after a step of 0x10_00000000")
     await time_value(0x5555_0000_0000)
     access = await command(TIME_SET | TIME_STEP)
-    seen, edge = await now()
+    seen, edge = await read_time(apb)
     check_time(seen, 0x5555_0000_0000 + (edge - access - 2) * TIME_PER_CYCLE, "after set and step together")
     await command(TIME_STEP, strobe=0x2)
-    stepped, later = await now()
+    stepped, later = await read_time(apb)
     check_time(stepped, seen + (later - edge) * TIME_PER_CYCLE, "after a step with byte 0 not strobed")
     await time_value(-0x1_0000_0000)
     await command(TIME_STEP)
-    seen, edge = await now()
+    seen, edge = await read_time(apb)
     check_time(seen, stepped - 0x1_0000_0000 + (edge - later) * TIME_PER_CYCLE, "after a step of -1_00000000")
     await apb.write(REG["TIME_INC"], 1 << 16)
     await env.wait_cycles(8, "a")
-    first, edge = await now()
+    first, edge = await read_time(apb)
     await env.wait_cycles(20, "a")
-    second, later = await now()
+    second, later = await read_time(apb)
     checks.expect(second - first == 256 * (later - edge),
                   f"a: time rose by {second - first} units in {later - edge} cycles at 1/256 ns a cycle")
     await apb.write(REG["TIME_INC"], ENTRY["TIME_INC"][2])
@@ -1276,8 +1273,6 @@ async def irq_clear_race(dut):
 @cocotb.test()
 async def counter_clear_exact(dut):
     quiet_none()
-    from abd_tb_channel import ReadyGaps
-    from abd_tb_flit import KIND_SEQ, FlitMonitor
     env, ports = start_env(dut, 1181)
     checks = Checks(env)
     cocotb.start_soon(watchdog(env, 80000))
