@@ -654,26 +654,23 @@ test_top_regs[time_snapshot_carry]     Die a the time master, its time set 40 cy
 test_top_regs_timer_races              Die a the time master with b in reset, so its visible time is
                                        known to the cycle. Timer 4 is armed for cycle X and fires in
                                        X+2, and a cancel, an arm to a far target, or a timing-port arm
-                                       acts in X+1, X+2 or X+3. One in X+1 or X+2 must stop the
-                                       firing, and one in X+3 must not. Kept as an expected failure,
-                                       because none of the three stops it in X+2.
+                                       acts in X+1, X+2 or X+3. One in X+1 must stop the firing, and
+                                       one in X+2 or X+3 must not.
 =====================================  ===============================================================
 
 The whole file takes about a minute with two workers, and no case takes more
 than 30 s. The twelve cases of ``test_top_regs`` pass, and the first ten were
-also run with ``ABD_TB_SEED`` 1 and 2. ``test_top_regs_timer_races`` fails as expected: a cancel or an arm
-pulsed in the cycle a timer fires does not stop its ``tp_event`` pulse, while
-the time unit specification (Event timers) says that it wins over the
-firing. A pulse one cycle earlier does stop it, and that is also how the unit
-test of the time unit models the rule, so either the design or the sentence
-of the specification has to change. The specification leaves a few points open,
-which the cases log without judging: the reset value that the register table
-gives for DET_L (``00000060``) against its committed-L field, which reads 96
-after reset, whether a STAT_CLEAR with no byte strobed clears (it does),
-the read value of REMOTE_CTRL bit 1 (0), whether go without its byte counts
-for the busy error (it does not), and the range of TIME_INC and the delay of
-a new increment in the visible time (a new increment first shows four cycles
-after ``cfg_time_inc`` changes). TIME_INC 0 stops the simulation in the time
+also run with ``ABD_TB_SEED`` 1 and 2. ``test_top_regs_timer_races`` was
+first written to the old sentence of the time unit specification, which let
+an arm or cancel in the firing cycle itself win, and failed, because the
+design decides the firing a cycle earlier, as the time unit's own unit test
+models it. The sentence now gives the decision cycle, and the case checks
+that. The register table and the time specification were also corrected or
+completed where these cases found them silent: the DET_L reset value
+(``00006060``), a STAT_CLEAR with no byte strobed (it clears), REMOTE_CTRL
+bit 1 (reads 0), go without its byte strobed (no busy error), and TIME_INC
+(not 0, a new value shows four cycles after ``cfg_time_inc`` changes).
+TIME_INC 0 stops the simulation in the time
 checker, so the walk writes 0x100 in its place. Counter saturation at
 0xFFFFFFFF is out of reach at the top level. The response-error source
 (bit 8) is raised only by ``test_top_rsp_malformed``, which needs a force

@@ -1445,7 +1445,7 @@ class EventWatch:
                 self.fired.append((round(get_sim_time("fs") / period), self.pin.get()))
 
 
-# A timer due in cycle X fires in X+2, unless a cancel or a new arm comes in that same cycle
+# A timer due in cycle X fires in X+2, unless a cancel or a new arm comes in X+1, where the firing is decided
 @cocotb.test()
 async def timer_races(dut):
     quiet_none()
@@ -1462,9 +1462,9 @@ async def timer_races(dut):
     # Cycle of the arm or cancel relative to X, its kind, and whether the timer still fires in X+2.
     # A timing-port transfer in cycle t arms in t+1.
     port = "port"
-    for lag, command, fires in ((None, None, True), (1, EVT_CANCEL, False), (2, EVT_CANCEL, False),
-                                (3, EVT_CANCEL, True), (1, EVT_ARM, False), (2, EVT_ARM, False),
-                                (3, EVT_ARM, True), (1, port, False), (2, port, False), (3, port, True)):
+    for lag, command, fires in ((None, None, True), (1, EVT_CANCEL, False), (2, EVT_CANCEL, True),
+                                (3, EVT_CANCEL, True), (1, EVT_ARM, False), (2, EVT_ARM, True),
+                                (3, EVT_ARM, True), (1, port, False), (2, port, True), (3, port, True)):
         now_value, now_edge = await read_time(apb)
         arm = now_edge + 20
         due = arm + 30

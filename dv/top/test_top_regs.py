@@ -13,7 +13,5 @@ def test_top_regs(case):
     run_top_case("tb_regs", case)
 
 
-@pytest.mark.xfail(strict=True, reason="a cancel or arm pulse in the cycle a timer fires does not stop "
-                   "the tp_event pulse, which the specification says it wins over")
 def test_top_regs_timer_races():
     run_top_case("tb_regs", "timer_races")

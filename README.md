@@ -357,15 +357,6 @@ weakness found by reasoning, with its reason.
   0) and every ack lost no replay starts, so there is no bound. A fault
   that stays repeats the loss and a full training about every 15,000
   cycles at the register defaults (an estimate, not measured).
-- An event timer still fires when a cancel, an arm or a timing-port arm
-  acts in the very cycle it would fire, which the time unit specification
-  says they win over (`test_top_regs_timer_races`, expected failure). One
-  cycle earlier they do stop it, as the time unit's own unit test models it,
-  so the design or that sentence of the specification has to change. The register map leaves a few points open
-  that the register tests log without judging: the DET_L reset value in the
-  table (`00000060`, while its committed-L field reads 96), a STAT_CLEAR
-  with no byte strobed (it clears), REMOTE_CTRL bit 1 (reads 0), and the
-  range of TIME_INC (0 stops the simulation in the time checker).
 - The flit monitor searches for a lane order that suits both beats of a
   flit in every top-level test. A flit that no lane order fits is recorded
   and reported in the summary but does not fail the test, because a die
