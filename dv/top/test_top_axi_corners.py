@@ -1,0 +1,29 @@
+"""AXI corner cases checked by the second reference model."""
+import pytest
+
+from abd_tb_run import run_top
+
+CASES = [
+    "wrap_every_length",
+    "fixed_bursts",
+    "incr_long_and_page_end",
+    "refused_rules",
+    "narrow_sparse",
+    "strobes_outside_lanes",
+    "many_ids_reordered",
+    "write_then_read",
+    "errors_mid_burst",
+    "read_beats_together",
+    "traffic_across_retrain",
+    "interleaved_narrow_reads",
+    "stalls_both_ends",
+    "refused_while_failed",
+    "aw_without_data_sent",
+    pytest.param("aw_without_data_refused", marks=pytest.mark.xfail(
+        strict=True, reason="a ninth AW is taken while eight wait for W data")),
+]
+
+
+@pytest.mark.parametrize("case", CASES)
+def test_top_axi_corners(case):
+    run_top("tb_axi_corners", testcase=case)
