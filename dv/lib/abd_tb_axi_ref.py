@@ -433,6 +433,7 @@ class FarSlave(FarMemory):
         if drives["r"] and self.r["ready"].get():
             entry = self.r_pending[self.r_current][0]
             entry[1].r_sent.append(entry[3][entry[4]])
+            entry[1].r_cycle = self.cycle
             entry[4] += 1
             if entry[4] == entry[1].beats:
                 self.r_pending[self.r_current].popleft()
@@ -490,7 +491,23 @@ class CheckedHost(AxiHost):
         self.r_open_gap = False
         self.r_ready_always = False
         self.w_hold = False
+        self.r_idle_limit = 1000
+        self.w_ready_grace = 1
         self.problems = []
+
+    def _check_r_idle(self, cycle):
+        """R idle with R ready high while a read at the head of its ID had all its data long ago."""
+        for queue in self.scoreboard.outstanding[(self.name, False)].values():
+            if not queue:
+                continue
+            item = queue[0]
+            far_item = getattr(item, "far_item", None)
+            if item.refused or far_item is None or len(far_item.r_sent) < item.beats:
+                continue
+            if cycle - far_item.r_cycle > self.r_idle_limit:
+                self._note(f"{self.name}: R idle at cycle {cycle} with R ready high, while "
+                           f"{describe(item)} had all its data at the far port by cycle "
+                           f"{far_item.r_cycle}")
 
     def _note(self, message):
         self.problems.append(message)
@@ -519,6 +536,15 @@ class CheckedHost(AxiHost):
                                f"id={self.r_open:#x} with R ready held high")
             if r_valid and self.r_drive:
                 self.r_open = None if r_now[3] else r_now[0]
+            if self.r_ready_always and not r_valid and self.r_open is None:
+                self._check_r_idle(cycle)
+
+            # An accepted AW keeps W ready high until its last beat
+            if self.w_drive and not self.w["ready"].get():
+                head = self.w_queue[0]
+                if cycle > head.issue_cycle + self.w_ready_grace:
+                    self._note(f"{self.name}: W ready low at cycle {cycle} for beat {self.w_beat} of "
+                               f"{describe(head)}, whose AW was taken in cycle {head.issue_cycle}")
 
         # W held back: a beat that the base host just raised is withdrawn before the edge
         held = self.w_hold and not self.w_drive

@@ -5,7 +5,8 @@ import cocotb
 
 from abd_tb_axi import FIXED, INCR, WRAP
 from abd_tb_axi_ref import RefEnv, backpressure_all, make_burst, refused
-from abd_tb_det import CTRL_RETRAIN, LS_ACTIVE, R_CTRL, write_reg
+from abd_tb_det import (CTRL_RETRAIN, LS_ACTIVE, R_CTRL, R_STATUS, STATUS_RX_WIDTH8, STATUS_TX_WIDTH8,
+                         write_reg)
 from abd_tb_env import seed_offset, watchdog
 from abd_tb_model import SIDES
 
@@ -160,6 +161,8 @@ def refusals(rng, ident, base):
         (base + 0x400, 17, 1, FIXED),        # 17-beat FIXED
         (base + 0x500, 8, 64, FIXED),        # FIXED of 512 bytes
         (base + 0x600, 16, 32, WRAP),        # WRAP of 512 bytes
+        (base + 0x700, 256, 64, INCR),       # 16 KB
+        (base + 0x800, 256, 128, 3),         # every row at once
     ]
     out = []
     for address, beats, size, burst in rows:
@@ -173,8 +176,9 @@ async def refused_rules(dut):
     env = await start(dut, 831, 150000)
     rng = seeded(831)
     backpressure_all(env)
-    for side in SIDES:
+    for i, side in enumerate(SIDES):
         env.far[side].latency = (100, 600)
+        cocotb.start_soon(stall_host(env, side, seeded(832 + i), env.cycles[side] + 10000))
     plan = {side: [] for side in SIDES}
     for side in SIDES:
         for round_number in range(4):
@@ -189,7 +193,7 @@ async def refused_rules(dut):
                     assert refused(item) == (item.addr % 0x2000 < 0x1000)
                 plan[side] += items
     await send(env, plan, 80000)
-    expect_counts(env, refused=2 * 4 * 4 * 20)
+    expect_counts(env, refused=2 * 4 * 4 * 24)
 
 
 # Narrow transfers from unaligned addresses with sparse strobes
@@ -437,6 +441,61 @@ async def stalls_both_ends(dut):
     await send(env, plan, 80000, depth=160)
 
 
+# Retrains while both ends stall
+@cocotb.test()
+async def retrain_under_stalls(dut):
+    env = await start(dut, 941, 200000)
+    rng = seeded(941)
+    backpressure_all(env, host_valid=0.9, host_ready=0.8, far_ready=0.8, far_valid=0.8)
+    until = env.cycles["a"] + 20000
+    for i, side in enumerate(SIDES):
+        cocotb.start_soon(stall_far(env, side, seeded(942 + i), until))
+        cocotb.start_soon(stall_host(env, side, seeded(944 + i), until))
+    plan = {side: mixed_plan(rng, 0xE0000, 0x4000, 500, range(24), sparse=0.3) for side in SIDES}
+    tasks = [cocotb.start_soon(paced(env, side, plan[side], 160)) for side in SIDES]
+    for side in ("b", "a", "b", "a"):
+        await env.wait_cycles(rng.randint(1500, 4000))
+        await retrain(env, side)
+    for task in tasks:
+        await task
+    await env.drain(80000)
+
+
+# Bit errors on both directions, so flits are replayed under load
+@cocotb.test()
+async def replays_under_load(dut):
+    env = RefEnv(dut, seed=951)
+    for side in SIDES:
+        env.channel[side].error_rate = 1 / 400
+    cocotb.start_soon(watchdog(env, 200000))
+    await env.start()
+    await env.wait_link_up()
+    rng = seeded(951)
+    backpressure_all(env, host_valid=0.9, host_ready=0.8, far_ready=0.8, far_valid=0.8)
+    plan = {side: mixed_plan(rng, 0xE0000, 0x4000, 600, range(16), sparse=0.3) for side in SIDES}
+    await send(env, plan, 80000, depth=128)
+
+
+# Three dead lanes from each die, so both directions run on 8 lanes
+@cocotb.test()
+async def eight_lanes(dut):
+    env = RefEnv(dut, seed=961)
+    rng = seeded(961)
+    for side in SIDES:
+        for lane in rng.sample(range(18), 3):
+            env.channel[side].fail_lane(lane, rng.choice(("stuck0", "stuck1", "random")))
+    cocotb.start_soon(watchdog(env, 200000))
+    await env.start()
+    await env.wait_link_up(limit=80000)
+    for side in SIDES:
+        status = await env.read_reg(side, R_STATUS)
+        assert status & (STATUS_TX_WIDTH8 | STATUS_RX_WIDTH8) == STATUS_TX_WIDTH8 | STATUS_RX_WIDTH8, \
+            f"{side}: STATUS {status:#x} does not show 8 lanes both ways"
+    backpressure_all(env, host_valid=0.9, host_ready=0.8, far_ready=0.8, far_valid=0.8)
+    plan = {side: mixed_plan(rng, 0xE0000, 0x4000, 300, range(16), sparse=0.3) for side in SIDES}
+    await send(env, plan, 80000, depth=128)
+
+
 # Training failed: every request is refused at once
 @cocotb.test()
 async def refused_while_failed(dut):
@@ -462,6 +521,20 @@ async def refused_while_failed(dut):
     await env.wait_link_up(limit=80000)
     plan = {side: mixed_plan(rng, 0xF0000, 0x4000, 60, range(4)) for side in SIDES}
     await send(env, plan, 40000)
+
+
+# W ready from the cycle after the AW handshake
+@cocotb.test()
+async def w_ready_after_aw(dut):
+    env = await start(dut, 931, 60000)
+    rng = seeded(931)
+    for side in SIDES:
+        env.hosts[side].w_ready_grace = 0
+    for n in range(40):
+        for side in SIDES:
+            env.queue(side, make_burst(rng, True, n % 4, 0xC8000 + 0x100 * n, rng.choice((1, 4)),
+                                       64, INCR))
+        await env.drain(5000)
 
 
 # AWs taken without their W data

@@ -17,7 +17,12 @@ CASES = [
     "traffic_across_retrain",
     "interleaved_narrow_reads",
     "stalls_both_ends",
+    "retrain_under_stalls",
+    "replays_under_load",
+    "eight_lanes",
     "refused_while_failed",
+    pytest.param("w_ready_after_aw", marks=pytest.mark.xfail(
+        strict=True, reason="W ready rises one cycle after the AW is taken")),
     "aw_without_data_sent",
     pytest.param("aw_without_data_refused", marks=pytest.mark.xfail(
         strict=True, reason="a ninth AW is taken while eight wait for W data")),
