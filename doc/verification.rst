@@ -27,6 +27,7 @@ File                            Contents
 ``dv/lib/abd_tb_channel.py``    lane channel and PHY ready gaps
 ``dv/lib/abd_tb_axi.py``        burst arithmetic, AXI host, out-of-order far memory
 ``dv/lib/abd_tb_model.py``      reference model, scoreboard, address book, cover points
+``dv/lib/abd_tb_axi_ref.py``    second AXI model, far slave and host checks of the corner cases
 ``dv/lib/abd_tb_flit.py``       flit monitor on the transmit lanes
 ``dv/lib/abd_tb_run.py``        shared build and run helper for pytest
 ``dv/top/tb_*.py``              one cocotb test module per pytest function
@@ -317,6 +318,105 @@ time and a cycle watchdog. The numbers are for the default run. Setting
 |                        | caught. The flit monitor decodes frames built by   |                                        |
 |                        | an encoder written from the lane specification.    |                                        |
 +------------------------+----------------------------------------------------+----------------------------------------+
+
+AXI corner cases
+~~~~~~~~~~~~~~~~
+
+``test_top_axi_corners`` runs the AXI corner cases of ``dv/top/tb_axi_corners.py``
+against a second model, written from the slave-side and master-side bridge
+specifications without the address book. Any request may overlap any other,
+so the model keeps, for every far byte, the writes that may have been the last
+to land there. Only writes whose B the host has seen count, and a write drops
+out once another one follows it for sure (the other was issued after its B,
+or has the same ID). A read may return a value of that set or of a write that
+was open while the read was, and the final memories must hold such a value.
+For example, a read issued after the B of a write to its bytes must return
+that write's data, while a read issued beside it may return old or new data
+byte by byte.
+
+At each far port the model takes every AW and AR as the next one the host
+issued on that channel, in acceptance order across all IDs, with every field
+unchanged, and every W beat with the host's data and strobes on the active
+lanes and no strobe outside them. The host must then get back what the far
+memory answered, beat by beat: RRESP and BRESP (OKAY, EXOKAY, SLVERR, DECERR),
+the data on the active lanes and zero elsewhere. A request that matches a row
+of the refused-burst table gets SLVERR, zero data and its full beat count, and
+never reaches the far memory. Responses of one ID come back in acceptance
+order, a B never before the last W beat, and the first R beat of a read never
+before the far memory has sent its last one.
+
+The far slave (``FarSlave``) takes W beats before their AW, gives each request
+a random latency, picks among IDs whose head is due, interleaves R beats of
+different IDs, places random gaps before B and R valid, and puts random bytes
+on the inactive lanes of R beats. It can answer SLVERR or DECERR to a share of
+writes and from a random beat of a read onwards or on that beat alone, and
+EXOKAY to locked requests. It fails the test when more than 64 reads or 64
+writes are open on its port, or when W valid falls inside a burst while W
+ready is high. The host (``CheckedHost``) fails the test when B or R changes
+or drops while it waits, when a read's beats are split by another read, when W
+ready is low more than one cycle after the AW of the waiting burst was taken,
+and, with R ready held high, when R valid is low inside a read or R stays idle
+for 1,000 cycles while a read at the head of its ID had all its data at the
+far port.
+
+======================================  ========================================================
+Case of test_top_axi_corners            Stimulus and checks
+======================================  ========================================================
+wrap_every_length                       WRAP writes of every legal length and size, each from
+                                        the first, the last and a random beat of its window,
+                                        sparse strobes, then read back as WRAP and as INCR.
+fixed_bursts                            FIXED writes of every size, of 1 to 16 beats for 1- and
+                                        8-byte beats and of 1, 2, 3, 7 and 16 beats otherwise,
+                                        from unaligned addresses with sparse strobes (the last
+                                        strobed beat wins), read back as FIXED and as a line.
+incr_long_and_page_end                  INCR of 256 bytes at every size (256 beats of one byte
+                                        from five offsets), and bursts whose last byte is the
+                                        last of a 4 KB page, aligned and unaligned, some with
+                                        address bits above 32 set. None may be refused.
+refused_rules                           Every row of the refused-burst table, reads and writes,
+                                        shuffled among legal requests of the same four IDs,
+                                        with a far latency of 100 to 600 cycles and host B and R
+                                        ready held low at times.
+narrow_sparse                           Narrow INCR, WRAP and FIXED from unaligned addresses,
+                                        70% of beats with random strobes, reads and writes over
+                                        one 16 KB range.
+strobes_outside_lanes                   As narrow_sparse, with random strobes set on lanes
+                                        outside each beat's active range, which must not reach
+                                        the far memory.
+many_ids_reordered                      1,000 requests each way on 40 IDs from 0 to 255, the host
+                                        keeping up to 96 reads and 96 writes open so requests
+                                        wait for tags, far latency 0 to 400 cycles, gaps on all
+                                        five channels at both ends.
+write_then_read                         A write with reads of its bytes on the same and another
+                                        ID issued beside it, then two reads after its B, then two
+                                        more writes of the same ID to the same bytes.
+errors_mid_burst                        30% of reads end with SLVERR or DECERR from a random beat
+                                        or on that beat alone, 20% of writes answer an error, and
+                                        locked requests answer EXOKAY.
+read_beats_together                     Reads of five shapes on 16 IDs with R ready held high.
+traffic_across_retrain                  500 requests each way with three software retrains.
+retrain_under_stalls                    Four retrains while the far memories stall for 200 to
+                                        1,500 cycles and the hosts hold B and R ready low.
+replays_under_load                      One bit error in 400 words each way under mixed load.
+eight_lanes                             Three dead lanes from each die, so STATUS shows 8 lanes
+                                        both ways, then mixed load.
+refused_while_failed                    Sideband cut both ways, so training fails. Every request
+                                        ends SLVERR and nothing reaches a far memory. The
+                                        sideband is then restored and the new link carries 120
+                                        requests normally.
+stalls_both_ends                        As retrain_under_stalls without the retrains, 700
+                                        requests each way.
+w_ready_after_aw                        Single writes with W valid raised right after the AW
+                                        handshake. W ready must already be high then. Expected
+                                        failure: it rises one cycle later.
+aw_without_data_sent                    Twelve AWs of 256-byte bursts with W held low. Between
+                                        four (the burst buffers) and eight are taken.
+aw_without_data_refused                 The same with 320-byte bursts, which need no buffer, so
+                                        exactly eight are taken. Expected failure: nine are.
+======================================  ========================================================
+
+Every case has a cycle watchdog of 60,000 to 200,000 cycles. The seeds are
+fixed, and ``ABD_TB_SEED`` moves them as in the other tests.
 
 Rate tests
 ~~~~~~~~~~
@@ -650,6 +750,14 @@ test_lanes_efficiency[reads_one_way]   50.0% of raw,       50.0% (b to a)
 ``test_top_write_bandwidth`` 21.33 GB/s (63.99 bytes a cycle) over a
 steady-state window of 51,275 cycles. Each stream class alone moves 1.000
 message a cycle and ``test_top_stream_all`` 0.456 messages a cycle a class.
+
+``test_top_axi_corners`` passes 18 of its 20 cases on this tree and keeps
+two as expected failures. In ``aw_without_data_refused`` each die takes nine
+AWs with no W data where the slave-side bridge specification allows eight,
+and in ``w_ready_after_aw`` W ready is low in the cycle after the AW
+handshake. All 20 cases take 3 minutes with two workers, the longest
+(``write_then_read``) 47 s. Twelve cases that depend on their seed also
+passed with ``ABD_TB_SEED`` set to 1 to 12.
 
 The four far-side fault tests (five cases) pass. They were written before
 the fixes they check, and on the tree before them three of them failed as

@@ -170,6 +170,8 @@ class OrderModel:
         if resp != expect:
             self.fail(f"{side}: B for {describe(item)} is {RESP_NAMES[resp]}, expected "
                       f"{RESP_NAMES[expect]}")
+        if resp == EXOKAY:
+            self.counts["exokay"] += 1
         item.resp = resp
         item.done_cycle = cycle
         self.on_done(item)

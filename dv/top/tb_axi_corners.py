@@ -271,6 +271,7 @@ async def many_ids_reordered(dut):
         env.hosts[side].max_writes = 96
     plan = {side: mixed_plan(rng, 0x70000, 0x3000, 1000, ids) for side in SIDES}
     await send(env, plan, 100000, depth=160)
+    env.log.info("open at the far ports at most: %s", {side: env.far[side].open_peak for side in SIDES})
     for side in SIDES:
         for kind in ("read", "write"):
             assert env.model.peak[(side, kind)] >= 48, env.model.peak
@@ -545,9 +546,18 @@ async def aw_without_data(dut, seed, beats):
         env.hosts[side].w_hold = True
         for n in range(12):
             env.queue(side, make_burst(rng, True, n % 3, 0xC0000 + 0x200 * n, beats, 64, INCR))
+    # Reads pass the stuck writes
+    reads = {side: [make_burst(rng, False, n % 5, 0xC4000 + 0x100 * n, 4, 64, INCR)
+                    for n in range(20)] for side in SIDES}
+    for side in SIDES:
+        for item in reads[side]:
+            env.queue(side, item)
     await env.wait_cycles(2000)
     taken = [env.hosts[side].writes_out for side in SIDES]
     env.log.info("AWs of %d beats taken with no W data: %s", beats, taken)
+    for side in SIDES:
+        waiting = [item for item in reads[side] if item.done_cycle is None]
+        assert not waiting, f"{side}: {len(waiting)} reads still open behind writes without data"
     for side in SIDES:
         env.hosts[side].w_hold = False
     await env.drain(20000)
