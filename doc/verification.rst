@@ -757,7 +757,8 @@ AWs with no W data where the slave-side bridge specification allows eight,
 and in ``w_ready_after_aw`` W ready is low in the cycle after the AW
 handshake. All 20 cases take 3 minutes with two workers, the longest
 (``write_then_read``) 47 s. Twelve cases that depend on their seed also
-passed with ``ABD_TB_SEED`` set to 1 to 12.
+passed with ``ABD_TB_SEED`` set to 1 to 12 (``errors_mid_burst`` with seeds 1
+and 2 once its count of EXOKAY responses included B).
 
 The four far-side fault tests (five cases) pass. They were written before
 the fixes they check, and on the tree before them three of them failed as
