@@ -394,6 +394,10 @@ errors_mid_burst                        30% of reads end with SLVERR or DECERR f
                                         or on that beat alone, 20% of writes answer an error, and
                                         locked requests answer EXOKAY.
 read_beats_together                     Reads of five shapes on 16 IDs with R ready held high.
+stored_reads_back_to_back               64 reads a host of seven shapes (single beats, narrow,
+                                        WRAP, FIXED) on eight IDs with R ready low until the far
+                                        memory has sent every beat, then held high. The beats
+                                        must leave with no idle cycle, three rounds.
 traffic_across_retrain                  500 requests each way with three software retrains.
 retrain_under_stalls                    Four retrains while the far memories stall for 200 to
                                         1,500 cycles and the hosts hold B and R ready low.
@@ -751,12 +755,13 @@ test_lanes_efficiency[reads_one_way]   50.0% of raw,       50.0% (b to a)
 steady-state window of 51,275 cycles. Each stream class alone moves 1.000
 message a cycle and ``test_top_stream_all`` 0.456 messages a cycle a class.
 
-``test_top_axi_corners`` passes 18 of its 20 cases on this tree and keeps
+``test_top_axi_corners`` passes 19 of its 21 cases on this tree and keeps
 two as expected failures. In ``aw_without_data_refused`` each die takes nine
 AWs with no W data where the slave-side bridge specification allows eight,
 and in ``w_ready_after_aw`` W ready is low in the cycle after the AW
-handshake. All 20 cases take 3 minutes with two workers, the longest
-(``write_then_read``) 47 s. Twelve cases that depend on their seed also
+handshake. The 20 cases before ``stored_reads_back_to_back`` took 3 minutes
+with two workers, the longest (``write_then_read``) 47 s, and that case
+takes 17 s. Twelve cases that depend on their seed also
 passed with ``ABD_TB_SEED`` set to 1 to 12 (``errors_mid_burst`` with seeds 1
 and 2 once its count of EXOKAY responses included B).
 

@@ -89,6 +89,7 @@ class OrderModel:
         self.to_far = {(side, write): deque() for side in SIDES for write in (False, True)}
         self.far_pending = {side: {} for side in SIDES}
         self.no_link = False
+        self.beat_cycles = {side: [] for side in SIDES}
         self.counts = {"refused": 0, "remote": 0, "beats": 0, "error_beats": 0, "reads": 0,
                        "writes": 0, "exact_bytes": 0, "loose_bytes": 0, "exokay": 0}
         self.peak = {(side, kind): 0 for side in SIDES for kind in ("read", "write")}
@@ -185,6 +186,7 @@ class OrderModel:
         beat = item.beat_index
         what = f"{side}: R beat {beat} of {describe(item)} at cycle {cycle}"
         self.counts["beats"] += 1
+        self.beat_cycles[side].append(cycle)
         if last != (beat == item.beats - 1):
             self.fail(f"{what}: RLAST {last}")
         if item.refused:

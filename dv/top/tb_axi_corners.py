@@ -362,6 +362,46 @@ async def read_beats_together(dut):
     await send(env, plan, 80000, depth=100)
 
 
+# Reads whose data is all stored leave with no idle cycle
+@cocotb.test()
+async def stored_reads_back_to_back(dut):
+    env = await start(dut, 971, 80000)
+    rng = seeded(971)
+    shapes = [(4, 64, INCR), (1, 64, INCR), (16, 16, WRAP), (8, 8, FIXED), (256, 1, INCR),
+              (2, 32, WRAP), (1, 1, INCR)]
+    for round_number in range(3):
+        plan = {}
+        for side in SIDES:
+            env.hosts[side].r_ready_hold = True
+            plan[side] = []
+            for n in range(64):
+                beats, size, burst = rng.choice(shapes)
+                address = 0xA8000 + 0x100 * n + (rng.randrange(0, 256 - beats * size + 1, size)
+                                                 if burst == INCR else 0)
+                plan[side].append(make_burst(rng, False, rng.randrange(8), address, beats, size, burst))
+                env.queue(side, plan[side][-1])
+        limit = env.cycles["a"] + 20000
+        while not all(getattr(item, "far_item", None) is not None
+                      and len(item.far_item.r_sent) == item.beats
+                      for side in SIDES for item in plan[side]):
+            assert env.cycles["a"] < limit, "reads still open at the far ports"
+            await env.wait_cycles(64)
+        await env.wait_cycles(1000)
+        for side in SIDES:
+            env.model.beat_cycles[side] = []
+            host = env.hosts[side]
+            host.ready_chance = 1.0
+            host.r_ready_always = True
+            host.r_ready_hold = False
+        await env.drain(20000)
+        for side in SIDES:
+            cycles = env.model.beat_cycles[side]
+            idle = cycles[-1] - cycles[0] + 1 - len(cycles)
+            env.log.info("%s: %d stored beats in %d cycles", side, len(cycles), cycles[-1] - cycles[0] + 1)
+            assert idle == 0, f"{side}: {idle} idle cycles among {len(cycles)} stored R beats"
+            env.hosts[side].r_ready_always = False
+
+
 # Traffic kept up across software retrains from either die
 async def retrain(env, side):
     ctrl = await env.read_reg(side, R_CTRL)

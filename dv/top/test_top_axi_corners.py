@@ -14,6 +14,7 @@ CASES = [
     "write_then_read",
     "errors_mid_burst",
     "read_beats_together",
+    "stored_reads_back_to_back",
     "traffic_across_retrain",
     "interleaved_narrow_reads",
     "stalls_both_ends",
