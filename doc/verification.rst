@@ -759,9 +759,9 @@ message a cycle and ``test_top_stream_all`` 0.456 messages a cycle a class.
 two as expected failures. In ``aw_without_data_refused`` each die takes nine
 AWs with no W data where the slave-side bridge specification allows eight,
 and in ``w_ready_after_aw`` W ready is low in the cycle after the AW
-handshake. The 20 cases before ``stored_reads_back_to_back`` took 3 minutes
-with two workers, the longest (``write_then_read``) 47 s, and that case
-takes 17 s. Twelve cases that depend on their seed also
+handshake. All 21 cases take about 3 minutes with two workers. A case takes
+7 to 47 s on a lightly loaded machine, and up to 130 s while other jobs hold
+most of the memory. Twelve cases that depend on their seed also
 passed with ``ABD_TB_SEED`` set to 1 to 12 (``errors_mid_burst`` with seeds 1
 and 2 once its count of EXOKAY responses included B).
 
