@@ -1,11 +1,8 @@
 """Second AXI reference model for the two-adapter testbench, with its own far slave and host checks."""
-import random
 from collections import deque
 
-import cocotb
-
 from abd_tb_axi import (BUS_BYTES, FIXED, INCR, WRAP, OKAY, EXOKAY, SLVERR, DECERR, RESP_NAMES,
-                        AxiHost, Burst, FarMemory, beat_lanes, bus_signals, lane_mask)
+                        AxiHost, Burst, FarMemory, beat_lanes, lane_mask)
 from abd_tb_env import MEM_SIZE, TbEnv
 from abd_tb_model import SIDES, ScoreboardError, other
 
