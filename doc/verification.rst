@@ -375,8 +375,8 @@ incr_long_and_page_end                  INCR of 256 bytes at every size (256 bea
                                         address bits above 32 set. None may be refused.
 refused_rules                           Every row of the refused-burst table, reads and writes,
                                         shuffled among legal requests of the same four IDs,
-                                        with a far latency of 100 to 600 cycles and host B and R
-                                        ready held low at times.
+                                        with a far latency of 100 to 600 cycles and host W valid
+                                        and B and R ready held low at times.
 narrow_sparse                           Narrow INCR, WRAP and FIXED from unaligned addresses,
                                         70% of beats with random strobes, reads and writes over
                                         one 16 KB range.
@@ -400,7 +400,8 @@ stored_reads_back_to_back               64 reads a host of seven shapes (single 
                                         must leave with no idle cycle, three rounds.
 traffic_across_retrain                  500 requests each way with three software retrains.
 retrain_under_stalls                    Four retrains while the far memories stall for 200 to
-                                        1,500 cycles and the hosts hold B and R ready low.
+                                        1,500 cycles and the hosts hold W valid and B and R
+                                        ready low, often in the middle of a burst.
 replays_under_load                      One bit error in 400 words each way under mixed load.
 eight_lanes                             Three dead lanes from each die, so STATUS shows 8 lanes
                                         both ways, then mixed load.

@@ -449,7 +449,7 @@ async def interleaved_narrow_reads(dut):
     expect_counts(env, exact_bytes=50000)
 
 
-# Long stalls at both ends: far memory silent, host B and R ready low
+# Long stalls at both ends: far memory silent, host W valid and B and R ready low
 async def stall_far(env, side, rng, until):
     far = env.far[side]
     while env.cycles[side] < until:
@@ -465,8 +465,9 @@ async def stall_host(env, side, rng, until):
         await env.wait_cycles(rng.randint(300, 1500), side)
         host.b_ready_hold = rng.random() < 0.7
         host.r_ready_hold = rng.random() < 0.7
+        host.w_hold = rng.random() < 0.5
         await env.wait_cycles(rng.randint(300, 2000), side)
-        host.b_ready_hold = host.r_ready_hold = False
+        host.b_ready_hold = host.r_ready_hold = host.w_hold = False
 
 
 @cocotb.test()
