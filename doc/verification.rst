@@ -405,6 +405,15 @@ retrain_under_stalls                    Four retrains while the far memories sta
 replays_under_load                      One bit error in 400 words each way under mixed load.
 eight_lanes                             Three dead lanes from each die, so STATUS shows 8 lanes
                                         both ways, then mixed load.
+die_reset_a, die_reset_b                One die reset alone for 24 cycles with about 90 requests
+                                        open on each host. The reset die's host forgets its own,
+                                        and their writes may still land. Every open request of
+                                        the survivor ends as the far memory answered or with
+                                        SLVERR (a read with all beats SLVERR and zero data), and
+                                        its writes may or may not land, byte by byte. A flushed
+                                        burst may reach the far memory with strobes cleared from
+                                        one beat on. The new link then carries 150 requests
+                                        each way normally.
 refused_while_failed                    Sideband cut both ways, so training fails. Every request
                                         ends SLVERR and nothing reaches a far memory. The
                                         sideband is then restored and the new link carries 120
@@ -756,15 +765,16 @@ test_lanes_efficiency[reads_one_way]   50.0% of raw,       50.0% (b to a)
 steady-state window of 51,275 cycles. Each stream class alone moves 1.000
 message a cycle and ``test_top_stream_all`` 0.456 messages a cycle a class.
 
-``test_top_axi_corners`` passes 19 of its 21 cases on this tree and keeps
+``test_top_axi_corners`` passes 21 of its 23 cases on this tree and keeps
 two as expected failures. In ``aw_without_data_refused`` each die takes nine
 AWs with no W data where the slave-side bridge specification allows eight,
 and in ``w_ready_after_aw`` W ready is low in the cycle after the AW
-handshake. All 21 cases take about 3 minutes with two workers. A case takes
-7 to 47 s on a lightly loaded machine, and up to 130 s while other jobs hold
+handshake. All 23 cases take 3 to 5 minutes with two workers. A case takes
+7 to 74 s on a lightly loaded machine, and up to 130 s while other jobs hold
 most of the memory. Twelve cases that depend on their seed also
 passed with ``ABD_TB_SEED`` set to 1 to 12 (``errors_mid_burst`` with seeds 1
-and 2 once its count of EXOKAY responses included B).
+and 2 once its count of EXOKAY responses included B), and the two die reset
+cases with seeds 1 to 8.
 
 The four far-side fault tests (five cases) pass. They were written before
 the fixes they check, and on the tree before them three of them failed as

@@ -62,6 +62,17 @@ class Write:
         self.landed = None
 
 
+class Before:
+    """One possible value of one byte, by default the one before any write the model has seen."""
+
+    __slots__ = ("values", "done", "item")
+
+    def __init__(self, address, value):
+        self.values = {address: value}
+        self.done = -1
+        self.item = None
+
+
 class OrderModel:
     """Scoreboard and memory model written from the AXI and bridge rules.
 
@@ -104,13 +115,60 @@ class OrderModel:
             return {self.initial[side][address]}
         return {write.values[address] for write in writes}
 
-    def _settle(self, side, write):
+    def _settle(self, side, write, sure=True):
         table = self.settled[side]
         for address in write.values:
+            if not sure:
+                table.setdefault(address, [Before(address, self.initial[side][address])]).append(write)
+                continue
             kept = [older for older in table.get(address, ())
-                    if not (older.done < write.issue or older.item.ident == write.item.ident)]
+                    if not (older.done < write.issue
+                            or (older.item is not None and older.item.ident == write.item.ident))]
             kept.append(write)
             table[address] = kept
+
+    def _maybe_landed(self, side, record, cycle):
+        """A write cut off by a link loss, which may or may not have reached the far memory."""
+        if record.done is not None:
+            return
+        record.done = cycle
+        self.open_writes[side].remove(record)
+        # A FIXED burst cut short leaves the value of an earlier beat, so every beat is a candidate
+        item = record.item
+        for beat, lane, address in active_bytes(item):
+            if (item.strobes[beat] >> lane) & 1:
+                value = (item.data[beat] >> (8 * lane)) & 0xFF
+                candidate = Before(address & self.mask, value)
+                candidate.done = cycle
+                candidate.item = item
+                self._settle(side, candidate, sure=False)
+
+    # Reset of one die alone
+    def flush(self, reset_side, hosts, window):
+        survivor = other(reset_side)
+        cycle = hosts[reset_side].cycle
+        hosts[reset_side].abandon()
+        for write in (False, True):
+            for queue in self.outstanding[(reset_side, write)].values():
+                for item in queue:
+                    item.maybe = True
+                    if item.refused:
+                        continue
+                    if write:
+                        self._maybe_landed(survivor, item.record, cycle)
+                    else:
+                        self.open_reads[survivor].remove(item)
+            self.outstanding[(reset_side, write)].clear()
+        host = hosts[survivor]
+        for write in (False, True):
+            for queue in self.outstanding[(survivor, write)].values():
+                for item in queue:
+                    item.maybe = True
+        for item in list(host.aw_queue) + list(host.ar_queue):
+            item.maybe = True
+        for queue in self.to_far.values():
+            for item in queue:
+                item.maybe = True
 
     # Host side
     def issued(self, host, item):
@@ -152,7 +210,12 @@ class OrderModel:
         item = queue.popleft()
         if item.w_done_cycle is None:
             self.fail(f"{side}: B for {describe(item)} at cycle {cycle} before its last W beat")
-        if item.refused:
+        if getattr(item, "maybe", False) and resp == SLVERR:
+            # Ended by the flush, the write may or may not have landed
+            if not item.refused:
+                self._maybe_landed(other(side), item.record, cycle)
+            expect = SLVERR
+        elif item.refused:
             expect = SLVERR
         else:
             far_item = getattr(item, "far_item", None)
@@ -186,7 +249,9 @@ class OrderModel:
         self.beat_cycles[side].append(cycle)
         if last != (beat == item.beats - 1):
             self.fail(f"{what}: RLAST {last}")
-        if item.refused:
+        if beat == 0:
+            item.flushed = getattr(item, "maybe", False) and resp == SLVERR
+        if item.refused or item.flushed:
             if resp != SLVERR or data:
                 self.fail(f"{what}: refused read returns {RESP_NAMES[resp]} with data "
                           f"{'zero' if not data else 'not zero'}")
@@ -218,7 +283,7 @@ class OrderModel:
         item.beat_index += 1
         if last:
             queue.popleft()
-            if not item.refused:
+            if not item.refused and item in self.open_reads[other(side)]:
                 self.open_reads[other(side)].remove(item)
             item.resp = resp
             item.done_cycle = cycle
@@ -244,6 +309,9 @@ class OrderModel:
     def far_request(self, side, far_item, cycle):
         expected = self.to_far[(side, far_item.write)]
         kind = "AW" if far_item.write else "AR"
+        while (len(expected) > 1 and getattr(expected[0], "maybe", False)
+               and expected[0].fields() != far_item.fields()):
+            expected.popleft()
         if not expected:
             self.fail(f"far {side}: {kind} {describe(far_item)} at cycle {cycle} with nothing issued")
         item = expected.popleft()
@@ -255,6 +323,7 @@ class OrderModel:
 
     def far_write_data(self, side, far_item, cycle):
         item = far_item.host_item
+        cut = False
         for beat, address in enumerate(item.addresses()):
             mask = lane_mask(*beat_lanes(address, item.size))
             sent = item.strobes[beat] & mask
@@ -262,6 +331,14 @@ class OrderModel:
             if seen & ~mask:
                 self.fail(f"far {side}: beat {beat} of {describe(item)} has strobes {seen:#x} outside "
                           f"its active lanes {mask:#x}")
+            # Beats first presented after a flush carry no strobes, and all later ones neither
+            if getattr(item, "maybe", False) and not seen and sent:
+                cut = True
+            if cut:
+                if seen:
+                    self.fail(f"far {side}: beat {beat} of {describe(item)} has strobes {seen:#x} after "
+                              f"an earlier beat of the flushed burst had none")
+                continue
             if seen != sent:
                 self.fail(f"far {side}: beat {beat} of {describe(item)} has strobes {seen:#x}, the host "
                           f"sent {sent:#x}")
@@ -281,8 +358,9 @@ class OrderModel:
         if missing:
             self.fail(f"{len(missing)} responses missing, first {missing[:4]}")
         for key, queue in self.to_far.items():
-            if queue:
-                self.fail(f"far {key[0]}: {len(queue)} requests never arrived, first {describe(queue[0])}")
+            left = [item for item in queue if not getattr(item, "maybe", False)]
+            if left:
+                self.fail(f"far {key[0]}: {len(left)} requests never arrived, first {describe(left[0])}")
 
     def check_memory(self, side, actual):
         table = self.settled[side]
@@ -384,6 +462,7 @@ class FarSlave(FarMemory):
             self.aw_orders.clear()
             self.w_beats.clear()
             self.w_burst_open = False
+            self.open_count = {"read": 0, "write": 0}
             return
         drives = self.drives
 
@@ -515,6 +594,8 @@ class CheckedHost(AxiHost):
         self.scoreboard.fail(message)
 
     def step(self, in_reset):
+        if in_reset:
+            self.held_b = self.held_r = self.r_open = None
         if not in_reset and not self.in_reset:
             cycle = self.cycle + 1
             b_valid = self.b["valid"].get()

@@ -3,12 +3,12 @@ import random
 
 import cocotb
 
-from abd_tb_axi import FIXED, INCR, WRAP
+from abd_tb_axi import FIXED, INCR, SLVERR, WRAP
 from abd_tb_axi_ref import RefEnv, backpressure_all, make_burst, refused
 from abd_tb_det import (CTRL_RETRAIN, LS_ACTIVE, R_CTRL, R_STATUS, STATUS_RX_WIDTH8, STATUS_TX_WIDTH8,
                          write_reg)
 from abd_tb_env import seed_offset, watchdog
-from abd_tb_model import SIDES
+from abd_tb_model import SIDES, other
 
 SIZES = (1, 2, 4, 8, 16, 32, 64)
 
@@ -536,6 +536,37 @@ async def eight_lanes(dut):
     backpressure_all(env, host_valid=0.9, host_ready=0.8, far_ready=0.8, far_valid=0.8)
     plan = {side: mixed_plan(rng, 0xE0000, 0x4000, 300, range(16), sparse=0.3) for side in SIDES}
     await send(env, plan, 80000, depth=128)
+
+
+# One die reset alone with requests open both ways
+async def die_reset(dut, seed, side):
+    env = await start(dut, seed, 200000)
+    rng = seeded(seed)
+    backpressure_all(env)
+    plan = {name: mixed_plan(rng, 0xE0000, 0x4000, 200, range(16), sparse=0.3) for name in SIDES}
+    tasks = [cocotb.start_soon(paced(env, name, plan[name], 96)) for name in SIDES]
+    for task in tasks:
+        await task
+    await env.wait_cycles(rng.randint(50, 400))
+    open_before = {name: env.hosts[name].pending() for name in SIDES}
+    await env.reset_die(side, cycles=24)
+    await env.wait_link_up(limit=80000)
+    await env.drain(60000)
+    ended = sum(1 for item in plan[other(side)] if item.resp == SLVERR and not refused(item))
+    env.log.info("reset of %s with %s requests open, %d of the survivor's ended SLVERR",
+                 side, open_before, ended)
+    plan = {name: mixed_plan(rng, 0xE0000, 0x4000, 150, range(16), sparse=0.3) for name in SIDES}
+    await send(env, plan, 60000)
+
+
+@cocotb.test()
+async def die_reset_a(dut):
+    await die_reset(dut, 981, "a")
+
+
+@cocotb.test()
+async def die_reset_b(dut):
+    await die_reset(dut, 983, "b")
 
 
 # Training failed: every request is refused at once

@@ -21,6 +21,8 @@ CASES = [
     "retrain_under_stalls",
     "replays_under_load",
     "eight_lanes",
+    "die_reset_a",
+    "die_reset_b",
     "refused_while_failed",
     pytest.param("w_ready_after_aw", marks=pytest.mark.xfail(
         strict=True, reason="W ready rises one cycle after the AW is taken")),
