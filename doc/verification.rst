@@ -770,11 +770,13 @@ two as expected failures. In ``aw_without_data_refused`` each die takes nine
 AWs with no W data where the slave-side bridge specification allows eight,
 and in ``w_ready_after_aw`` W ready is low in the cycle after the AW
 handshake. All 23 cases take 3 to 5 minutes with two workers. A case takes
-7 to 74 s on a lightly loaded machine, and up to 130 s while other jobs hold
+4 to 74 s on the shared machine, and up to 130 s while other jobs hold
 most of the memory. Twelve cases that depend on their seed also
 passed with ``ABD_TB_SEED`` set to 1 to 12 (``errors_mid_burst`` with seeds 1
-and 2 once its count of EXOKAY responses included B), and the two die reset
-cases with seeds 1 to 8.
+and 2 once its count of EXOKAY responses included B). Host W stalls were
+added later, and with them ``stalls_both_ends``, ``retrain_under_stalls``
+and ``refused_rules`` passed with seeds 1 to 4. The two die reset cases
+passed with seeds 1 to 8.
 
 The four far-side fault tests (five cases) pass. They were written before
 the fixes they check, and on the tree before them three of them failed as
