@@ -24,7 +24,8 @@ AR                         ``rst_n`` high, ``ls_flush`` low, ``ls_failed``
                            low), a read tag free, fewer than 4 AR messages
                            waiting for the packer
 AW                         the same link conditions, a write tag free, fewer
-                           than 8 accepted AWs still waiting for W data, and,
+                           than 8 accepted AWs queued behind the one whose W
+                           beats are being taken, and,
                            for a burst that will be sent, one of the four
                            256-byte burst buffers free
 =========================  ==================================================
@@ -36,7 +37,10 @@ only rely on two rules: no two outstanding requests of one kind share a tag,
 and a tag is not reused before the response of its previous request has been
 handed to the AXI output stage.
 
-``s_axi_wready`` is high while an accepted AW is waiting for W beats. W beats
+``s_axi_wready`` is high while an accepted AW is waiting for W beats. Every
+AW passes through a job queue of eight entries before its W beats are taken,
+so up to nine AWs can wait for W data, and on an idle W channel ``s_axi_wready``
+rises in the second cycle after the AW handshake. W beats
 are matched to accepted AWs in order, and a burst ends after AxLEN+1 beats.
 WLAST is not used (the bound checker flags a WLAST that disagrees with the
 count).

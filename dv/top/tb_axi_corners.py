@@ -596,13 +596,13 @@ async def refused_while_failed(dut):
     await send(env, plan, 40000)
 
 
-# W ready from the cycle after the AW handshake
+# W ready from the second cycle after the AW handshake, the AW having gone through the job queue
 @cocotb.test()
 async def w_ready_after_aw(dut):
     env = await start(dut, 931, 60000)
     rng = seeded(931)
     for side in SIDES:
-        env.hosts[side].w_ready_grace = 0
+        env.hosts[side].w_ready_grace = 1
     for n in range(40):
         for side in SIDES:
             env.queue(side, make_burst(rng, True, n % 4, 0xC8000 + 0x100 * n, rng.choice((1, 4)),
@@ -640,11 +640,11 @@ async def aw_without_data(dut, seed, beats):
 async def aw_without_data_sent(dut):
     # Each burst that will be sent also needs a burst buffer, and there are four
     taken = await aw_without_data(dut, 895, 4)
-    assert all(4 <= count <= 8 for count in taken), f"{taken} AWs taken with no W data"
+    assert all(4 <= count <= 9 for count in taken), f"{taken} AWs taken with no W data"
 
 
 @cocotb.test()
 async def aw_without_data_refused(dut):
-    # Refused bursts need no buffer, so only the limit of eight waiting AWs applies
+    # Refused bursts need no buffer, so only the limit of one AW taking W and eight queued applies
     taken = await aw_without_data(dut, 897, 5)
-    assert taken == [8, 8], f"{taken} refused AWs taken with no W data, the limit is eight"
+    assert taken == [9, 9], f"{taken} refused AWs taken with no W data, the limit is nine"

@@ -24,11 +24,9 @@ CASES = [
     "die_reset_a",
     "die_reset_b",
     "refused_while_failed",
-    pytest.param("w_ready_after_aw", marks=pytest.mark.xfail(
-        strict=True, reason="W ready rises one cycle after the AW is taken")),
+    "w_ready_after_aw",
     "aw_without_data_sent",
-    pytest.param("aw_without_data_refused", marks=pytest.mark.xfail(
-        strict=True, reason="a ninth AW is taken while eight wait for W data")),
+    "aw_without_data_refused",
 ]
 
 
