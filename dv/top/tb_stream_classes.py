@@ -1,0 +1,374 @@
+"""Stream classes under random gaps and back-pressure, one class held off, and credits across a one-die reset."""
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
+
+from abd_tb_axi import Sig
+from abd_tb_det import cover, log_cover, quiet_none, wait_until
+from abd_tb_env import SIDES, TbEnv, watchdog
+from abd_tb_model import other
+
+STREAMS = 4
+STREAM_BITS = 512
+MASK = (1 << STREAM_BITS) - 1
+RECEIVE_BUFFER = 128
+SEND_BUFFER = 2
+# A class that accepts nothing for this long with its sink held off has used all its credits
+PLATEAU_CYCLES = 600
+
+
+class ClassFlow:
+    """Messages of one class and direction, and what the far master port delivered of them.
+
+    Each message carries its serial number in its low 32 bits and random bits
+    above, so a delivery names the message it should be. Every delivery must be
+    the next one, except that a reset may lose one contiguous run.
+    """
+
+    def __init__(self, name):
+        self.name = name
+        self.sent = []
+        self.head = 0
+        self.gaps = []
+        self.delivered_at = []
+        self.errors = []
+        self.allow_gap = False
+
+    def deliver(self, message, cycle):
+        serial = message & 0xFFFFFFFF
+        if serial >= len(self.sent) or self.sent[serial] != message:
+            self.errors.append(f"{self.name}: delivery at cycle {cycle} was never sent")
+            return
+        if serial < self.head:
+            self.errors.append(f"{self.name}: message {serial} delivered again or out of order at cycle "
+                               f"{cycle}, {self.head} expected")
+            return
+        if serial > self.head:
+            if not self.allow_gap:
+                self.errors.append(f"{self.name}: messages {self.head} to {serial - 1} lost at cycle {cycle}")
+            self.gaps.append((self.head, serial))
+        self.head = serial + 1
+        self.delivered_at.append(cycle)
+
+    def outstanding(self):
+        return len(self.sent) - self.head
+
+
+class StreamDriver:
+    """Slave and master stream ports of one die, each class with its own valid and ready chances.
+
+    ``valid`` and ``ready`` per class are chances from 0 to 1. A class whose
+    ``hold`` is set keeps its master ready low. A raised valid stays until it is
+    taken, and a message on the master port must not change until it is taken.
+    """
+
+    def __init__(self, env, side, flows, seed):
+        dut = env.dut
+        self.env = env
+        self.side = side
+        self.rng = random.Random(seed)
+        self.s_valid = Sig(getattr(dut, f"{side}_s_stream_valid"))
+        self.s_ready = Sig(getattr(dut, f"{side}_s_stream_ready"))
+        self.s_data = Sig(getattr(dut, f"{side}_s_stream_data"))
+        self.m_valid = Sig(getattr(dut, f"{side}_m_stream_valid"))
+        self.m_ready = Sig(getattr(dut, f"{side}_m_stream_ready"))
+        self.m_data = Sig(getattr(dut, f"{side}_m_stream_data"))
+        self.out = [flows[(side, c)] for c in range(STREAMS)]
+        self.incoming = [flows[(other(side), c)] for c in range(STREAMS)]
+        self.valid = [0.0] * STREAMS
+        self.ready = [1.0] * STREAMS
+        self.hold = [False] * STREAMS
+        self.limit = [None] * STREAMS
+        self.driving = [None] * STREAMS
+        self.taking = 0
+        self.held = [None] * STREAMS
+        self.accepted = [0] * STREAMS
+        self.last_accept = [0] * STREAMS
+        self.cycle = 0
+
+    def step(self, edge, instant):
+        self.cycle = edge
+        if self.env.in_reset[self.side]:
+            self.driving = [None] * STREAMS
+            self.held = [None] * STREAMS
+            self.taking = 0
+            self._drive()
+            return
+
+        # Slave handshakes
+        ready = self.s_ready.get()
+        for c in range(STREAMS):
+            if self.driving[c] is not None and ready >> c & 1:
+                self.out[c].sent.append(self.driving[c])
+                self.accepted[c] += 1
+                self.last_accept[c] = edge
+                self.driving[c] = None
+
+        # Master handshakes, data held until taken
+        valid = self.m_valid.get()
+        data = self.m_data.get() if valid else 0
+        for c in range(STREAMS):
+            if not valid >> c & 1:
+                if self.held[c] is not None:
+                    self.env._fail(f"{self.side}: class {c} valid dropped before ready, cycle {edge}")
+                continue
+            message = (data >> (STREAM_BITS * c)) & MASK
+            if self.held[c] is not None and self.held[c] != message:
+                self.env._fail(f"{self.side}: class {c} data changed while held, cycle {edge}")
+            if self.taking >> c & 1:
+                self.held[c] = None
+                self.incoming[c].deliver(message, edge)
+            else:
+                self.held[c] = message
+
+        # Next offers
+        rng = self.rng
+        for c in range(STREAMS):
+            flow = self.out[c]
+            if self.driving[c] is None and (self.limit[c] is None or len(flow.sent) < self.limit[c]) \
+                    and rng.random() < self.valid[c]:
+                self.driving[c] = (rng.getrandbits(STREAM_BITS - 32) << 32) | len(flow.sent)
+        self.taking = sum(1 << c for c in range(STREAMS) if not self.hold[c] and rng.random() < self.ready[c])
+        self._drive()
+
+    def _drive(self):
+        self.s_valid.set(sum(1 << c for c in range(STREAMS) if self.driving[c] is not None))
+        self.s_data.set(sum(d << (STREAM_BITS * c) for c, d in enumerate(self.driving) if d is not None))
+        self.m_ready.set(self.taking)
+
+    def randomize(self):
+        """New random source gaps and sink back-pressure per class, sometimes a held-off sink."""
+        rng = self.rng
+        for c in range(STREAMS):
+            self.valid[c] = rng.choice((0.05, 0.3, 0.6, 1.0))
+            self.ready[c] = rng.choice((0.1, 0.4, 0.8, 1.0))
+            self.hold[c] = rng.random() < 0.15
+
+
+def make_flows():
+    return {(side, c): ClassFlow(f"{side} to {other(side)} class {c}") for side in SIDES for c in range(STREAMS)}
+
+
+def flow_errors(flows):
+    return [error for flow in flows.values() for error in flow.errors]
+
+
+async def drain(env, drivers, flows, limit=20000):
+    for driver in drivers.values():
+        driver.valid = [0.0] * STREAMS
+        driver.ready = [1.0] * STREAMS
+        driver.hold = [False] * STREAMS
+    await wait_until(env, lambda: not any(f.outstanding() for f in flows.values())
+                     and not any(d is not None for drv in drivers.values() for d in drv.driving),
+                     limit, "every stream message delivered", poll=16)
+
+
+async def plateau(env, driver, c, limit=8000):
+    """Wait until class ``c`` of ``driver`` has accepted nothing for PLATEAU_CYCLES."""
+    start = env.cycles["a"]
+    driver.last_accept[c] = max(driver.last_accept[c], driver.cycle)
+    while driver.cycle - driver.last_accept[c] < PLATEAU_CYCLES:
+        if env.cycles["a"] - start > limit:
+            env._fail(f"{driver.side}: class {c} still accepting {limit} cycles into a held-off sink")
+        await env.wait_cycles(64)
+
+
+async def every_edge(env, side, driver):
+    """Step the driver at every edge of its die, reset included, so it sees its ports go quiet."""
+    clock = env.clock[side]
+    period = env.period[side]
+    while True:
+        await RisingEdge(clock)
+        instant = get_sim_time("fs")
+        driver.step(round(instant / period), instant)
+
+
+async def start_streams(dut, seed, watchdog_cycles):
+    quiet_none()
+    env = TbEnv(dut, seed=seed)
+    for side in SIDES:
+        env.channel[side].random_skew()
+    cocotb.start_soon(watchdog(env, watchdog_cycles))
+    flows = make_flows()
+    drivers = {side: StreamDriver(env, side, flows, seed * 10 + i) for i, side in enumerate(SIDES)}
+    for side in SIDES:
+        cocotb.start_soon(every_edge(env, side, drivers[side]))
+    await env.start()
+    await env.wait_link_up()
+    return env, flows, drivers
+
+
+def window_rate(flow, first, last):
+    return sum(1 for cycle in flow.delivered_at if first <= cycle < last) / (last - first)
+
+
+@cocotb.test()
+async def stream_head_of_line(dut):
+    """Random gaps and back-pressure per class, then each class held off in turn beside saturated others."""
+    env, flows, drivers = await start_streams(dut, 611, 90000)
+
+    # Random per-class gaps and back-pressure, redrawn every 400 cycles
+    for _ in range(10):
+        for driver in drivers.values():
+            driver.randomize()
+        await env.wait_cycles(400)
+    await drain(env, drivers, flows)
+    cover(env, "stream_random_gaps_and_holds")
+
+    problems = []
+    window = 1500
+    plateaus = {}
+    for k in range(STREAMS):
+        # Baseline: class k idle, the other three saturated both ways
+        for driver in drivers.values():
+            driver.valid = [0.0 if c == k else 1.0 for c in range(STREAMS)]
+            driver.ready = [1.0] * STREAMS
+            driver.hold = [False] * STREAMS
+        await env.wait_cycles(300)
+        base_from = drivers["b"].cycle
+        await env.wait_cycles(window)
+        base_to = drivers["b"].cycle
+
+        # Class k saturated into a held-off sink on both dies
+        delivered = {side: flows[(other(side), k)].head for side in SIDES}
+        for driver in drivers.values():
+            driver.valid[k] = 1.0
+            driver.hold[k] = True
+        for side in SIDES:
+            await plateau(env, drivers[other(side)], k)
+        stall_from = drivers["b"].cycle
+        await env.wait_cycles(window)
+        stall_to = drivers["b"].cycle
+        for side in SIDES:
+            flow = flows[(other(side), k)]
+            if flow.head != delivered[side]:
+                problems.append(f"{flow.name}: {flow.head - delivered[side]} delivered with the sink held off")
+            plateaus[(side, k)] = len(flow.sent) - flow.head
+            sender = drivers[other(side)]
+            if sender.last_accept[k] >= stall_from:
+                problems.append(f"{flow.name}: accepted at cycle {sender.last_accept[k]}, after its plateau")
+
+        # The other classes go on as before, together, and none of them starves
+        for side in SIDES:
+            others = [flows[(other(side), c)] for c in range(STREAMS) if c != k]
+            before = sum(window_rate(flow, base_from, base_to) for flow in others)
+            during = [window_rate(flow, stall_from, stall_to) for flow in others]
+            env.log.info("into %s: %.3f messages a cycle with class %d idle, %.3f (%s) with it held off",
+                         side, before, k, sum(during), ", ".join(f"{rate:.3f}" for rate in during))
+            if sum(during) < 0.97 * before:
+                problems.append(f"into {side}: the other classes deliver {sum(during):.3f} messages a cycle "
+                                f"while class {k} is held off, {before:.3f} while it is idle")
+            for flow, rate in zip(others, during):
+                if rate < 0.5 * before / len(others):
+                    problems.append(f"{flow.name}: {rate:.3f} messages a cycle while class {k} is held off")
+        await drain(env, drivers, flows)
+        cover(env, f"stream_class_{k}_held_off")
+
+    env.log.info("messages outstanding at the plateau of a held-off class: %s", plateaus)
+    for key, value in plateaus.items():
+        if value < RECEIVE_BUFFER + SEND_BUFFER:
+            problems.append(f"class {key[1]} into {key[0]}: {value} messages outstanding at the plateau, "
+                            f"under the {RECEIVE_BUFFER} credits and {SEND_BUFFER} send buffer entries")
+    if len(set(plateaus.values())) != 1:
+        problems.append(f"plateaus differ between classes and directions: {plateaus}")
+
+    # Random again to the end
+    for _ in range(5):
+        for driver in drivers.values():
+            driver.randomize()
+        await env.wait_cycles(400)
+    await drain(env, drivers, flows)
+    problems += flow_errors(flows)
+    for flow in flows.values():
+        env.log.info("%s: %d messages delivered", flow.name, flow.head)
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))
+
+
+async def credits_across_reset(dut, reset_side, seed):
+    """Class 0 from a into a held-off sink at b, with a part of b's buffer full when one die is reset."""
+    env, flows, drivers = await start_streams(dut, seed, 90000)
+    a, b = drivers["a"], drivers["b"]
+    target = flows[("a", 0)]
+
+    # Reference plateau with b's buffer empty
+    for driver in drivers.values():
+        driver.valid = [1.0, 0.5, 0.5, 0.5]
+        driver.ready = [1.0, 0.7, 0.7, 0.7]
+    b.hold[0] = True
+    await plateau(env, a, 0)
+    reference = target.outstanding()
+    env.log.info("reference plateau of class 0 into b: %d messages", reference)
+    a.valid[0] = 0.0
+    b.hold[0] = False
+
+    # Fill part of b's buffer, then reset one die with the other classes running
+    await wait_until(env, lambda: target.outstanding() == 0 and a.driving[0] is None, 4000,
+                     "class 0 empty", poll=16)
+    held = 50
+    b.hold[0] = True
+    a.limit[0] = len(target.sent) + held
+    a.valid[0] = 1.0
+    await env.wait_cycles(800)
+    if target.outstanding() != held:
+        env._fail(f"{target.outstanding()} messages of class 0 outstanding, {held} expected")
+    first_new = len(target.sent)
+    for flow in flows.values():
+        flow.allow_gap = True
+    await env.reset_die(reset_side, cycles=24)
+    await env.wait_link_up()
+    cover(env, f"stream_credits_reset_{reset_side}")
+    a.limit[0] = None
+    await plateau(env, a, 0)
+    after = len(target.sent) - first_new
+    env.log.info("after the reset of %s: %d new messages of class 0 taken into b holding %d", reset_side,
+                 after, held)
+
+    await drain(env, drivers, flows)
+    problems = flow_errors(flows)
+    lost = sum(end - start for start, end in target.gaps)
+    expected_held = held if reset_side == "a" else 0
+    if reset_side == "a":
+        # b keeps its complete messages, so it returns only its free entries
+        if lost:
+            problems.append(f"class 0 lost {lost} messages that b held across the reset of a")
+        if expected_held + after != reference:
+            problems.append(f"class 0 took {after} new messages with b holding {held}, so {held + after} "
+                            f"outstanding against {reference} before the reset")
+    else:
+        # b's reset empties its buffers, and every credit comes back
+        if lost != held:
+            problems.append(f"class 0 lost {lost} messages in the reset of b, {held} were in b's buffer")
+        if after != reference:
+            problems.append(f"class 0 took {after} new messages after the reset of b, {reference} before it")
+    for flow in flows.values():
+        if len(flow.gaps) > 1:
+            problems.append(f"{flow.name}: {len(flow.gaps)} gaps across one reset")
+        env.log.info("%s: %d delivered, gaps %s", flow.name, flow.head - sum(e - s for s, e in flow.gaps),
+                     flow.gaps)
+
+    # Everything flows again after the reset
+    for flow in flows.values():
+        flow.allow_gap = False
+    for _ in range(4):
+        for driver in drivers.values():
+            driver.randomize()
+        await env.wait_cycles(400)
+    await drain(env, drivers, flows)
+    problems += flow_errors(flows)
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def stream_credits_reset_a(dut):
+    await credits_across_reset(dut, "a", 621)
+
+
+@cocotb.test()
+async def stream_credits_reset_b(dut):
+    await credits_across_reset(dut, "b", 623)
