@@ -11,3 +11,18 @@ def test_top_stream_head_of_line():
 @pytest.mark.parametrize("case", ["stream_credits_reset_a", "stream_credits_reset_b"])
 def test_top_stream_credits_reset(case):
     run_top_case("tb_stream_classes", case)
+
+
+@pytest.mark.parametrize("case", ["det_degrade_in_traffic", "det_retrain_l255", "det_release_buffer_full"])
+def test_top_det_link_events(case):
+    run_top_case("tb_det_links", case)
+
+
+@pytest.mark.xfail(strict=True, reason="after a degrade that leaves one direction's lanes all skewed, the slave's "
+                   "base settles half a cycle off and releases move a cycle without the late flag")
+def test_top_det_degrade_skew_change():
+    run_top_case("tb_det_links", "det_degrade_skew_change")
+
+
+def test_top_time_steps_ppm():
+    run_top_case("tb_time_steps_ppm", "time_steps_ppm")

@@ -1,0 +1,183 @@
+"""Software steps and sets of the visible time during traffic, with the slave's clock 100 ppm fast."""
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
+
+from abd_tb_det import (FRACTION, INC, R_TIME_OFFSET, TIME_SET, TIME_STEP, DetModel, DetPort, LockWatch,
+                        ModelStep, cover, log_cover, quiet_none, read_stats, set_time_master, signed,
+                        start_die_clocks, stat_delta, wait_until)
+from abd_tb_env import PERIOD_FS, SIDES, TbEnv, watchdog
+from tb_det_links import ReadyWatch
+from tb_det_load import Load, StreamStep, check_det_stats
+from tb_time_step import FOLLOW_LIMIT, TimeModel, set_or_step
+
+LOCK_LIMIT = 20000
+OFFSET_LIMIT_NS = 3.0
+FAST_PERIOD_FS = PERIOD_FS - 300
+
+# Cycles from the start of messages, die, step or set, value in cycles of 3 ns
+PLAN = [
+    (800, "a", TIME_STEP, 1000),
+    (2400, "b", TIME_STEP, 5000),
+    (3600, "a", TIME_STEP, -2000),
+    (5000, "b", TIME_SET, 0),
+    (6200, "a", TIME_SET, 1 << 24),
+    (7600, "a", TIME_STEP, 3),
+]
+RUN = 9000
+
+
+class MasterCheck:
+    """The master's visible time, checked at every edge against its base and the offsets software gave it."""
+
+    def __init__(self, model, side):
+        self.model = model
+        self.side = side
+
+    def step(self, edge, instant):
+        self.model.step(self.side, edge)
+
+
+def timed_offsets(reference, samples):
+    """Offset in ns of the reference die's time from the other's, at each reference edge."""
+    result = []
+    index = 0
+    for instant, value in reference:
+        while index + 1 < len(samples) and samples[index + 1][0] <= instant:
+            index += 1
+        if index == 0 or samples[index][0] > instant:
+            continue
+        (before, earlier), (edge, later) = samples[index - 1], samples[index]
+        rate = (later - earlier) / (edge - before)
+        result.append((instant, (value - (later + rate * (instant - edge))) / FRACTION))
+    return result
+
+
+@cocotb.test()
+async def time_steps_ppm(dut):
+    quiet_none()
+    seed = 481
+    env = TbEnv(dut, seed=seed, max_latency=60000)
+    env.period["b"] = FAST_PERIOD_FS
+    env.channel["b"].sender_period_fs = FAST_PERIOD_FS
+    for side in SIDES:
+        env.channel[side].random_skew()
+    cocotb.start_soon(watchdog(env, 50000 + LOCK_LIMIT))
+    model = DetModel(env, master="a", tolerance=1)
+    time_model = TimeModel(env, model)
+    ports = {side: DetPort(env, side, model, 1_000_000, seed * 10 + i) for i, side in enumerate(SIDES)}
+    load = Load(env, seed)
+    watches = {side: LockWatch(env, side) for side in SIDES}
+    ready = {side: ReadyWatch(env, side) for side in SIDES}
+    steps = {side: [ModelStep(model.commit[side]), StreamStep(load.streams[side]), ports[side], watches[side],
+                    ready[side]] for side in SIDES}
+    steps["a"].append(MasterCheck(time_model, "a"))
+    start_die_clocks(env, steps)
+    await env.start()
+    await set_time_master(env, "a")
+    await env.wait_link_up(poll=16)
+    link_up = env.cycles["a"] - 16
+    load.start()
+    await wait_until(env, lambda: all(w.lock_edge is not None for w in watches.values()), 2 * LOCK_LIMIT,
+                     "tp_locked on both dies", poll=4)
+    lock = max(w.lock_edge for w in watches.values())
+    env.log.info("link up about cycle %d, locked a %d b %d, lock %d cycles after link up", link_up,
+                 watches["a"].lock_edge, watches["b"].lock_edge, lock - link_up)
+
+    # Anchor the master's base before any software change of its offset
+    await env.wait_cycles(600)
+    await RisingEdge(env.clock["a"])
+    model.time.take_anchor()
+    time_model.anchor_edge = round(model.time.t0 / env.period["a"])
+    time_model.active = True
+    before = {side: await read_stats(env, side) for side in SIDES}
+    for watch in watches.values():
+        watch.recording = True
+    for port in ports.values():
+        port.sending = True
+    start = env.cycles["a"]
+
+    changes = []
+    for at, side, control, cycles in PLAN:
+        await env.wait_cycles(max(1, start + at - env.cycles["a"]))
+        value = (time_model.tp_time["a"].get() + cycles * INC) if control == TIME_SET else cycles * INC
+        instant = get_sim_time("fs")
+        await set_or_step(env, side, value, control)
+        changes.append((instant, side, control, cycles))
+        env.log.info("%s: %s of %d cycles at cycle %d", side, "set" if control == TIME_SET else "step", cycles,
+                     round(instant / PERIOD_FS))
+    await env.wait_cycles(max(1, start + RUN - env.cycles["a"]))
+    for watch in watches.values():
+        watch.recording = False
+    for port in ports.values():
+        port.count = port.sent
+    await wait_until(env, lambda: not model.outstanding(), 2000, "all deterministic messages released")
+    await env.wait_cycles(200)
+    after = {side: await read_stats(env, side) for side in SIDES}
+    offset_reg = {side: signed(await env.read_reg(side, R_TIME_OFFSET), 32) for side in SIDES}
+    await load.stop()
+    env.log.info("model: %s", model.summary())
+
+    problems = []
+    if lock - link_up > LOCK_LIMIT:
+        problems.append(f"lock {lock - link_up} cycles after link up, limit {LOCK_LIMIT}")
+
+    # The dies' visible times agree within a cycle, except while the slave has yet to follow a master change
+    measured = timed_offsets(watches["a"].samples, watches["b"].samples)
+    master_changes = [(instant, cycles) for instant, side, _, cycles in changes if side == "a"]
+    follow = []
+    outside = []
+    for instant, cycles in master_changes:
+        window = [(t, v) for t, v in measured if instant <= t < instant + (FOLLOW_LIMIT + 20) * PERIOD_FS]
+        departed = next((t for t, v in window if abs(v) > OFFSET_LIMIT_NS), None)
+        settled = None if departed is None else next(
+            (t for t, v in window if t > departed and abs(v) <= OFFSET_LIMIT_NS), None)
+        follow.append(None if settled is None else round((settled - instant) / PERIOD_FS))
+    for t, v in measured:
+        if abs(v) <= OFFSET_LIMIT_NS:
+            continue
+        if any(instant <= t < instant + (FOLLOW_LIMIT + 20) * PERIOD_FS for instant, _ in master_changes):
+            continue
+        outside.append((round(t / PERIOD_FS), v))
+    steady = [v for t, v in measured
+              if not any(instant <= t < instant + (FOLLOW_LIMIT + 20) * PERIOD_FS for instant, _ in master_changes)]
+    env.log.info("offset a minus b outside the follow windows over %d samples: %.3f to %.3f ns", len(steady),
+                 min(steady), max(steady))
+    env.log.info("slave followed the master's changes in %s cycles (writes included)", follow)
+    if outside:
+        problems.append(f"offset beyond {OFFSET_LIMIT_NS} ns at {len(outside)} edges outside the follow windows, "
+                        f"first {outside[0][1]:.2f} ns at cycle {outside[0][0]}")
+    for (instant, cycles), cycles_taken in zip(master_changes, follow):
+        if cycles_taken is None:
+            problems.append(f"the slave did not follow the master's change of {cycles} cycles at cycle "
+                            f"{round(instant / PERIOD_FS)} within {FOLLOW_LIMIT + 20} cycles")
+    if len(measured) < RUN - 20:
+        problems.append(f"only {len(measured)} offset samples")
+
+    # Locked throughout, the port closed until lock, and the measured offset small at the end
+    for side in SIDES:
+        env.log.info("%s: tp_locked low for %d edges out of reset", side, ready[side].unlocked)
+        if ready[side].open_unlocked:
+            problems.append(f"{side}: s_det_ready high with tp_locked low at edges {ready[side].open_unlocked[:4]}")
+        if not ready[side].unlocked:
+            problems.append(f"{side}: tp_locked never seen low")
+        if watches[side].unlocked:
+            problems.append(f"{side}: tp_locked low for {watches[side].unlocked} cycles after lock")
+        env.log.info("%s: TIME_OFFSET %d ns", side, offset_reg[side])
+        if abs(offset_reg[side]) > OFFSET_LIMIT_NS:
+            problems.append(f"{side}: TIME_OFFSET reads {offset_reg[side]} ns")
+
+    # Deterministic messages within a cycle of L throughout, because releases run on the base
+    delta = {side: stat_delta(before[side], after[side]) for side in SIDES}
+    problems += check_det_stats(env, model, delta, {side: after[side]["det_slack"] for side in SIDES})
+    for side in SIDES:
+        excess = model.excess[side]
+        env.log.info("%s receives: latency less L %s", side, dict(sorted(excess.items())))
+        if min(excess) < -1 or max(excess) > 1:
+            problems.append(f"{side} receives with latency less L from {min(excess)} to {max(excess)} cycles")
+        if model.released[side] < RUN // 10:
+            problems.append(f"{side} released only {model.released[side]} deterministic messages")
+    cover(env, "time_steps_slave_fast")
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))
