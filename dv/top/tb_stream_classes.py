@@ -7,7 +7,7 @@ from cocotb.utils import get_sim_time
 
 from abd_tb_axi import Sig
 from abd_tb_det import cover, log_cover, quiet_none, wait_until
-from abd_tb_env import SIDES, TbEnv, watchdog
+from abd_tb_env import SIDES, TbEnv, backpressure, run_traffic, watchdog
 from abd_tb_model import other
 
 STREAMS = 4
@@ -372,3 +372,40 @@ async def stream_credits_reset_a(dut):
 @cocotb.test()
 async def stream_credits_reset_b(dut):
     await credits_across_reset(dut, "b", 623)
+
+
+@cocotb.test()
+async def stream_held_axi(dut):
+    """Every stream class saturated into held-off sinks on both dies while AXI runs both ways."""
+    env, flows, drivers = await start_streams(dut, 631, 120000)
+    backpressure(env)
+    start = env.cycles["a"]
+    await run_traffic(env, 200, seed=631, ids=range(8))
+    alone = env.cycles["a"] - start
+
+    for driver in drivers.values():
+        driver.valid = [1.0] * STREAMS
+        driver.hold = [True] * STREAMS
+    for side in SIDES:
+        for c in range(STREAMS):
+            await plateau(env, drivers[side], c)
+    held = {key: flow.outstanding() for key, flow in flows.items()}
+    cover(env, "stream_all_classes_held_off")
+    start = env.cycles["a"]
+    await run_traffic(env, 200, seed=632, ids=range(8))
+    beside = env.cycles["a"] - start
+    env.log.info("200 AXI requests each way took %d cycles alone and %d beside held-off streams, which hold %s",
+                 alone, beside, sorted(set(held.values())))
+
+    problems = []
+    for key, flow in flows.items():
+        if flow.outstanding() != held[key]:
+            problems.append(f"{flow.name}: {flow.outstanding()} outstanding after the AXI traffic, {held[key]} "
+                            f"at the plateau")
+    if beside > 1.25 * alone:
+        problems.append(f"AXI took {beside} cycles beside held-off streams, {alone} alone")
+    await drain(env, drivers, flows)
+    problems += flow_errors(flows)
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))

@@ -3,6 +3,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
+from abd_tb_axi import Sig
 from abd_tb_det import (FRACTION, INC, R_TIME_OFFSET, TIME_SET, TIME_STEP, DetModel, DetPort, LockWatch,
                         ModelStep, cover, log_cover, quiet_none, read_stats, set_time_master, signed,
                         start_die_clocks, stat_delta, wait_until)
@@ -23,6 +24,7 @@ PLAN = [
     (5000, "b", TIME_SET, 0),
     (6200, "a", TIME_SET, 1 << 24),
     (7600, "a", TIME_STEP, 3),
+    (8200, "a", TIME_SET | TIME_STEP, -50),
 ]
 RUN = 9000
 
@@ -100,11 +102,12 @@ async def time_steps_ppm(dut):
     changes = []
     for at, side, control, cycles in PLAN:
         await env.wait_cycles(max(1, start + at - env.cycles["a"]))
-        value = (time_model.tp_time["a"].get() + cycles * INC) if control == TIME_SET else cycles * INC
+        # A set given with a step wins over it
+        value = (time_model.tp_time["a"].get() + cycles * INC) if control & TIME_SET else cycles * INC
         instant = get_sim_time("fs")
         await set_or_step(env, side, value, control)
         changes.append((instant, side, control, cycles))
-        env.log.info("%s: %s of %d cycles at cycle %d", side, "set" if control == TIME_SET else "step", cycles,
+        env.log.info("%s: %s of %d cycles at cycle %d", side, "set" if control & TIME_SET else "step", cycles,
                      round(instant / PERIOD_FS))
     await env.wait_cycles(max(1, start + RUN - env.cycles["a"]))
     for watch in watches.values():
@@ -167,6 +170,15 @@ async def time_steps_ppm(dut):
         if abs(offset_reg[side]) > OFFSET_LIMIT_NS:
             problems.append(f"{side}: TIME_OFFSET reads {offset_reg[side]} ns")
 
+    # The master's base gains exactly 384 units in 8 cycles, the fast slave's a little less, so its port
+    # opens a cycle later now and then
+    for side, allowed in (("a", {8}), ("b", {8, 9})):
+        edges = ports[side].accept_edges
+        gaps = {b - a for a, b in zip(edges, edges[1:])}
+        env.log.info("%s: acceptance gaps %s", side, sorted(gaps))
+        if not gaps <= allowed:
+            problems.append(f"{side}: acceptance gaps {sorted(gaps)}, {sorted(allowed)} allowed")
+
     # Deterministic messages within a cycle of L throughout, because releases run on the base
     delta = {side: stat_delta(before[side], after[side]) for side in SIDES}
     problems += check_det_stats(env, model, delta, {side: after[side]["det_slack"] for side in SIDES})
@@ -178,6 +190,83 @@ async def time_steps_ppm(dut):
         if model.released[side] < RUN // 10:
             problems.append(f"{side} released only {model.released[side]} deterministic messages")
     cover(env, "time_steps_slave_fast")
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))
+
+
+class LockTrace:
+    """tp_locked and tp_time of one die at every edge out of reset."""
+
+    def __init__(self, env, side):
+        self.locked = Sig(getattr(env.dut, f"{side}_tp_locked"))
+        self.tp_time = Sig(getattr(env.dut, f"{side}_tp_time"))
+        self.now = False
+        self.falls = []
+        self.recording = False
+        self.samples = []
+
+    def step(self, edge, instant):
+        locked = bool(self.locked.get())
+        if self.now and not locked:
+            self.falls.append(edge)
+        self.now = locked
+        if self.recording:
+            self.samples.append((instant, self.tp_time.get()))
+
+
+@cocotb.test()
+async def time_relock_ppm(dut):
+    """Lock, then the slave and then the master reset alone, with the slave's clock 100 ppm fast."""
+    quiet_none()
+    env = TbEnv(dut, seed=483)
+    env.period["b"] = FAST_PERIOD_FS
+    env.channel["b"].sender_period_fs = FAST_PERIOD_FS
+    for side in SIDES:
+        env.channel[side].random_skew()
+    cocotb.start_soon(watchdog(env, 120000))
+    traces = {side: LockTrace(env, side) for side in SIDES}
+    ready = {side: ReadyWatch(env, side) for side in SIDES}
+    start_die_clocks(env, {side: [traces[side], ready[side]] for side in SIDES})
+    await env.start()
+
+    problems = []
+    window = 5000
+    for phase, reset in (("first link", None), ("slave reset", "b"), ("master reset", "a")):
+        if reset is not None:
+            await env.reset_die(reset, cycles=24)
+        if reset != "b":
+            await set_time_master(env, "a")
+        await env.wait_link_up(poll=16)
+        link_up = env.cycles["a"] - 16
+        waited = await wait_until(env, lambda: all(t.now for t in traces.values()), 2 * LOCK_LIMIT,
+                                  f"tp_locked on both dies after the {phase}", poll=4)
+        for trace in traces.values():
+            trace.falls.clear()
+            trace.samples.clear()
+            trace.recording = True
+        await env.wait_cycles(window)
+        for trace in traces.values():
+            trace.recording = False
+        measured = [v for _, v in timed_offsets(traces["a"].samples, traces["b"].samples)]
+        lock = env.cycles["a"] - window - link_up
+        env.log.info("%s: locked %d cycles after link up (within %d of the poll), offset a minus b %.3f to %.3f ns "
+                     "over %d samples", phase, lock, waited, min(measured), max(measured), len(measured))
+        cover(env, f"time_relock_{phase.replace(' ', '_')}")
+        if lock > LOCK_LIMIT:
+            problems.append(f"{phase}: lock {lock} cycles after link up")
+        if max(abs(v) for v in measured) > OFFSET_LIMIT_NS:
+            problems.append(f"{phase}: offset reached {max(measured, key=abs):.3f} ns")
+        if len(measured) < window - 20:
+            problems.append(f"{phase}: only {len(measured)} offset samples")
+        for side in SIDES:
+            if traces[side].falls:
+                problems.append(f"{phase}: {side} tp_locked fell at edges {traces[side].falls[:4]} after lock")
+
+    for side in SIDES:
+        if ready[side].open_unlocked:
+            problems.append(f"{side}: s_det_ready high with tp_locked low at edges {ready[side].open_unlocked[:4]}")
+        env.log.info("%s: tp_locked low for %d edges out of reset", side, ready[side].unlocked)
     log_cover(env)
     if problems:
         env._fail("; ".join(problems[:8]))

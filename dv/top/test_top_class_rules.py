@@ -8,6 +8,10 @@ def test_top_stream_head_of_line():
     run_top_case("tb_stream_classes", "stream_head_of_line")
 
 
+def test_top_stream_held_axi():
+    run_top_case("tb_stream_classes", "stream_held_axi")
+
+
 @pytest.mark.parametrize("case", ["stream_credits_reset_a", "stream_credits_reset_b"])
 def test_top_stream_credits_reset(case):
     run_top_case("tb_stream_classes", case)
@@ -24,5 +28,6 @@ def test_top_det_degrade_skew_change():
     run_top_case("tb_det_links", "det_degrade_skew_change")
 
 
-def test_top_time_steps_ppm():
-    run_top_case("tb_time_steps_ppm", "time_steps_ppm")
+@pytest.mark.parametrize("case", ["time_steps_ppm", "time_relock_ppm"])
+def test_top_time_ppm(case):
+    run_top_case("tb_time_steps_ppm", case)
