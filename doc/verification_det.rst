@@ -188,7 +188,8 @@ Tests
 
 All tests are in ``dv/top/test_top_det.py``, except the remote window test
 across a far SBINIT, which sits with the other far-side fault tests in
-``dv/top/test_top_faults.py``. Each runs from Verilator's random initial state
+``dv/top/test_top_faults.py``, and the stream, link event and time tests of
+``dv/top/test_top_class_rules.py``. Each runs from Verilator's random initial state
 with every bound checker and a cycle watchdog. Under ``make test`` they are
 built with coverage counters and each run writes its own coverage data file,
 like every other test. The load of
@@ -301,6 +302,61 @@ about the share the packer reaches under saturated traffic.
 |                                   | then a reset alone. Messages b held come out in order,      |
 |                                   | then every message sent after the reset, none lost.         |
 +-----------------------------------+-------------------------------------------------------------+
+| test_top_stream_head_of_line      | Four stream classes both ways with per-class valid and      |
+|                                   | ready chances redrawn every 400 cycles, some sinks held     |
+|                                   | off. Then each class in turn saturated into a held-off sink |
+|                                   | on both dies beside the other three saturated. Every        |
+|                                   | message once and in order, held data stable, nothing        |
+|                                   | delivered while held, the other three together at least 97% |
+|                                   | of their rate with that class idle and none below half its  |
+|                                   | share, the same plateau of outstanding messages for every   |
+|                                   | class and direction and at least 128 plus 2.                |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_stream_held_axi          | 200 random AXI requests each way alone, then 200 more with  |
+|                                   | all four classes saturated into held-off sinks on both      |
+|                                   | dies. The AXI model as in every test, the held classes at   |
+|                                   | their plateau throughout, AXI no more than 25% slower.      |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_stream_credits_reset     | Class 0 from a into a held-off sink at b: plateau with b    |
+|                                   | empty, then 50 messages held in b and one die reset alone   |
+|                                   | while the other classes run at random. Reset of a: the 50   |
+|                                   | come out, and the new plateau plus 50 equals the first one. |
+|                                   | Reset of b: the 50 are lost and the new plateau equals the  |
+|                                   | first. At most one gap per class, no duplicate.             |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_link_events          | Full load and messages at the full rate both ways.          |
+|                                   | ``det_degrade_in_traffic``: two lanes from a repaired, then |
+|                                   | a third fails in mid-traffic, so a sends at 8 lanes (skew   |
+|                                   | 0, 1, 2 repeated). ``det_retrain_l255``: L = 255 on both    |
+|                                   | dies and a software retrain of a. STATUS polled back to     |
+|                                   | back: no acceptance while a die is out of ACTIVE or         |
+|                                   | unlocked, acceptance gaps exactly 8 before the event and 8  |
+|                                   | or 16 (at 8 lanes) from 600 cycles after the return, every  |
+|                                   | message from then on on its cycle, late only with the flag, |
+|                                   | STAT_DET_LATE equal to the late releases, one retrain each, |
+|                                   | visible times equal. ``det_release_buffer_full``: L = 255   |
+|                                   | over a one-cycle channel with nothing else on the link,     |
+|                                   | 1,200 messages each way, 32 in flight or held, latency      |
+|                                   | exactly L, gaps exactly 8.                                  |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_degrade_skew_change  | The degrade case with random skew, where the 8 lanes left   |
+|                                   | from a all have skew 1 or 2. Expected failure (strict).     |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_time_ppm                 | ``time_steps_ppm``: b's clock 100 ppm fast, full load and   |
+|                                   | messages at the full rate, the master stepped forward and   |
+|                                   | back, set, stepped by 3 cycles and given a set with a step, |
+|                                   | the slave stepped and set by software. The master's         |
+|                                   | ``tp_time`` checked every edge, the slave following within  |
+|                                   | 372 cycles, the visible offset within 3 ns outside the      |
+|                                   | follow windows (the slave's own writes included), lock      |
+|                                   | within 20,000 cycles, ``tp_locked`` never low, latency      |
+|                                   | within one cycle of L, gaps 8 at a and 8 or 9 at b.         |
+|                                   | ``time_relock_ppm``: lock, then the slave and then the      |
+|                                   | master reset alone, each time lock within 20,000 cycles of  |
+|                                   | link up and the offset within 3 ns for 5,000 cycles. Both   |
+|                                   | cases check that ``s_det_ready`` is never high while        |
+|                                   | ``tp_locked`` is low.                                       |
++-----------------------------------+-------------------------------------------------------------+
 
 ``ABD_DET_COUNT`` sets the number of messages of the three long load tests,
 and ``ABD_SOAK`` multiplies it by four.
@@ -309,7 +365,8 @@ Results
 -------
 
 The figures below come from single runs of ``python3 -m pytest -s -q
-top/test_top_det.py::<test>`` in ``dv``, two at a time, on a machine shared
+top/test_top_det.py::<test>`` in ``dv`` (``top/test_top_class_rules.py`` for
+the rows measured by its tests), two at a time, on a machine shared
 with other builds (load average 17 to 30 on 8 cores). The simulator got from a
 third of a core to nearly a whole one, so the run times below also give the
 CPU time, which is close to what a run takes on an idle machine.
@@ -377,6 +434,39 @@ CPU time, which is close to what a run takes on an idle machine.
 +-------------------------------------+--------------------------------------+------------------------------------+
 | Late messages after a lane repair   | 43 (7 and 36), all flagged and       | test_top_det_corner                |
 |                                     | counted                              | [lane_fail_det_pending]            |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Time lock, b's clock 100 ppm fast,  | 1,309 cycles after link up           | test_top_time_ppm [time_steps_ppm] |
+| full load, software steps           |                                      |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Offset outside the follow windows,  | -1.45 to +0.70 ns, ``TIME_OFFSET``   | test_top_time_ppm [time_steps_ppm] |
+| same run                            | reads 0 and -1 ns, latency L - 1 to  |                                    |
+|                                     | L + 1                                |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Slave following a master step or    | 51 to 187 cycles                     | test_top_time_ppm [time_steps_ppm] |
+| set, 100 ppm                        |                                      |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Lock again after a reset of the     | 1,812 cycles after link up each      | test_top_time_ppm                  |
+| slave, then of the master, 100 ppm  | time, offset -1.63 to +0.22 ns       | [time_relock_ppm]                  |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Release buffer near full, L = 255,  | 32 messages in flight or held, 255   | test_top_det_link_events           |
+| one-cycle channel                   | cycles for every message, smallest   | [det_release_buffer_full]          |
+|                                     | slack 237 cycles                     |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Degrade to 8 lanes in mid-traffic   | ACTIVE again 1,965 cycles after the  | test_top_det_link_events           |
+|                                     | lane failed, 26 and 6 messages late, | [det_degrade_in_traffic]           |
+|                                     | all flagged and counted, the rest 96 |                                    |
+|                                     | cycles                               |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Software retrain at L = 255 in      | ACTIVE again after 1,229 cycles, 22  | test_top_det_link_events           |
+| mid-traffic                         | and 2 messages late, all flagged and | [det_retrain_l255]                 |
+|                                     | counted, the rest 255 cycles         |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Messages outstanding when a stream  | 134 for every class both ways, and   | test_top_stream_head_of_line,      |
+| class is held off                   | 84 more after a reset of a with 50   | test_top_stream_credits_reset      |
+|                                     | held in b                            |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
+| Three stream classes saturated      | 1.82 messages a cycle together, as   | test_top_stream_head_of_line       |
+| beside a held-off one               | with that class idle                 |                                    |
 +-------------------------------------+--------------------------------------+------------------------------------+
 
 Hand-over wait
@@ -522,14 +612,27 @@ default L = 96 only when the errors are spaced one replay window apart. With
 errors at fully random words a few messages are late, as the specification
 allows, and L = 128 removes them in the runs above.
 
+``test_top_det_degrade_skew_change`` is an expected failure (strict). With
+random lane skew (seed 471) the 8 lanes left from a after the degrade all
+have a skew of one or two words, while the lanes from b still include one of
+skew 0. The arrival stamp of a time flit comes from the earliest mapped lane,
+so the path from a to b is one cycle longer than the path back, and the servo
+moves b's base about 1.5 ns behind a's with a shared clock. From about 550
+cycles after the return every message from a is released 97 cycles after
+its acceptance without the late flag (161 of 543). The time unit
+specification says the offset is exactly zero with a shared clock, and the
+target asks for zero latency variation. ``det_degrade_in_traffic`` keeps a
+lane of skew 0 in every map and passes.
+
 Not covered
 -----------
 
 The 8-lane test runs 10,000 messages only when ``ABD_DET_COUNT`` asks for
 it. The hand-over wait is not measured in the clustered-error, double-error,
-commit and time tests. No load test retrains from 16 to 8 lanes while
-messages are sent, so the exclusion of flits planned at 16 lanes has been
-exercised only by ``dv/top/test_tb_handover.py``. The flit monitor does not follow 8-lane frames, so the 8-lane test checks only
+commit and time tests. ``det_degrade_in_traffic`` retrains from 16 to 8
+lanes while messages are sent, but without the hand-over probe, so the
+exclusion of flits planned at 16 lanes has been checked only by
+``dv/top/test_tb_handover.py``. The flit monitor does not follow 8-lane frames, so the 8-lane test checks only
 that the CRC count does not exceed the errors injected. The double-error test
 places the second loss on a replayed copy or on the nak, and leaves a second
 loss on a new flit sent right after the replay to the random-error tests.
