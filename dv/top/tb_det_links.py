@@ -410,3 +410,60 @@ async def det_release_buffer_full(dut):
     log_cover(env)
     if problems:
         env._fail("; ".join(problems))
+
+
+@cocotb.test()
+async def det_l32_errors(dut):
+    """L = 32 under the full load with bit errors at random words, so many messages miss their cycle."""
+    quiet_none()
+    count = 1500
+    env = TbEnv(dut, seed=477, max_latency=60000)
+    for side in SIDES:
+        env.channel[side].random_skew()
+    cocotb.start_soon(watchdog(env, 60000 + 12 * count))
+    model = CollectingModel(env, master="a", lenient=True)
+    ports = {side: DetPort(env, side, model, count, 4770 + i) for i, side in enumerate(SIDES)}
+    load = Load(env, 477)
+    equal = TimeEqual(env)
+    ready = {side: ReadyWatch(env, side) for side in SIDES}
+    await bring_up(env, model, ports, load, probes={"a": Group(equal, ready["a"]), "b": ready["b"]})
+    load.start()
+    await env.wait_cycles(400)
+    equal.active = True
+    before = {side: await read_stats(env, side) for side in SIDES}
+    for side in SIDES:
+        env.channel[side].error_rate = 1 / 1000
+    await start_messages(env, model, ports, 32)
+    await wait_until(env, lambda: all(p.done() for p in ports.values()), 12 * count + 4000,
+                     "all deterministic messages taken", poll=64)
+    await wait_until(env, lambda: not model.outstanding(), 3000, "all deterministic messages released")
+    for side in SIDES:
+        env.channel[side].error_rate = 0
+    await env.wait_cycles(200)
+    after = {side: await read_stats(env, side) for side in SIDES}
+    await load.stop()
+    env.log.info("model: %s", model.summary())
+
+    problems = []
+    if model.violations:
+        problems.append(f"{len(model.violations)} releases break the rules, first: {model.violations[0]}")
+    if equal.differ:
+        problems.append(f"visible times differ at {len(equal.differ)} edges with a shared clock")
+    delta = {side: stat_delta(before[side], after[side]) for side in SIDES}
+    problems += check_det_stats(env, model, delta, {side: after[side]["det_slack"] for side in SIDES}, 32)
+    for side in SIDES:
+        env.log.info("%s statistics: %s", side, delta[side])
+        if ready[side].open_unlocked:
+            problems.append(f"{side}: s_det_ready high with tp_locked low")
+        if model.released[side] != count:
+            problems.append(f"{side} released {model.released[side]} of {count}")
+        if not delta[side]["crc_err"]:
+            problems.append(f"{side} saw no CRC error")
+        gaps = {b - a for a, b in zip(ports[side].accept_edges, ports[side].accept_edges[1:])}
+        env.log.info("%s: acceptance gaps %s", side, sorted(gaps)[:10])
+        if min(gaps) < 8:
+            problems.append(f"{side}: acceptances {min(gaps)} cycles apart")
+    cover(env, "det_l32_under_errors")
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))

@@ -6,13 +6,14 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from abd_tb_axi import Sig
-from abd_tb_det import cover, log_cover, quiet_none, wait_until
+from abd_tb_det import R_STATUS, STATUS_RX_WIDTH8, STATUS_TX_WIDTH8, cover, log_cover, quiet_none, wait_until
 from abd_tb_env import SIDES, TbEnv, backpressure, run_traffic, watchdog
 from abd_tb_model import other
 
 STREAMS = 4
 STREAM_BITS = 512
 MASK = (1 << STREAM_BITS) - 1
+R_ARB_WEIGHT = 0x01C
 RECEIVE_BUFFER = 128
 SEND_BUFFER = 2
 # A class that accepts nothing for this long with its sink held off has used all its credits
@@ -204,10 +205,23 @@ def window_rate(flow, first, last):
     return sum(1 for cycle in flow.delivered_at if first <= cycle < last) / (last - first)
 
 
-@cocotb.test()
-async def stream_head_of_line(dut):
+async def head_of_line(dut, seed, degrade=False):
     """Random gaps and back-pressure per class, then each class held off in turn beside saturated others."""
-    env, flows, drivers = await start_streams(dut, 611, 90000)
+    env, flows, drivers = await start_streams(dut, seed, 130000 if degrade else 90000)
+
+    # Three lanes lost each way, so both directions run at 8 lanes
+    if degrade:
+        for driver in drivers.values():
+            driver.randomize()
+        for lane in (2, 9, 14):
+            for side in SIDES:
+                env.channel[side].fail_lane(lane, "stuck0")
+            await env.wait_cycles(2500)
+        status = {side: await env.read_reg(side, R_STATUS) for side in SIDES}
+        if not all(status[side] & 0xF == 5 and status[side] & STATUS_TX_WIDTH8 and status[side] & STATUS_RX_WIDTH8
+                   for side in SIDES):
+            env._fail(f"not at 8 lanes both ways, STATUS {status}")
+        cover(env, "stream_classes_at_8_lanes")
 
     # Random per-class gaps and back-pressure, redrawn every 400 cycles
     for _ in range(10):
@@ -286,6 +300,17 @@ async def stream_head_of_line(dut):
     log_cover(env)
     if problems:
         env._fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def stream_head_of_line(dut):
+    await head_of_line(dut, 611)
+
+
+@cocotb.test()
+async def stream_head_of_line_8(dut):
+    """The same with three lanes lost each way first, so the link runs at 8 lanes."""
+    await head_of_line(dut, 613, degrade=True)
 
 
 async def credits_across_reset(dut, reset_side, seed):
@@ -405,6 +430,50 @@ async def stream_held_axi(dut):
     if beside > 1.25 * alone:
         problems.append(f"AXI took {beside} cycles beside held-off streams, {alone} alone")
     await drain(env, drivers, flows)
+    problems += flow_errors(flows)
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def stream_weights(dut):
+    """All four classes saturated both ways with stream weights 1, 2, 3 and 4, then 4, 0, 2 and 1."""
+    env, flows, drivers = await start_streams(dut, 641, 60000)
+    problems = []
+    window = 3000
+    for weights in ((1, 2, 3, 4), (4, 0, 2, 1)):
+        value = 0x111 | sum(w << (4 * (3 + c)) for c, w in enumerate(weights))
+        for side in SIDES:
+            await env.apb[side].write(R_ARB_WEIGHT, value)
+        for driver in drivers.values():
+            driver.valid = [1.0] * STREAMS
+            driver.ready = [1.0] * STREAMS
+            driver.hold = [False] * STREAMS
+        await env.wait_cycles(500)
+        first = drivers["b"].cycle
+        await env.wait_cycles(window)
+        last = drivers["b"].cycle
+        # The weighted classes share the link by weight, and one of weight 0 only gets what they leave
+        weighted = [c for c in range(STREAMS) if weights[c]]
+        total = sum(weights)
+        for side in SIDES:
+            rates = [window_rate(flows[(other(side), c)], first, last) for c in range(STREAMS)]
+            placed = sum(rates[c] for c in weighted)
+            env.log.info("weights %s, into %s: %s messages a cycle", weights, side,
+                         ", ".join(f"{rate:.3f}" for rate in rates))
+            for c in weighted:
+                share = rates[c] / placed
+                target = weights[c] / total
+                if abs(share - target) > 0.2 * target:
+                    problems.append(f"weights {weights}, class {c} into {side}: share {share:.3f} of the stream "
+                                    f"slots, {target:.3f} by weight")
+            for c in range(STREAMS):
+                if not weights[c] and rates[c] > 0.01:
+                    problems.append(f"weights {weights}, class {c} of weight 0 into {side}: {rates[c]:.3f} "
+                                    f"messages a cycle beside saturated weighted classes")
+        await drain(env, drivers, flows)
+        cover(env, f"stream_weights_{''.join(map(str, weights))}")
     problems += flow_errors(flows)
     log_cover(env)
     if problems:

@@ -4,8 +4,13 @@ import pytest
 from abd_tb_run import run_top_case
 
 
-def test_top_stream_head_of_line():
-    run_top_case("tb_stream_classes", "stream_head_of_line")
+@pytest.mark.parametrize("case", ["stream_head_of_line", "stream_head_of_line_8"])
+def test_top_stream_head_of_line(case):
+    run_top_case("tb_stream_classes", case)
+
+
+def test_top_stream_weights():
+    run_top_case("tb_stream_classes", "stream_weights")
 
 
 def test_top_stream_held_axi():
@@ -17,7 +22,8 @@ def test_top_stream_credits_reset(case):
     run_top_case("tb_stream_classes", case)
 
 
-@pytest.mark.parametrize("case", ["det_degrade_in_traffic", "det_retrain_l255", "det_release_buffer_full"])
+@pytest.mark.parametrize("case", ["det_degrade_in_traffic", "det_retrain_l255", "det_release_buffer_full",
+                                  "det_l32_errors"])
 def test_top_det_link_events(case):
     run_top_case("tb_det_links", case)
 
