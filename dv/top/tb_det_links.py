@@ -56,9 +56,16 @@ class ReadyWatch:
         self.unlocked = 0
         self.open_unlocked = []
 
+        self.was_locked = False
+        self.falls = []
+
     def step(self, edge, instant):
         self.edges += 1
-        if not self.locked.get():
+        locked = self.locked.get()
+        if self.was_locked and not locked:
+            self.falls.append(edge)
+        self.was_locked = bool(locked)
+        if not locked:
             self.unlocked += 1
             if self.ready.get():
                 self.open_unlocked.append(edge)
@@ -263,8 +270,10 @@ async def link_event(dut, seed, event, level=DET_L_DEFAULT, skew=None):
             problems.append(f"{side} STAT_REPAIR rose by {delta[side]['repair']}, {want_repair[side]} expected")
     problems += check_det_stats(env, model, delta, {side: after[side]["det_slack"] for side in SIDES}, level)
 
-    # The port stays closed while its die is out of ACTIVE or unlocked
+    # The port stays closed while its die is out of ACTIVE or unlocked, and a retrain keeps the lock
     for side in SIDES:
+        if ready[side].falls:
+            problems.append(f"{side}: tp_locked fell at edges {ready[side].falls[:4]}")
         if ready[side].open_unlocked:
             problems.append(f"{side}: s_det_ready high with tp_locked low at edges {ready[side].open_unlocked[:4]}")
         spans = polls[side].down_spans()
@@ -371,6 +380,10 @@ async def det_release_buffer_full(dut):
     watches = {side: ReadyWatch(env, side) for side in SIDES}
     await bring_up(env, model, ports, probes={side: Group(Held(side), watches[side]) for side in SIDES})
     before = {side: await read_stats(env, side) for side in SIDES}
+    problems = []
+    for side in SIDES:
+        if before[side]["det_slack"] != 0xFFFF:
+            problems.append(f"{side}: STAT_DET_SLACK reads {before[side]['det_slack']:#x} before any arrival")
     await start_messages(env, model, ports, 255)
     await wait_until(env, lambda: all(p.done() for p in ports.values()), 9 * count + 2000,
                      "all deterministic messages taken", poll=64)
@@ -379,7 +392,6 @@ async def det_release_buffer_full(dut):
     env.log.info("model: %s", model.summary())
     env.log.info("messages in flight or held per receiver, largest: %s", waiting)
 
-    problems = []
     delta = {side: stat_delta(before[side], after[side]) for side in SIDES}
     for side in SIDES:
         slack = after[side]["det_slack"] & 0xFFFF

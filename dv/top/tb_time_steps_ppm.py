@@ -12,6 +12,9 @@ from tb_det_links import ReadyWatch
 from tb_det_load import Load, StreamStep, check_det_stats
 from tb_time_step import FOLLOW_LIMIT, TimeModel, set_or_step
 
+R_DET_L = 0x014
+R_STAT_DET_LATE = 0x21C
+R_STAT_DET_SLACK = 0x220
 LOCK_LIMIT = 20000
 OFFSET_LIMIT_NS = 3.0
 FAST_PERIOD_FS = PERIOD_FS - 300
@@ -235,6 +238,7 @@ async def time_relock_ppm(dut):
     for phase, reset in (("first link", None), ("slave reset", "b"), ("master reset", "a")):
         if reset is not None:
             await env.reset_die(reset, cycles=24)
+            problems += await reset_registers(env, reset)
         if reset != "b":
             await set_time_master(env, "a")
         await env.wait_link_up(poll=16)
@@ -268,5 +272,23 @@ async def time_relock_ppm(dut):
             problems.append(f"{side}: s_det_ready high with tp_locked low at edges {ready[side].open_unlocked[:4]}")
         env.log.info("%s: tp_locked low for %d edges out of reset", side, ready[side].unlocked)
     log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))
+
+
+async def reset_registers(env, side):
+    """Deterministic registers of a die just out of reset, with no message sent since."""
+    problems = []
+    level = await env.read_reg(side, R_DET_L)
+    late = await env.read_reg(side, R_STAT_DET_LATE)
+    slack = await env.read_reg(side, R_STAT_DET_SLACK)
+    env.log.info("%s after reset: DET_L %#x, STAT_DET_LATE %d, STAT_DET_SLACK %#x", side, level, late, slack)
+    if level != 0x6060:
+        problems.append(f"{side}: DET_L reads {level:#x} after reset, 0x6060 expected")
+    if late:
+        problems.append(f"{side}: STAT_DET_LATE reads {late} after reset")
+    if slack & 0xFFFF != 0xFFFF:
+        problems.append(f"{side}: STAT_DET_SLACK reads {slack:#x} after reset with no arrival")
+    return problems
     if problems:
         env._fail("; ".join(problems[:8]))
