@@ -10,6 +10,7 @@ from abd_tb_model import other
 from tb_det_load import Load, bring_up, check_det_stats
 
 LS_ACTIVE = 5
+LS_RETRAIN = 6
 # Messages accepted this long after both dies are back in ACTIVE must be on their cycle again
 SETTLE = 600
 
@@ -479,3 +480,131 @@ async def det_l32_errors(dut):
     log_cover(env)
     if problems:
         env._fail("; ".join(problems[:8]))
+
+
+class LossyModel(CollectingModel):
+    """The deterministic model for a one-die reset: a run of messages may be lost, the rest obey the rules."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.lost = {side: [] for side in SIDES}
+        self.released_at = {side: [] for side in SIDES}
+
+    def release(self, receiver, data, late, edge, instant):
+        queue = self.expected[receiver]
+        index = next((i for i, item in enumerate(queue) if item.data == data), None)
+        if index is not None:
+            for _ in range(index):
+                self.lost[receiver].append(queue.popleft())
+            self.released_at[receiver].append((queue[0].accept_fs, edge, late))
+        super().release(receiver, data, late, edge, instant)
+
+
+async def reset_in_traffic(dut, seed, level, pause=False):
+    """Messages at the full rate both ways, then the slave die b reset alone.
+
+    With ``pause`` both senders stop at the reset and start again once both
+    dies are locked, otherwise they offer a message in every cycle throughout.
+    """
+    quiet_none()
+    env = TbEnv(dut, seed=seed, max_latency=60000)
+    for side in SIDES:
+        env.channel[side].set_skew([lane % 3 for lane in range(18)])
+    cocotb.start_soon(watchdog(env, 80000))
+    model = LossyModel(env, master="a", lenient=True)
+    ports = {side: DetPort(env, side, model, 1_000_000, seed * 100 + i) for i, side in enumerate(SIDES)}
+    ready = {side: ReadyWatch(env, side) for side in SIDES}
+    poll = StatusPoll(env, "a")
+    await bring_up(env, model, ports, probes=ready)
+    await start_messages(env, model, ports, level)
+    await env.wait_cycles(2000)
+
+    task = cocotb.start_soon(poll.run())
+    reset_edge = edge_index(env, "a")
+    env.log.info("b reset alone at edge %d with %d messages outstanding", reset_edge, model.outstanding())
+    if pause:
+        for port in ports.values():
+            port.sending = False
+    await env.reset_die("b", cycles=24)
+    ports["b"].driving = None
+
+    # Reset gives b its default L again, so it is committed anew before the link is back
+    watch = model.commit["b"]
+    watch.shadow = watch.level = DET_L_DEFAULT
+    watch.pending = []
+    watch.commits.append((edge_index(env, "b"), level, DET_L_DEFAULT))
+    await write_reg(env, "b", R_DET_L, level)
+    await write_reg(env, "b", R_DET_COMMIT, 1)
+    env.log.info("b accepted %d messages before the reset", ports["b"].sent)
+    b_sent = ports["b"].sent
+    await env.wait_link_up(poll=16)
+    await wait_until(env, lambda: all(w.was_locked for w in ready.values()), 40000, "lock after the reset", poll=4)
+    back_edge = edge_index(env, "a")
+    if pause:
+        for port in ports.values():
+            port.sending = True
+    poll.running = False
+    await task
+    await env.wait_cycles(3000)
+    for port in ports.values():
+        port.count = port.sent
+    await wait_until(env, lambda: not model.outstanding(), 4000, "all deterministic messages released")
+    stats = {side: await read_stats(env, side) for side in SIDES}
+    env.log.info("model: %s", model.summary())
+
+    problems = []
+    if model.violations:
+        problems.append(f"{len(model.violations)} releases break the rules, first: {model.violations[0]}")
+    period = env.period["a"]
+    flush = next((end for start, end, status in poll.reads
+                  if start > reset_edge and (status & 0xF) not in (LS_ACTIVE, LS_RETRAIN)), None)
+    env.log.info("a leaves ACTIVE and RETRAIN by edge %s, both dies locked again at edge %d", flush, back_edge)
+    if flush is None:
+        problems.append("a never seen to lose the link")
+    for receiver in SIDES:
+        lost = model.lost[receiver]
+        old = [(round(accepted / period), edge, late) for accepted, edge, late in model.released_at[receiver]
+               if accepted < reset_edge * period and edge > reset_edge + 1]
+        env.log.info("%s: %d messages lost, accepted at edges %s to %s; %d sent before the reset released, the "
+                     "last at edge %s", receiver, len(lost), round(lost[0].accept_fs / period) if lost else None,
+                     round(lost[-1].accept_fs / period) if lost else None, len(old), old[-1][1] if old else None)
+        for item in lost:
+            accepted = round(item.accept_fs / period)
+            if not reset_edge - level - 200 <= accepted <= back_edge:
+                problems.append(f"{receiver}: message accepted at edge {accepted} lost, outside the reset")
+                break
+        if receiver == "a" and flush is not None:
+            after = [entry for entry in old if entry[1] > flush + 2]
+            if after:
+                problems.append(f"a released {len(after)} messages from before the reset after its link was lost, "
+                                f"first at edge {after[0][1]}")
+        if receiver == "b" and old:
+            problems.append(f"b released {len(old)} messages accepted before its reset after it, first at edge "
+                            f"{old[0][1]}")
+        settled = [r for r in model.records[receiver] if r[0] >= (back_edge + SETTLE) * period]
+        missed = [r for r in settled if r[2] != 0 or r[3]]
+        if missed or len(settled) < 100:
+            problems.append(f"{receiver}: {len(missed)} of {len(settled)} messages accepted {SETTLE} cycles after "
+                            f"the relock off their cycle")
+    if stats["b"]["det_late"] != model.late["b"]:
+        problems.append(f"b STAT_DET_LATE reads {stats['b']['det_late']} after its reset, {model.late['b']} late seen")
+    for side in SIDES:
+        if ready[side].open_unlocked:
+            problems.append(f"{side}: s_det_ready high with tp_locked low at edges {ready[side].open_unlocked[:4]}")
+    if ports["b"].sent == b_sent:
+        problems.append("b sent nothing after its reset")
+    cover(env, f"det_reset_slave_l{level}")
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def det_reset_slave_l255(dut):
+    await reset_in_traffic(dut, 479, 255)
+
+
+@cocotb.test()
+async def det_reset_slave_paused(dut):
+    """The same reset with both senders quiet from the reset until both dies are locked again."""
+    await reset_in_traffic(dut, 479, 255, pause=True)

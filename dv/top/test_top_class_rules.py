@@ -23,9 +23,15 @@ def test_top_stream_credits_reset(case):
 
 
 @pytest.mark.parametrize("case", ["det_degrade_in_traffic", "det_retrain_l255", "det_release_buffer_full",
-                                  "det_l32_errors"])
+                                  "det_l32_errors", "det_reset_slave_paused"])
 def test_top_det_link_events(case):
     run_top_case("tb_det_links", case)
+
+
+@pytest.mark.xfail(strict=True, reason="the master's port opens at link up while the far slave is still unlocked, "
+                   "and the slave releases those messages early")
+def test_top_det_reset_slave():
+    run_top_case("tb_det_links", "det_reset_slave_l255")
 
 
 @pytest.mark.xfail(strict=True, reason="after a degrade that leaves one direction's lanes all skewed, the slave's "
