@@ -344,7 +344,9 @@ async def credits_across_reset(dut, reset_side, seed):
     for flow in flows.values():
         flow.allow_gap = True
     await env.reset_die(reset_side, cycles=24)
-    await env.wait_link_up()
+    at_reset_end = {key: len(flow.sent) for key, flow in flows.items()}
+    await env.wait_link_up(poll=16)
+    at_link_up = {key: len(flow.sent) for key, flow in flows.items()}
     cover(env, f"stream_credits_reset_{reset_side}")
     a.limit[0] = None
     await plateau(env, a, 0)
@@ -369,11 +371,23 @@ async def credits_across_reset(dut, reset_side, seed):
             problems.append(f"class 0 lost {lost} messages in the reset of b, {held} were in b's buffer")
         if after != reference:
             problems.append(f"class 0 took {after} new messages after the reset of b, {reference} before it")
-    for flow in flows.values():
+    for key, flow in flows.items():
         if len(flow.gaps) > 1:
             problems.append(f"{flow.name}: {len(flow.gaps)} gaps across one reset")
-        env.log.info("%s: %d delivered, gaps %s", flow.name, flow.head - sum(e - s for s, e in flow.gaps),
-                     flow.gaps)
+
+        # The reset die loses what it held, but keeps every message taken after its reset. The survivor's send
+        # buffer fills while the link is down and keeps its two messages through the flush. Class 0 from a sits
+        # at its limit through the reset, so its buffer is empty.
+        if key == ("a", 0):
+            continue
+        kept = at_reset_end[key] if key[0] == reset_side else at_link_up[key] - SEND_BUFFER
+        for start, end in flow.gaps:
+            if end > kept:
+                problems.append(f"{flow.name}: messages {start} to {end - 1} lost, but every message from {kept} "
+                                f"on must arrive ({at_link_up[key]} taken before the link was back)")
+        env.log.info("%s: %d delivered, gaps %s, %d taken when the reset ended, %d when the link was back",
+                     flow.name, flow.head - sum(e - s for s, e in flow.gaps), flow.gaps, at_reset_end[key],
+                     at_link_up[key])
 
     # Everything flows again after the reset
     for flow in flows.values():
