@@ -311,6 +311,14 @@ about the share the packer reaches under saturated traffic.
 |                                   | of their rate with that class idle and none below half its  |
 |                                   | share, the same plateau of outstanding messages for every   |
 |                                   | class and direction and at least 128 plus 2.                |
+|                                   | ``stream_head_of_line_8`` does the same after three lanes   |
+|                                   | fail each way, at 8 lanes.                                  |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_stream_weights           | All four classes saturated both ways with stream weights 1, |
+|                                   | 2, 3, 4 and then 4, 0, 2, 1 in ARB_WEIGHT. Each weighted    |
+|                                   | class gets its share of the stream slots within 20% of its  |
+|                                   | weight over the sum, a class of weight 0 nothing beside     |
+|                                   | saturated weighted classes.                                 |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_stream_held_axi          | 200 random AXI requests each way alone, then 200 more with  |
 |                                   | all four classes saturated into held-off sinks on both      |
@@ -322,7 +330,9 @@ about the share the packer reaches under saturated traffic.
 |                                   | while the other classes run at random. Reset of a: the 50   |
 |                                   | come out, and the new plateau plus 50 equals the first one. |
 |                                   | Reset of b: the 50 are lost and the new plateau equals the  |
-|                                   | first. At most one gap per class, no duplicate.             |
+|                                   | first. At most one gap per class, no duplicate, every       |
+|                                   | message the reset die took after its reset delivered, and   |
+|                                   | the survivor's last two before the link was back.           |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_link_events          | Full load and messages at the full rate both ways.          |
 |                                   | ``det_degrade_in_traffic``: two lanes from a repaired, then |
@@ -334,10 +344,24 @@ about the share the packer reaches under saturated traffic.
 |                                   | or 16 (at 8 lanes) from 600 cycles after the return, every  |
 |                                   | message from then on on its cycle, late only with the flag, |
 |                                   | STAT_DET_LATE equal to the late releases, one retrain each, |
-|                                   | visible times equal. ``det_release_buffer_full``: L = 255   |
-|                                   | over a one-cycle channel with nothing else on the link,     |
-|                                   | 1,200 messages each way, 32 in flight or held, latency      |
-|                                   | exactly L, gaps exactly 8.                                  |
+|                                   | ``tp_locked`` never low, visible times equal.               |
+|                                   | ``det_release_buffer_full``: L = 255 over a one-cycle       |
+|                                   | channel with nothing else on the link, 1,200 messages each  |
+|                                   | way, 32 in flight or held, latency exactly L, gaps exactly  |
+|                                   | 8, STAT_DET_SLACK 0xFFFF before the first arrival.          |
+|                                   | ``det_l32_errors``: L = 32 under the load with one bit      |
+|                                   | error per 1,000 words at random, 1,500 messages each way,   |
+|                                   | late only with the flag and never early, STAT_DET_LATE      |
+|                                   | equal to the late releases. ``det_reset_slave_paused``: L = |
+|                                   | 255, b reset alone, both senders quiet until both dies are  |
+|                                   | locked again. Only messages around the reset lost, none     |
+|                                   | that b held released after its reset, none that a held      |
+|                                   | after a left ACTIVE, every message accepted 600 cycles      |
+|                                   | after the relock on its cycle.                              |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_reset_slave          | ``det_reset_slave_l255``: the slave reset of                |
+|                                   | ``det_reset_slave_paused`` with both senders offering       |
+|                                   | throughout. Expected failure (strict).                      |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_degrade_skew_change  | The degrade case with random skew, where the 8 lanes left   |
 |                                   | from a all have skew 1 or 2. Expected failure (strict).     |
@@ -623,6 +647,15 @@ its acceptance without the late flag (161 of 543). The time unit
 specification says the offset is exactly zero with a shared clock, and the
 target asks for zero latency variation. ``det_degrade_in_traffic`` keeps a
 lane of skew 0 in every map and passes.
+
+``test_top_det_reset_slave`` is an expected failure (strict). After a reset
+of the slave die b alone, die a (the master) reports ``tp_locked`` as soon as
+the link is back and its port takes messages, while b's base restarted at 0
+and b locks again only about 1,800 cycles later. b releases the messages
+that arrive in that window on its own base, 65 of them 42 to 188 cycles
+early on the master's time line and without the late flag. With both senders
+quiet until both dies are locked (``det_reset_slave_paused``) every rule
+holds.
 
 Not covered
 -----------
