@@ -10,9 +10,10 @@ from abd_tb_det import (FRACTION, INC, R_TIME_OFFSET, TIME_SET, TIME_STEP, DetMo
 from abd_tb_env import PERIOD_FS, SIDES, TbEnv, watchdog
 from tb_det_links import ReadyWatch
 from tb_det_load import Load, StreamStep, check_det_stats
-from tb_time_step import FOLLOW_LIMIT, TimeModel, set_or_step
+from tb_time_step import FOLLOW_LIMIT, TimeModel, TimeStep, set_or_step
 
 R_DET_L = 0x014
+R_EVT_STATUS = 0x074
 R_STAT_DET_LATE = 0x21C
 R_STAT_DET_SLACK = 0x220
 LOCK_LIMIT = 20000
@@ -32,15 +33,25 @@ PLAN = [
 RUN = 9000
 
 
-class MasterCheck:
-    """The master's visible time, checked at every edge against its base and the offsets software gave it."""
+class PpmTimeModel(TimeModel):
+    """The master's visible time checked at every edge, and the timers of both dies on their own visible time.
 
-    def __init__(self, model, side):
-        self.model = model
-        self.side = side
+    The slave's clock is not the master's, so its visible time is not
+    predicted. Its timers must still fire on the rule, from the visible time
+    it shows in each of its cycles.
+    """
 
-    def step(self, edge, instant):
-        self.model.step(self.side, edge)
+    def step(self, side, edge):
+        if not self.active:
+            return
+        if side == self.master:
+            super().step(side, edge)
+        else:
+            self._timers(side, edge, self.tp_time[side].get())
+
+
+# Timer targets in cycles from the arming time, placed around the steps and sets of PLAN
+TIMERS = {0: 300, 1: 1500, 2: -100, 3: 2500, 4: 4000, 5: 6000, 6: 1 << 25, 7: 20000}
 
 
 def timed_offsets(reference, samples):
@@ -69,14 +80,16 @@ async def time_steps_ppm(dut):
         env.channel[side].random_skew()
     cocotb.start_soon(watchdog(env, 50000 + LOCK_LIMIT))
     model = DetModel(env, master="a", tolerance=1)
-    time_model = TimeModel(env, model)
+    time_model = PpmTimeModel(env, model)
     ports = {side: DetPort(env, side, model, 1_000_000, seed * 10 + i) for i, side in enumerate(SIDES)}
     load = Load(env, seed)
     watches = {side: LockWatch(env, side) for side in SIDES}
     ready = {side: ReadyWatch(env, side) for side in SIDES}
     steps = {side: [ModelStep(model.commit[side]), StreamStep(load.streams[side]), ports[side], watches[side],
                     ready[side]] for side in SIDES}
-    steps["a"].append(MasterCheck(time_model, "a"))
+    timers = {side: TimeStep(env, time_model, side) for side in SIDES}
+    for side in SIDES:
+        steps[side].append(timers[side])
     start_die_clocks(env, steps)
     await env.start()
     await set_time_master(env, "a")
@@ -101,6 +114,10 @@ async def time_steps_ppm(dut):
     for port in ports.values():
         port.sending = True
     start = env.cycles["a"]
+    for side in SIDES:
+        now = time_model.tp_time[side].get()
+        timers[side].queue.extend((index, now + cycles * INC) for index, cycles in TIMERS.items())
+    await wait_until(env, lambda: all(t.idle() for t in timers.values()), 200, "timers armed", poll=4)
 
     changes = []
     for at, side, control, cycles in PLAN:
@@ -159,6 +176,16 @@ async def time_steps_ppm(dut):
                             f"{round(instant / PERIOD_FS)} within {FOLLOW_LIMIT + 20} cycles")
     if len(measured) < RUN - 20:
         problems.append(f"only {len(measured)} offset samples")
+
+    # Every timer but 6 fired once, on its own die's visible time
+    for side in SIDES:
+        fired = sorted(index for index, _ in time_model.fired[side])
+        pending = await env.read_reg(side, R_EVT_STATUS) & 0xFF
+        env.log.info("%s: timers fired %s, EVT_STATUS %#x", side, sorted(time_model.fired[side]), pending)
+        if fired != [0, 1, 2, 3, 4, 5, 7]:
+            problems.append(f"{side}: timers fired {fired}, each of 0 to 5 and 7 must fire once")
+        if pending != 0x40:
+            problems.append(f"{side}: EVT_STATUS reads {pending:#x}, only timer 6 pending")
 
     # Locked throughout, the port closed until lock, and the measured offset small at the end
     for side in SIDES:
