@@ -369,17 +369,20 @@ about the share the packer reaches under saturated traffic.
 | test_top_time_ppm                 | ``time_steps_ppm``: b's clock 100 ppm fast, full load and   |
 |                                   | messages at the full rate, the master stepped forward and   |
 |                                   | back, set, stepped by 3 cycles and given a set with a step, |
-|                                   | the slave stepped and set by software. The master's         |
-|                                   | ``tp_time`` checked every edge, the slave following within  |
-|                                   | 372 cycles, the visible offset within 3 ns outside the      |
-|                                   | follow windows (the slave's own writes included), lock      |
-|                                   | within 20,000 cycles, ``tp_locked`` never low, latency      |
-|                                   | within one cycle of L, gaps 8 at a and 8 or 9 at b.         |
-|                                   | ``time_relock_ppm``: lock, then the slave and then the      |
-|                                   | master reset alone, each time lock within 20,000 cycles of  |
-|                                   | link up and the offset within 3 ns for 5,000 cycles. Both   |
-|                                   | cases check that ``s_det_ready`` is never high while        |
-|                                   | ``tp_locked`` is low.                                       |
+|                                   | the slave stepped and set by software, eight timers armed   |
+|                                   | on each die around these changes. The master's ``tp_time``  |
+|                                   | checked every edge, every ``tp_event`` pulse on the cycle   |
+|                                   | its own die's visible time gives and once (one timer left   |
+|                                   | pending), the slave following within 372 cycles, the        |
+|                                   | visible offset within 3 ns outside the follow windows (the  |
+|                                   | slave's own writes included), lock within 20,000 cycles,    |
+|                                   | ``tp_locked`` never low, latency within one cycle of L,     |
+|                                   | gaps 8 at a and 8 or 9 at b. ``time_relock_ppm``: lock,     |
+|                                   | then the slave and then the master reset alone, each time   |
+|                                   | lock within 20,000 cycles of link up, the offset within 3   |
+|                                   | ns for 5,000 cycles, and DET_L, STAT_DET_LATE and           |
+|                                   | STAT_DET_SLACK at their reset values. Both cases check that |
+|                                   | ``s_det_ready`` is never high while ``tp_locked`` is low.   |
 +-----------------------------------+-------------------------------------------------------------+
 
 ``ABD_DET_COUNT`` sets the number of messages of the three long load tests,
