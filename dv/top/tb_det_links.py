@@ -151,7 +151,7 @@ async def log_skew(env):
         rx_map = await env.read_reg(other(sender), R_RX_MAP)
         lanes = [lane for lane in range(18) if rx_map >> lane & 1]
         used[sender] = sorted(env.channel[sender].skew[lane] for lane in lanes)
-        env.log.info("from %s: %d lanes with skew %s", sender, len(lanes), used[sender])
+        env.log.info("from %s: lanes %s, skew %s", sender, lanes, [env.channel[sender].skew[lane] for lane in lanes])
     return used
 
 
@@ -188,7 +188,7 @@ async def link_event(dut, seed, event, level=DET_L_DEFAULT, skew=None):
         if skew is None:
             env.channel[side].random_skew()
         else:
-            env.channel[side].set_skew(skew)
+            env.channel[side].set_skew(skew[side] if isinstance(skew, dict) else skew)
     cocotb.start_soon(watchdog(env, 60000))
     model = CollectingModel(env, master="a", lenient=True)
     ports = {side: DetPort(env, side, model, 1_000_000, seed * 100 + i) for i, side in enumerate(SIDES)}
@@ -347,10 +347,18 @@ async def det_degrade_in_traffic(dut):
     await link_event(dut, 471, "degrade", skew=[lane % 3 for lane in range(18)])
 
 
+# Skew that seed 471 draws, given here so that the case keeps it under any ABD_TB_SEED. Lanes 0 to 8 less
+# lane 2 carry the 8-lane link from a, and none of them has skew 0.
+SKEW_CHANGE = {
+    "a": [1, 1, 1, 1, 2, 1, 2, 2, 2, 1, 0, 1, 1, 2, 1, 2, 2, 0],
+    "b": [2, 0, 0, 1, 0, 1, 2, 1, 0, 1, 2, 1, 2, 2, 2, 2, 1, 2],
+}
+
+
 @cocotb.test()
 async def det_degrade_skew_change(dut):
-    """Random skew, where the 8 lanes left from a all have skew 1 or 2 and the lanes from b keep a 0."""
-    await link_event(dut, 471, "degrade")
+    """Skew where the 8 lanes left from a all have skew 1 or 2 and the lanes from b keep a 0."""
+    await link_event(dut, 471, "degrade", skew=SKEW_CHANGE)
 
 
 @cocotb.test()
