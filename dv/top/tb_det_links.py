@@ -1,10 +1,11 @@
 """Deterministic class at its full rate through a degrade to 8 lanes and a software retrain, and with L = 255."""
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from abd_tb_axi import Sig
 from abd_tb_det import (FRACTION, CTRL_RETRAIN, DET_L_DEFAULT, R_CTRL, R_DET_COMMIT, R_DET_L, R_RX_MAP, R_STATUS,
                         STATUS_RX_WIDTH8, STATUS_TX_WIDTH8, DetModel, DetPort, cover, edge_index, log_cover,
-                        quiet_none, read_stats, stat_delta, wait_until, write_reg)
+                        quiet_none, read_stats, set_time_master, stat_delta, wait_until, write_reg)
 from abd_tb_env import SIDES, TbEnv, watchdog
 from abd_tb_model import other
 from tb_det_load import Load, bring_up, check_det_stats
@@ -508,13 +509,14 @@ class LossyModel(CollectingModel):
         super().release(receiver, data, late, edge, instant)
 
 
-async def reset_in_traffic(dut, seed, level, pause=False):
-    """Messages at the full rate both ways, then the slave die b reset alone.
+async def reset_in_traffic(dut, seed, level, reset_side="b", pause=False):
+    """Messages at the full rate both ways, then one die reset alone (a is the time master).
 
     With ``pause`` both senders stop at the reset and start again once both
     dies are locked, otherwise they offer a message in every cycle throughout.
     """
     quiet_none()
+    survivor = other(reset_side)
     env = TbEnv(dut, seed=seed, max_latency=60000)
     for side in SIDES:
         env.channel[side].set_skew([lane % 3 for lane in range(18)])
@@ -522,29 +524,37 @@ async def reset_in_traffic(dut, seed, level, pause=False):
     model = LossyModel(env, master="a", lenient=True)
     ports = {side: DetPort(env, side, model, 1_000_000, seed * 100 + i) for i, side in enumerate(SIDES)}
     ready = {side: ReadyWatch(env, side) for side in SIDES}
-    poll = StatusPoll(env, "a")
+    poll = StatusPoll(env, survivor)
     await bring_up(env, model, ports, probes=ready)
     await start_messages(env, model, ports, level)
     await env.wait_cycles(2000)
 
     task = cocotb.start_soon(poll.run())
     reset_edge = edge_index(env, "a")
-    env.log.info("b reset alone at edge %d with %d messages outstanding", reset_edge, model.outstanding())
+    env.log.info("%s reset alone at edge %d with %d messages outstanding", reset_side, reset_edge,
+                 model.outstanding())
     if pause:
         for port in ports.values():
             port.sending = False
-    await env.reset_die("b", cycles=24)
-    ports["b"].driving = None
+    await env.reset_die(reset_side, cycles=24)
+    ports[reset_side].driving = None
 
-    # Reset gives b its default L again, so it is committed anew before the link is back
-    watch = model.commit["b"]
+    # The master's base starts again from 0, so the model takes a new anchor for the messages accepted from now
+    # on and the floor starts afresh. Those accepted before keep the release instants they were given.
+    if reset_side == model.master:
+        await RisingEdge(env.clock["a"])
+        model.time.take_anchor()
+        model.last_release = {}
+        await set_time_master(env, "a")
+
+    # Reset gives the die its default L again, so it is committed anew before the link is back
+    watch = model.commit[reset_side]
     watch.shadow = watch.level = DET_L_DEFAULT
     watch.pending = []
-    watch.commits.append((edge_index(env, "b"), level, DET_L_DEFAULT))
-    await write_reg(env, "b", R_DET_L, level)
-    await write_reg(env, "b", R_DET_COMMIT, 1)
-    env.log.info("b accepted %d messages before the reset", ports["b"].sent)
-    b_sent = ports["b"].sent
+    watch.commits.append((edge_index(env, reset_side), level, DET_L_DEFAULT))
+    await write_reg(env, reset_side, R_DET_L, level)
+    await write_reg(env, reset_side, R_DET_COMMIT, 1)
+    sent = ports[reset_side].sent
     await env.wait_link_up(poll=16)
     await wait_until(env, lambda: all(w.was_locked for w in ready.values()), 40000, "lock after the reset", poll=4)
     back_edge = edge_index(env, "a")
@@ -566,42 +576,45 @@ async def reset_in_traffic(dut, seed, level, pause=False):
     period = env.period["a"]
     flush = next((end for start, end, status in poll.reads
                   if start > reset_edge and (status & 0xF) not in (LS_ACTIVE, LS_RETRAIN)), None)
-    env.log.info("a leaves ACTIVE and RETRAIN by edge %s, both dies locked again at edge %d", flush, back_edge)
+    env.log.info("%s leaves ACTIVE and RETRAIN by edge %s, both dies locked again at edge %d", survivor, flush,
+                 back_edge)
     if flush is None:
-        problems.append("a never seen to lose the link")
+        problems.append(f"{survivor} never seen to lose the link")
     for receiver in SIDES:
         lost = model.lost[receiver]
         old = [(round(accepted / period), edge, late) for accepted, edge, late in model.released_at[receiver]
                if accepted < reset_edge * period and edge > reset_edge + 1]
-        env.log.info("%s: %d messages lost, accepted at edges %s to %s; %d sent before the reset released, the "
-                     "last at edge %s", receiver, len(lost), round(lost[0].accept_fs / period) if lost else None,
+        env.log.info("%s: %d messages lost, accepted at edges %s to %s; %d sent before the reset released after "
+                     "it, the last at edge %s", receiver, len(lost),
+                     round(lost[0].accept_fs / period) if lost else None,
                      round(lost[-1].accept_fs / period) if lost else None, len(old), old[-1][1] if old else None)
         for item in lost:
             accepted = round(item.accept_fs / period)
             if not reset_edge - level - 200 <= accepted <= back_edge:
                 problems.append(f"{receiver}: message accepted at edge {accepted} lost, outside the reset")
                 break
-        if receiver == "a" and flush is not None:
+        if receiver == survivor and flush is not None:
             after = [entry for entry in old if entry[1] > flush + 2]
             if after:
-                problems.append(f"a released {len(after)} messages from before the reset after its link was lost, "
-                                f"first at edge {after[0][1]}")
-        if receiver == "b" and old:
-            problems.append(f"b released {len(old)} messages accepted before its reset after it, first at edge "
-                            f"{old[0][1]}")
+                problems.append(f"{survivor} released {len(after)} messages from before the reset after its link "
+                                f"was lost, first at edge {after[0][1]}")
+        if receiver == reset_side and old:
+            problems.append(f"{reset_side} released {len(old)} messages accepted before its reset after it, first "
+                            f"at edge {old[0][1]}")
         settled = [r for r in model.records[receiver] if r[0] >= (back_edge + SETTLE) * period]
         missed = [r for r in settled if r[2] != 0 or r[3]]
         if missed or len(settled) < 100:
             problems.append(f"{receiver}: {len(missed)} of {len(settled)} messages accepted {SETTLE} cycles after "
                             f"the relock off their cycle")
-    if stats["b"]["det_late"] != model.late["b"]:
-        problems.append(f"b STAT_DET_LATE reads {stats['b']['det_late']} after its reset, {model.late['b']} late seen")
+    if stats[reset_side]["det_late"] != model.late[reset_side]:
+        problems.append(f"{reset_side} STAT_DET_LATE reads {stats[reset_side]['det_late']} after its reset, "
+                        f"{model.late[reset_side]} late seen")
     for side in SIDES:
         if ready[side].open_unlocked:
             problems.append(f"{side}: s_det_ready high with tp_locked low at edges {ready[side].open_unlocked[:4]}")
-    if ports["b"].sent == b_sent:
-        problems.append("b sent nothing after its reset")
-    cover(env, f"det_reset_slave_l{level}")
+    if ports[reset_side].sent == sent:
+        problems.append(f"{reset_side} sent nothing after its reset")
+    cover(env, f"det_reset_{reset_side}_l{level}")
     log_cover(env)
     if problems:
         env._fail("; ".join(problems[:8]))
@@ -616,3 +629,13 @@ async def det_reset_slave_l255(dut):
 async def det_reset_slave_paused(dut):
     """The same reset with both senders quiet from the reset until both dies are locked again."""
     await reset_in_traffic(dut, 479, 255, pause=True)
+
+
+@cocotb.test()
+async def det_reset_master_l255(dut):
+    await reset_in_traffic(dut, 481, 255, reset_side="a")
+
+
+@cocotb.test()
+async def det_reset_master_paused(dut):
+    await reset_in_traffic(dut, 481, 255, reset_side="a", pause=True)

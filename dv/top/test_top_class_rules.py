@@ -23,7 +23,7 @@ def test_top_stream_credits_reset(case):
 
 
 @pytest.mark.parametrize("case", ["det_degrade_in_traffic", "det_retrain_l255", "det_release_buffer_full",
-                                  "det_l32_errors", "det_reset_slave_paused"])
+                                  "det_l32_errors", "det_reset_slave_paused", "det_reset_master_paused"])
 def test_top_det_link_events(case):
     run_top_case("tb_det_links", case)
 
@@ -32,6 +32,12 @@ def test_top_det_link_events(case):
                    "and the slave releases those messages early")
 def test_top_det_reset_slave():
     run_top_case("tb_det_links", "det_reset_slave_l255")
+
+
+@pytest.mark.xfail(strict=True, reason="after a reset of the master its messages reach a slave whose base is still "
+                   "the old one, and the slave's release buffer overflows")
+def test_top_det_reset_master():
+    run_top_case("tb_det_links", "det_reset_master_l255")
 
 
 @pytest.mark.xfail(strict=True, reason="after a degrade that leaves one direction's lanes all skewed, the slave's "
