@@ -352,15 +352,20 @@ about the share the packer reaches under saturated traffic.
 |                                   | ``det_l32_errors``: L = 32 under the load with one bit      |
 |                                   | error per 1,000 words at random, 1,500 messages each way,   |
 |                                   | late only with the flag and never early, STAT_DET_LATE      |
-|                                   | equal to the late releases. ``det_reset_slave_paused``: L = |
-|                                   | 255, b reset alone, both senders quiet until both dies are  |
-|                                   | locked again. Only messages around the reset lost, none     |
-|                                   | that b held released after its reset, none that a held      |
-|                                   | after a left ACTIVE, every message accepted 600 cycles      |
+|                                   | equal to the late releases. ``det_reset_slave_paused`` and  |
+|                                   | ``det_reset_master_paused``: L = 255, b or a reset alone,   |
+|                                   | both senders quiet until both dies are locked again. Only   |
+|                                   | messages around the reset lost, none that the reset die     |
+|                                   | held released after its reset, none that the survivor held  |
+|                                   | after it left ACTIVE, every message accepted 600 cycles     |
 |                                   | after the relock on its cycle.                              |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_reset_slave          | ``det_reset_slave_l255``: the slave reset of                |
 |                                   | ``det_reset_slave_paused`` with both senders offering       |
+|                                   | throughout. Expected failure (strict).                      |
++-----------------------------------+-------------------------------------------------------------+
+| test_top_det_reset_master         | ``det_reset_master_l255``: the master reset of              |
+|                                   | ``det_reset_master_paused`` with both senders offering      |
 |                                   | throughout. Expected failure (strict).                      |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_degrade_skew_change  | The degrade case with random skew, where the 8 lanes left   |
@@ -659,6 +664,14 @@ that arrive in that window on its own base, 65 of them 42 to 188 cycles
 early on the master's time line and without the late flag. With both senders
 quiet until both dies are locked (``det_reset_slave_paused``) every rule
 holds.
+
+``test_top_det_reset_master`` is an expected failure (strict) for the same
+reason, seen from the other die. After a reset of die a (the master) alone,
+a's base starts again at 0 and its port opens at link up, while b, unlocked,
+still runs on the old master line. b releases 31 messages 42 cycles late
+without the flag, and about 550 cycles after link up the bound checker of b's
+release buffer stops the run (``a_no_overflow``), which the specification
+says only a sender breaking the send queue rules can cause.
 
 Not covered
 -----------
