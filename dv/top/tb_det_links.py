@@ -1,4 +1,4 @@
-"""Deterministic class at its full rate through a degrade to 8 lanes and a software retrain, and with L = 255."""
+"""Deterministic class at its full rate through a degrade, a retrain and one-die resets, at L = 255 and L = 32."""
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -57,7 +57,6 @@ class ReadyWatch:
         self.edges = 0
         self.unlocked = 0
         self.open_unlocked = []
-
         self.was_locked = False
         self.falls = []
 
@@ -139,7 +138,7 @@ def gap_problems(side, edges, low, what):
     return []
 
 
-def exact_after(env, model, receiver, from_fs):
+def exact_after(model, receiver, from_fs):
     """Messages to ``receiver`` accepted from ``from_fs`` on that missed their cycle or came flagged."""
     return [(accepted, deviation, late) for accepted, _, deviation, late, _ in model.records[receiver]
             if accepted >= from_fs and (deviation != 0 or late)]
@@ -322,7 +321,7 @@ async def link_event(dut, seed, event, level=DET_L_DEFAULT, skew=None):
     settle_fs = (returned + SETTLE) * env.period["a"]
     event_fs = event_edge * env.period["a"]
     for receiver in SIDES:
-        missed = exact_after(env, model, receiver, settle_fs)
+        missed = exact_after(model, receiver, settle_fs)
         late_before = [r for r in model.records[receiver] if r[0] < event_fs - level * env.period["a"]
                        and (r[2] != 0 or r[3])]
         late = [r for r in model.records[receiver] if r[3]]

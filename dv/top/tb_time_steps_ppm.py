@@ -4,7 +4,7 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from abd_tb_axi import Sig
-from abd_tb_det import (FRACTION, INC, R_TIME_OFFSET, TIME_SET, TIME_STEP, DetModel, DetPort, LockWatch,
+from abd_tb_det import (FRACTION, INC, R_DET_L, R_EVT_STATUS, R_TIME_OFFSET, STATS, TIME_SET, TIME_STEP, DetModel, DetPort, LockWatch,
                         ModelStep, cover, log_cover, quiet_none, read_stats, set_time_master, signed,
                         start_die_clocks, stat_delta, wait_until)
 from abd_tb_env import PERIOD_FS, SIDES, TbEnv, watchdog
@@ -12,10 +12,6 @@ from tb_det_links import ReadyWatch
 from tb_det_load import Load, StreamStep, check_det_stats
 from tb_time_step import FOLLOW_LIMIT, TimeModel, TimeStep, set_or_step
 
-R_DET_L = 0x014
-R_EVT_STATUS = 0x074
-R_STAT_DET_LATE = 0x21C
-R_STAT_DET_SLACK = 0x220
 LOCK_LIMIT = 20000
 OFFSET_LIMIT_NS = 3.0
 FAST_PERIOD_FS = PERIOD_FS - 300
@@ -307,8 +303,8 @@ async def reset_registers(env, side):
     """Deterministic registers of a die just out of reset, with no message sent since."""
     problems = []
     level = await env.read_reg(side, R_DET_L)
-    late = await env.read_reg(side, R_STAT_DET_LATE)
-    slack = await env.read_reg(side, R_STAT_DET_SLACK)
+    late = await env.read_reg(side, STATS["det_late"])
+    slack = await env.read_reg(side, STATS["det_slack"])
     env.log.info("%s after reset: DET_L %#x, STAT_DET_LATE %d, STAT_DET_SLACK %#x", side, level, late, slack)
     if level != 0x6060:
         problems.append(f"{side}: DET_L reads {level:#x} after reset, 0x6060 expected")
