@@ -8,7 +8,7 @@ from abd_tb_det import (FRACTION, CTRL_RETRAIN, DET_L_DEFAULT, R_CTRL, R_DET_COM
                         quiet_none, read_stats, set_time_master, stat_delta, wait_until, write_reg)
 from abd_tb_env import SIDES, TbEnv, watchdog
 from abd_tb_model import other
-from tb_det_load import Load, bring_up, check_det_stats
+from tb_det_load import Load, bring_up, check_det_stats, full_load
 
 LS_ACTIVE = 5
 LS_RETRAIN = 6
@@ -638,3 +638,9 @@ async def det_reset_master_l255(dut):
 @cocotb.test()
 async def det_reset_master_paused(dut):
     await reset_in_traffic(dut, 481, 255, reset_side="a", pause=True)
+
+
+@cocotb.test()
+async def det_load_8_ppm(dut):
+    """The 8-lane load of test_top_det_load_8 with die b's clock 100 ppm slow, 1,500 messages each way."""
+    await full_load(dut, 491, 1500, ppm=True, degrade=True)

@@ -17,13 +17,15 @@ def test_top_stream_held_axi():
     run_top_case("tb_stream_classes", "stream_held_axi")
 
 
-@pytest.mark.parametrize("case", ["stream_credits_reset_a", "stream_credits_reset_b"])
+@pytest.mark.parametrize("case", ["stream_credits_reset_a", "stream_credits_reset_b", "stream_credits_retrains",
+                                  "stream_credits_degrade"])
 def test_top_stream_credits_reset(case):
     run_top_case("tb_stream_classes", case)
 
 
 @pytest.mark.parametrize("case", ["det_degrade_in_traffic", "det_retrain_l255", "det_release_buffer_full",
-                                  "det_l32_errors", "det_reset_slave_paused", "det_reset_master_paused"])
+                                  "det_l32_errors", "det_reset_slave_paused", "det_reset_master_paused",
+                                  "det_load_8_ppm"])
 def test_top_det_link_events(case):
     run_top_case("tb_det_links", case)
 
