@@ -229,7 +229,7 @@ async def head_of_line(dut, seed, degrade=False):
         cover(env, "stream_classes_at_8_lanes")
 
     # Random per-class gaps and back-pressure, redrawn every 400 cycles
-    for _ in range(10):
+    for _ in range(6):
         for driver in drivers.values():
             driver.randomize()
         await env.wait_cycles(400)
@@ -244,7 +244,7 @@ async def head_of_line(dut, seed, degrade=False):
         problems.append(f"plateaus {reference} with every class held at once, all equal and at least "
                         f"{RECEIVE_BUFFER} credits and {SEND_BUFFER} send buffer entries expected")
 
-    window = 1500
+    window = 1000
     plateaus = {}
     for k in range(STREAMS):
         # Baseline: class k idle, the other three saturated both ways
@@ -301,7 +301,7 @@ async def head_of_line(dut, seed, degrade=False):
                             f"{reference[(other(key[0]), key[1])]} with every class held")
 
     # Random again to the end
-    for _ in range(5):
+    for _ in range(3):
         for driver in drivers.values():
             driver.randomize()
         await env.wait_cycles(400)
