@@ -427,6 +427,16 @@ async def det_release_buffer_full(dut):
             problems.append(f"{side}: s_det_ready high with tp_locked low at edges {watches[side].open_unlocked[:4]}")
         if not watches[side].unlocked:
             problems.append(f"{side}: tp_locked never seen low")
+    # A write of L below 32 is refused with PSLVERR and leaves the shadow as it was
+    for value, refused, committed in ((255, False, 255), (10, True, 255), (31, True, 255), (32, False, 32),
+                                      (0, True, 32), (96, False, 96)):
+        for side in SIDES:
+            await env.apb[side].write(R_DET_L, value, error_expected=refused)
+            await write_reg(env, side, R_DET_COMMIT, 1)
+            shown = await env.read_reg(side, R_DET_L)
+            if shown != committed << 8 | committed:
+                problems.append(f"{side}: DET_L reads {shown:#x} after a write of {value} and a commit, "
+                                f"{committed << 8 | committed:#x} expected")
     cover(env, "det_release_buffer_near_full")
     log_cover(env)
     if problems:
