@@ -354,19 +354,21 @@ about the share the packer reaches under saturated traffic.
 |                                   | ``det_release_buffer_full``: L = 255 over a one-cycle       |
 |                                   | channel with nothing else on the link, 1,200 messages each  |
 |                                   | way, 32 in flight or held, latency exactly L, gaps exactly  |
-|                                   | 8, STAT_DET_SLACK 0xFFFF before the first arrival.          |
-|                                   | ``det_l32_errors``: L = 32 under the load with one bit      |
-|                                   | error per 1,000 words at random, 1,500 messages each way,   |
-|                                   | late only with the flag and never early, STAT_DET_LATE      |
-|                                   | equal to the late releases. ``det_reset_slave_paused`` and  |
-|                                   | ``det_reset_master_paused``: L = 255, b or a reset alone,   |
-|                                   | both senders quiet until both dies are locked again. Only   |
-|                                   | messages around the reset lost, none that the reset die     |
-|                                   | held released after its reset, none that the survivor held  |
-|                                   | after it left ACTIVE, every message accepted 600 cycles     |
-|                                   | after the relock on its cycle. ``det_load_8_ppm``: the load |
-|                                   | of test_top_det_load_8 with die b's clock 100 ppm slow,     |
-|                                   | 1,500 messages each way, latency within one cycle of L.     |
+|                                   | 8, STAT_DET_SLACK 0xFFFF before the first arrival, then     |
+|                                   | writes of L below 32 refused with PSLVERR and the committed |
+|                                   | L unchanged. ``det_l32_errors``: L = 32 under the load with |
+|                                   | one bit error per 1,000 words at random, 1,500 messages     |
+|                                   | each way, late only with the flag and never early,          |
+|                                   | STAT_DET_LATE equal to the late releases.                   |
+|                                   | ``det_reset_slave_paused`` and ``det_reset_master_paused``: |
+|                                   | L = 255, b or a reset alone, both senders quiet until both  |
+|                                   | dies are locked again. Only messages around the reset lost, |
+|                                   | none that the reset die held released after its reset, none |
+|                                   | that the survivor held after it left ACTIVE, every message  |
+|                                   | accepted 600 cycles after the relock on its cycle.          |
+|                                   | ``det_load_8_ppm``: the load of test_top_det_load_8 with    |
+|                                   | die b's clock 100 ppm slow, 1,500 messages each way,        |
+|                                   | latency within one cycle of L.                              |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_reset_slave          | ``det_reset_slave_l255``: the slave reset of                |
 |                                   | ``det_reset_slave_paused`` with both senders offering       |
