@@ -507,6 +507,10 @@ CPU time, which is close to what a run takes on an idle machine.
 | class is held off                   | 84 more after a reset of a with 50   | test_top_stream_credits_reset      |
 |                                     | held in b                            |                                    |
 +-------------------------------------+--------------------------------------+------------------------------------+
+| Clocks 100 ppm apart at 8 lanes     | L to L + 1 (a) and L - 1 to L (b)    | test_top_det_link_events           |
+| both ways, full load, 1,500         | receiver cycles, none late           | [det_load_8_ppm]                   |
+| messages each way                   |                                      |                                    |
++-------------------------------------+--------------------------------------+------------------------------------+
 | Three stream classes saturated      | 1.82 messages a cycle together, as   | test_top_stream_head_of_line       |
 | beside a held-off one               | with that class idle                 |                                    |
 +-------------------------------------+--------------------------------------+------------------------------------+
