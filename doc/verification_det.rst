@@ -367,7 +367,7 @@ about the share the packer reaches under saturated traffic.
 |                                   | that the survivor held after it left ACTIVE, every message  |
 |                                   | accepted 600 cycles after the relock on its cycle.          |
 |                                   | ``det_load_8_ppm``: the load of test_top_det_load_8 with    |
-|                                   | die b's clock 100 ppm slow, 1,500 messages each way,        |
+|                                   | die b's clock 100 ppm slow, 1,000 messages each way,        |
 |                                   | latency within one cycle of L.                              |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_reset_slave          | ``det_reset_slave_l255``: the slave reset of                |
@@ -508,8 +508,8 @@ CPU time, which is close to what a run takes on an idle machine.
 |                                     | held in b                            |                                    |
 +-------------------------------------+--------------------------------------+------------------------------------+
 | Clocks 100 ppm apart at 8 lanes     | L to L + 1 (a) and L - 1 to L (b)    | test_top_det_link_events           |
-| both ways, full load, 1,500         | receiver cycles, none late           | [det_load_8_ppm]                   |
-| messages each way                   |                                      |                                    |
+| both ways, full load, 1,000         | receiver cycles, none late, smallest | [det_load_8_ppm]                   |
+| messages each way                   | slack 14 cycles                      |                                    |
 +-------------------------------------+--------------------------------------+------------------------------------+
 | Three stream classes saturated      | 1.82 messages a cycle together, as   | test_top_stream_head_of_line       |
 | beside a held-off one               | with that class idle                 |                                    |

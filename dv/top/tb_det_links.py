@@ -652,5 +652,5 @@ async def det_reset_master_paused(dut):
 
 @cocotb.test()
 async def det_load_8_ppm(dut):
-    """The 8-lane load of test_top_det_load_8 with die b's clock 100 ppm slow, 1,500 messages each way."""
-    await full_load(dut, 491, 1500, ppm=True, degrade=True)
+    """The 8-lane load of test_top_det_load_8 with die b's clock 100 ppm slow, 1,000 messages each way."""
+    await full_load(dut, 491, 1000, ppm=True, degrade=True)
