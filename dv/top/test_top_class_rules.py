@@ -30,14 +30,10 @@ def test_top_det_link_events(case):
     run_top_case("tb_det_links", case)
 
 
-@pytest.mark.xfail(strict=True, reason="the master's port opens at link up while the far slave is still unlocked, "
-                   "and the slave releases those messages early")
 def test_top_det_reset_slave():
     run_top_case("tb_det_links", "det_reset_slave_l255")
 
 
-@pytest.mark.xfail(strict=True, reason="after a reset of the master its messages reach a slave whose base is still "
-                   "the old one, and the slave's release buffer overflows")
 def test_top_det_reset_master():
     run_top_case("tb_det_links", "det_reset_master_l255")
 
