@@ -372,11 +372,11 @@ about the share the packer reaches under saturated traffic.
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_reset_slave          | ``det_reset_slave_l255``: the slave reset of                |
 |                                   | ``det_reset_slave_paused`` with both senders offering       |
-|                                   | throughout. Expected failure (strict).                      |
+|                                   | throughout.                                                 |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_reset_master         | ``det_reset_master_l255``: the master reset of              |
 |                                   | ``det_reset_master_paused`` with both senders offering      |
-|                                   | throughout. Expected failure (strict).                      |
+|                                   | throughout.                                                 |
 +-----------------------------------+-------------------------------------------------------------+
 | test_top_det_degrade_skew_change  | The degrade case with random skew, where the 8 lanes left   |
 |                                   | from a all have skew 1 or 2. Expected failure (strict).     |
@@ -670,22 +670,16 @@ specification says the offset is exactly zero with a shared clock, and the
 target asks for zero latency variation. ``det_degrade_in_traffic`` keeps a
 lane of skew 0 in every map and passes.
 
-``test_top_det_reset_slave`` is an expected failure (strict). After a reset
-of the slave die b alone, die a (the master) reports ``tp_locked`` as soon as
-the link is back and its port takes messages, while b's base restarted at 0
-and b locks again only about 1,800 cycles later. b releases the messages
-that arrive in that window on its own base, 65 of them 42 to 188 cycles
-early on the master's time line and without the late flag. With both senders
-quiet until both dies are locked (``det_reset_slave_paused``) every rule
-holds.
-
-``test_top_det_reset_master`` is an expected failure (strict) for the same
-reason, seen from the other die. After a reset of die a (the master) alone,
-a's base starts again at 0 and its port opens at link up, while b, unlocked,
-still runs on the old master line. b releases 31 messages 42 cycles late
-without the flag, and about 550 cycles after link up the bound checker of b's
-release buffer stops the run (``a_no_overflow``), which the specification
-says only a sender breaking the send queue rules can cause.
+``test_top_det_reset_slave`` and ``test_top_det_reset_master`` failed when
+they were written. After a reset of the slave die alone, the master's port
+opened as soon as the link was back, while the slave locked again only about
+1,800 cycles later and released the messages of that window on its own base,
+65 of them 42 to 188 cycles early and without the late flag. After a reset of
+the master alone, the slave still ran on the old master line, released 31
+messages 42 cycles late without the flag, and its release buffer overflowed
+(``a_no_overflow``). Since the time flits carry the sender's lock and the
+send queue waits for the far die's lock (time unit specification, Servo),
+both cases pass.
 
 Not covered
 -----------

@@ -135,7 +135,12 @@ above ``cfg_servo_step`` ns                  trim is kept
 
 The half-cycle dead band keeps the phase where it is once the offset is
 zero. With a shared clock the stamps are exact, so the offset is exactly zero
-after the first step and nothing moves from then on. During a retrain no
+after the first step and nothing moves from then on, as long as the two
+directions have equal paths. The arrival stamp comes from the earliest mapped
+lane, so when every lane mapped in one direction has more skew than the
+earliest lane of the other, the exchange reads half the difference as an
+offset and the slave's base settles that far from the master's. A degrade or
+repair can change that difference while the link runs. During a retrain no
 measurements arrive and the trim is held.
 
 The slave is locked (``tm_locked``) after four measurements in a row within
