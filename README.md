@@ -366,6 +366,26 @@ weakness found by reasoning, with its reason.
   about 100,000 cycles (review row T5, found by reasoning, no test). The
   time unit's rule of one time flit in flight was reviewed after its RTL,
   not before.
+- After a degrade or repair that leaves every lane of one direction with
+  more skew than the earliest lane of the other, the two paths differ by a
+  word, the slave's base settles up to half a cycle off with a shared clock,
+  and deterministic messages from the master are then released one cycle
+  later without the late flag (`test_top_det_degrade_skew_change`, expected
+  failure). The arrival stamp is taken on the earliest mapped lane, and a
+  two-way exchange cannot see an asymmetric path. The 3 ns time target
+  still holds.
+- Found by reasoning in the review of the far lock, no test (rows K6 to K8):
+  a forward servo step over release times of messages already in the
+  release buffer releases them in the step cycle without the late flag;
+  software that moves the master role one die at a time leaves both dies
+  master for a while, with both ports open and no servo; and a sync
+  interval written to 0 while locked freezes the slave's lock and both far
+  lock flags, so both ports stay open without measurements.
+- At 8 lanes with three stream classes saturated, a fourth class held off by
+  its sink stopped one or two messages short of its plateau of 134
+  outstanding in one seed (`ABD_TB_SEED=2`), and reached it once the other
+  classes stopped. The ports do not show whether the credit return or the
+  packer held the units back; the head-of-line test allows it.
 - The register-window session rule is tested in the link unit testbench and
   the sideband proof. Between two adapters a resend always reaches the far
   die while it is still in SBINIT, so the top-level test
