@@ -69,7 +69,8 @@ and is written in Verilog-2005 for the ASAP7 reference flow.
 - Deterministic class: the sending die stamps each message and puts its
   release time (launch plus its own committed L) in the header, the receiver
   releases it in the first cycle at or after that time or flags it late. L
-  can be changed in mid-traffic.
+  can be changed in mid-traffic. A die takes messages only while both dies
+  are locked, the far die's lock coming in its time flits.
 - Time unit: 64-bit time counter, numbered two-way time flits, PI servo,
   eight event timers at absolute time, a timing port.
 - APB4 registers with statistics, interrupts and a remote window to the other
