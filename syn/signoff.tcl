@@ -4,14 +4,17 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
+set failures 0
+
+# Extracted parasitics
+# Without them the slacks below would come from placement estimates, so a
+# missing or unreadable SPEF fails the sign-off.
 set spef $::env(RESULTS_DIR)/6_final.spef
-if {[file exists $spef]} {
-  read_spef $spef
-} else {
+if {[catch {read_spef $spef} message]} {
+  puts "signoff: parasitics unreadable: $spef ($message)"
+  incr failures
   estimate_parasitics -placement
 }
-
-set failures 0
 
 # Routed nets
 set open_nets 0
@@ -35,16 +38,15 @@ if {$open_nets > 0} {
 # A missing or unreadable report is a failure, never a zero count
 set drc_count 0
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if {[catch {open $drc_file r} handle]} {
-  puts "signoff: router DRC report unreadable: $drc_file"
+if {[catch {set handle [open $drc_file r]; set drc_text [read $handle]; close $handle} message]} {
+  puts "signoff: router DRC report unreadable: $drc_file ($message)"
   incr failures
 } else {
-  foreach line [split [read $handle] "\n"] {
+  foreach line [split $drc_text "\n"] {
     if {[string match "violation type:*" [string trim $line]]} {
       incr drc_count
     }
   }
-  close $handle
   puts "signoff: router DRC violations $drc_count"
   if {$drc_count > 0} {
     incr failures
@@ -99,6 +101,12 @@ foreach corner $::env(CORNERS) {
   set hold [worst_slack -corner $corner -min]
   puts [format "signoff: corner %s setup %.1f ps hold %.1f ps" $corner $setup $hold]
   if {$setup < 0 || $hold < 0} {
+    incr failures
+  }
+
+  # A corner without a constrained path reports an infinite slack
+  if {$setup > 1e6 || $hold > 1e6} {
+    puts "signoff: corner $corner has no constrained path"
     incr failures
   }
 }
