@@ -122,9 +122,11 @@ export HOLD_SLACK_MARGIN ?= 30
 # the release buffer that was 731 endpoints and 1,366 buffers, more than the
 # resizer's default limit of 20% of the instances, which stops CTS with an
 # error. Every layout whose sources include a RAM wrapper therefore gets a
-# larger budget through the hooks of syn/hold_buffers.tcl.
+# larger budget through the hooks of syn/hold_buffers.tcl, which also repeats
+# a repair that ran out of budget while it still makes progress.
 ifneq ($(filter rtl/common/abd_ram_%,$(ABD_SOURCES)),)
 export HOLD_BUFFER_PERCENT  = 100
+export HOLD_REPAIR_PASSES   = 8
 export PRE_CTS_TCL          = $(ABD_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ABD_ROOT)/syn/hold_buffers.tcl
 endif
