@@ -575,6 +575,33 @@ layout whose sources include a RAM wrapper, ``syn/config.mk`` sources
 100% of the instances (``HOLD_BUFFER_PERCENT``). The release buffer keeps
 more than 440 ps of setup slack with its hold buffers.
 
+The resizer takes at most 100%, and a block with many macro pins and few
+cells can need more buffers than it has instances. The hook therefore repeats
+a repair that stopped on the budget (RSZ-0060) as long as that pass raised
+the worst or the total negative hold slack, up to ``HOLD_REPAIR_PASSES``
+passes (8). Each pass takes its budget from the instance count it starts
+with, so the budget doubles from pass to pass. A pass without progress, or
+the last one, still fails the step, and the margin stays at 30 ps. A layout
+that needs one pass sees no change.
+
+The W buffer banks of the AXI master (``abd_axi_master_wbuf``) are the case
+that needs it. They hold no flop, so the SDC finds no reference flop and
+gives the port delays against the ideal clock, while the macros see the
+whole insertion delay of the real tree, 342 to 619 ps at the slow corner and
+258 to 528 ps at the fast one. After CTS, 2,272 macro inputs missed hold by
+up to 591.8 ps, although each of them is fed from a port through one
+buffer. The repeated repair closed hold in CTS after four passes and 69,193
+buffers (7,322, 14,644, 29,290 and 17,937 per pass), but detailed placement
+had not legalized them after 20 minutes, and the run was stopped.
+
+These buffers come from the constraints, not from the design. In the AXI
+master the write ports of the banks are driven straight from registers on
+the same tree (``wr_slots_reg`` and its neighbours), so the insertion delay
+cancels. With the port delays given against the clock at one macro, the
+same placement needs 11,359 buffers, most of them for the 277 ps of skew
+between the banks in this tree. Taking a macro clock pin as the reference of
+a block without flops would change the constraints and has not been done.
+
 A different macro placement would not help, because the failing paths are
 short by construction and placement puts their flops next to the macro
 anyway. The margin was not lowered for this unit either. Its fast-corner hold
@@ -654,6 +681,26 @@ beat unit 2 ``fakeregfile_64x64``, the W buffer banks 32 ``fakeram7_128x64``
 and no flop, and each stream receive buffer 16 ``fakeregfile_64x64``. A part
 that the unit holds more than once, such as the stream buffers of the packer,
 is laid out once.
+
+The two stream buffer designs of the packer have many more ports than their
+cell count suggests (2,611 and 3,127), and the edge of a core at 40%
+utilization has too few pin slots for them (2,608 and 3,008). The pins are
+placed on M4 at the left and right edges and on M5 at the top and bottom,
+both on a 48 nm pitch, and the pin placer keeps two tracks between pins, so
+an edge takes one pin per 0.096 um. ``syn/config.mk`` gives each of them a
+square die of its own on which the ports fill about 60% of the slots, so
+that a pin can sit close to the logic it connects to:
+
+=========================  =====  ================================  ===========
+Design                     Ports  Edge for 60% of the slots         Die side
+=========================  =====  ================================  ===========
+``abd_packer_buf``         2,611  2,611 x 0.096 um / 0.6 = 418 um   105 um
+``abd_packer_buf_wide``    3,127  3,127 x 0.096 um / 0.6 = 500 um   125 um
+=========================  =====  ================================  ===========
+
+The cells then take 13 to 14% of the core, so the area of these two layouts
+is set by their pins. Inside the packer the same signals run between
+submodules and never reach a pin.
 
 The parts below are past the limit on their own, and no parameter of theirs
 shrinks them, so they have no configuration. The cells of the packer and the
