@@ -700,7 +700,9 @@ Design                     Ports  Edge for 60% of the slots         Die side
 
 The cells then take 13 to 14% of the core, so the area of these two layouts
 is set by their pins. Inside the packer the same signals run between
-submodules and never reach a pin.
+submodules and never reach a pin. The low utilization makes the port nets
+long (110,000 um of port wiring in ``abd_packer_buf`` after pin placement),
+and detailed routing of that design needed more than 4 GB.
 
 The parts below are past the limit on their own, and no parameter of theirs
 shrinks them, so they have no configuration. The cells of the packer and the
