@@ -592,7 +592,7 @@ whole insertion delay of the real tree, 342 to 619 ps at the slow corner and
 up to 591.8 ps, although each of them is fed from a port through one
 buffer. The repeated repair closed hold in CTS after four passes and 69,193
 buffers (7,322, 14,644, 29,290 and 17,937 per pass), but detailed placement
-had not legalized them after 20 minutes, and the run was stopped.
+had not legalized them after about 20 minutes, and the run was stopped.
 
 These buffers come from the constraints, not from the design. In the AXI
 master the write ports of the banks are driven straight from registers on
