@@ -222,3 +222,47 @@ module abd_axi_slave_tag_table (
   );
 
 endmodule
+
+// W buffer banks of abd_axi_master (u_wbuf). The unit writes them straight
+// from its W staging registers, so the wrapper holds those registers too.
+// Without a flop the block has no reference for its port delays, and hold
+// repair then buffers every macro pin against the whole clock tree.
+module abd_axi_master_w_buffer (
+    input  wire                      clk,
+    input  wire                      wr_en,
+    input  wire [               8:0] wr_base,
+    input  wire [               3:0] wr_count,
+    input  wire [16*`ABD_SLOT_W-1:0] wr_slots,
+    input  wire                      rd_en,
+    input  wire [               8:0] rd_base,
+    input  wire [               4:0] rd_count,
+    output wire [16*`ABD_SLOT_W-1:0] rd_slots
+);
+
+  reg                      wr_valid_reg;
+  reg [               8:0] wr_pos_reg;
+  reg [               3:0] wr_count_reg;
+  reg [16*`ABD_SLOT_W-1:0] wr_slots_reg;
+
+  always @(posedge clk) begin
+    wr_valid_reg <= wr_en;
+    wr_pos_reg   <= wr_base;
+    wr_count_reg <= wr_count;
+    wr_slots_reg <= wr_slots;
+  end
+
+  abd_axi_master_wbuf #(
+      .ROWS(`ABD_WBUF_SLOTS / 16)
+  ) u_wbuf (
+      .clk     (clk),
+      .wr_en   (wr_valid_reg),
+      .wr_base (wr_pos_reg),
+      .wr_count(wr_count_reg),
+      .wr_slots(wr_slots_reg),
+      .rd_en   (rd_en),
+      .rd_base (rd_base),
+      .rd_count(rd_count),
+      .rd_slots(rd_slots)
+  );
+
+endmodule
