@@ -347,12 +347,13 @@ Results
 The unit figures come from the last ``make synth`` run, before layout, at
 the slow corner with a 3,000 ps clock and data pins only. Cell counts include
 macros and tie cells, and the macros are fakeram7 (``ram``) and fakeregfile
-(``regfile``) shapes. Eight units whose RTL was the same as in a run made
-earlier that day (``abd_rxcheck``, ``abd_credit``, ``abd_deskew``,
-``abd_stream``, ``abd_det_tx``, ``abd_det_release``, ``abd_axi_slave`` and
-``abd_axi_master``) were copied from that run into the build folder, and
-``make synth`` found them up to date. The other seven were synthesized in
-this run.
+(``regfile``) shapes. The last change of the RTL touched only ``abd_time``
+and ``abd_top`` (the far lock of the deterministic port). The fourteen other
+unit netlists were copied into the build folder from the previous
+``make synth`` run of the same day, whose RTL they match, and ``make synth``
+found them up to date and synthesized ``abd_time`` and the top level again.
+Eight of those fourteen had in turn been copied into that run from an
+earlier one.
 
 ==============================  =======  ======  ===================================  ================
 Unit                            Cells    Flops   Macros                               Setup slack (ps)
@@ -371,7 +372,7 @@ Unit                            Cells    Flops   Macros                         
 ``abd_stream``                  84,830   6,208   64 regfile 64x64                     +1,027.1
 ``abd_det_tx``                  5,146    988     none                                 +654.8
 ``abd_det_release``             3,475    908     1 ram 64x256                         +559.6
-``abd_time``                    18,277   2,808   none                                 +795.8
+``abd_time``                    18,061   2,811   none                                 +735.3
 ``abd_regs``                    6,833    1,075   none                                 +532.5
 ==============================  =======  ======  ===================================  ================
 
@@ -393,7 +394,7 @@ Unit                            Worst path starts at        Ends at             
 ``abd_stream``                  ``m_stream_ready[2]``       ``st_rcv_free[8]``                 3
 ``abd_det_tx``                  ``tm_mono[0]``              ``s_det_ready``                    10
 ``abd_det_release``             ``tm_mono[13]``             ``m_det_late``                     16
-``abd_time``                    ``cfg_time_master``         ``tp_locked``                      7
+``abd_time``                    ``cfg_time_master``         ``tp_locked``                      8
 ``abd_regs``                    ``s_apb_penable``           ``s_apb_prdata[0]``                14
 ==============================  ==========================  =================================  =====
 
@@ -421,8 +422,8 @@ Unit                    Before        After     Change
 ``abd_replay``          58,220        58,806    count of retrains without progress
 ``abd_regs``            6,596         6,833     ``STAT_LINK_FAIL``, ``REPLAY_LIMIT[11:8]``
                                                 and interrupt bit 9
-``abd_time``            18,000        18,277    interval end gated with ``ls_active``, one
-                                                time flit in flight
+``abd_time``            18,277        18,061    lock flag in the time flit and the far die's
+                                                lock kept for the deterministic port
 ======================  ============  ========  ============================================
 
 Whole-adapter run
@@ -434,14 +435,15 @@ timed the result as one design.
 =========================  ===================================================================
 Figure                     Value
 =========================  ===================================================================
-joined netlist             ``abd_top`` and fifteen units, 1,016,800 cells, 104,948 flops and
+joined netlist             ``abd_top`` and fifteen units, 1,016,585 cells, 104,951 flops and
                            169 macros (41 ram, 128 regfile), no module defined twice
 unit lines                 each of the fifteen equal to the unit's own report
 worst setup                +270.3 ps, the AXI slave path above, no failing endpoint
-worst crossing setup       +1,162.9 ps, 33 cells from ``u_link/u_ltsm.ls_state[3]`` to
+worst crossing setup       +1,165.5 ps, 33 cells from ``u_link/u_ltsm.ls_state[3]`` to
                            ``u_axi_master/u_rsp/data_used[5]``
-OpenSTA                    285 s and 4.0 GB peak with three threads
-``make synth``             7 min, with ``abd_time`` synthesized again and the rest up to date
+OpenSTA                    687 s and 4.0 GB peak with two threads, next to layout runs
+``make synth``             about 17 min, with ``abd_time`` and the top level synthesized
+                           again and the rest up to date
 =========================  ===================================================================
 
 The crossing path starts at the link state, passes the packer's output stage

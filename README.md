@@ -201,9 +201,11 @@ only. `make synth` synthesizes each unit on its own with
 `make -C syn synth-unit UNIT=<module>` (the packer and both AXI sides keep
 their larger submodules), synthesizes `abd_top` with the units as black boxes,
 joins the sixteen netlists and times the whole adapter as one design. Every
-row below is from one `make synth` run on this RTL. Eight units whose RTL did
-not change were taken from a run earlier the same day (`doc/design/synthesis.rst`
-says which). A figure in parentheses is the previous one from this table.
+row below is from one `make synth` run on this RTL. Fourteen unit netlists
+whose RTL did not change were taken from the previous run the same day
+(`doc/design/synthesis.rst` says how). A figure in parentheses is the one
+before the last change of that unit. The whole adapter's worst path was
+-520 ps two runs ago.
 The macros are fakeram7 (`ram`) and fakeregfile (`regfile`) shapes.
 
 | Unit | Cells | Flops | RAM macros | Worst setup slack | Worst path |
@@ -221,9 +223,9 @@ The macros are fakeram7 (`ram`) and fakeregfile (`regfile`) shapes.
 | `abd_stream` | 84,830 | 6,208 | 64 regfile 64x64 | +1,027 ps | `m_stream_ready[2]` to `st_rcv_free[8]` |
 | `abd_det_tx` | 5,146 | 988 | none | +655 ps | `tm_mono[0]` to `s_det_ready` |
 | `abd_det_release` | 3,475 | 908 | 1 ram 64x256 | +560 ps | `tm_mono[13]` to `m_det_late` |
-| `abd_time` | 18,277 (18,000) | 2,808 | none | +796 ps (+761 ps) | `cfg_time_master` to `tp_locked` |
+| `abd_time` | 18,061 (18,277) | 2,811 | none | +735 ps (+796 ps) | `cfg_time_master` to `tp_locked` |
 | `abd_regs` | 6,833 (6,596) | 1,075 | none | +533 ps (+495 ps) | `s_apb_penable` to `s_apb_prdata[0]` |
-| whole adapter (`abd_top`) | 1,016,800 (1,026,811) | 104,948 | 169: 41 ram, 128 regfile | +270 ps (-520 ps) | the AXI slave path; worst path between units +1,163 ps |
+| whole adapter (`abd_top`) | 1,016,585 (1,016,800) | 104,951 | 169: 41 ram, 128 regfile | +270 ps (+270 ps) | the AXI slave path; worst path between units +1,166 ps |
 
 The port delays of `syn/abd.sdc` are given against the clock at a reference
 flop of the block (`-reference_pin`), so after CTS they follow the insertion
