@@ -20,6 +20,7 @@ import abd_runner  # noqa: E402
 CORES = int(os.environ.get("CORES", "3"))
 SPLIT = os.environ.get("GATESIM_SPLIT", "4000")
 OPT = os.environ.get("GATESIM_OPT", "-O0")
+FLAGS = os.environ.get("GATESIM_FLAGS", "--hierarchical -fno-dfg").split()
 
 CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SIMPLE_RVT_TT_201020.v",
@@ -44,6 +45,8 @@ def gate_build(times):
     of a netlist as its own variable and symbol table entry, and a unit of
     60,000 cells then took hours of C++ compile. The AXI test drives and
     reads only the testbench ports, so we make the top level alone public.
+    Each unit netlist is verilated on its own as a hierarchical block, once
+    for both dies, which halves the memory of the largest Verilator process.
     Functions and files are split small so that make can compile them in
     parallel, and the model is compiled without optimization.
     """
@@ -87,7 +90,16 @@ def main():
     build_dir = ROOT / "build" / build_name
     shutil.rmtree(build_dir, ignore_errors=True)
     build_dir.mkdir(parents=True)
-    times = build_dir / "times.txt"
+    # The runner replaces the build folder with a link to the shared model
+    # after the compile, so the times are kept beside it
+    times = build_dir.with_name(f"{build_dir.name}.times.txt")
+    times.unlink(missing_ok=True)
+    hierarchy = []
+    if "--hierarchical" in FLAGS:
+        blocks = build_dir.with_name(f"{build_dir.name}.vlt")
+        blocks.write_text("`verilator_config\n" + "".join(
+            f'hier_block -module "{name}"\n' for name in sorted(replaced) if "__" not in name))
+        hierarchy = ["--hierarchical-threads", str(CORES), str(blocks)]
     gate_build(times)
     try:
         abd_runner.run(
@@ -97,7 +109,7 @@ def main():
             test_dir=str(ROOT / "dv" / "top"),
             build_name=build_name,
             extra_sources=sources,
-            extra_args=[f"-I{ROOT / 'rtl'}"],
+            extra_args=[f"-I{ROOT / 'rtl'}", *FLAGS, *hierarchy],
             timescale=("1ns", "1fs"),
         )
     finally:
