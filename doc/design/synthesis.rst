@@ -308,7 +308,7 @@ models, so ``syn/models`` holds a two-state model of the one flop that
 synthesis maps to (``DFFHQx4_ASAP7_75t_R``), and the combinational platform
 models are used as they are.
 
-The gate-level build differs from the RTL builds of ``dv/`` in three ways,
+The gate-level build differs from the RTL builds of ``dv/`` in five ways,
 all set in ``syn/gatesim/run_axi.py``. The X settings of the shared runner
 (``--x-assign unique``, ``--x-initial unique`` and random reset values) are
 kept.
@@ -325,9 +325,22 @@ kept.
   with ``CORES`` jobs.
 * The model is compiled without optimization (``-O0`` for the fast and slow
   files alike, ``GATESIM_OPT``).
+* Each unit netlist is a hierarchical block (``--hierarchical``). The script
+  writes a control file beside the build with a ``hier_block`` line per
+  unit, and Verilator converts each unit in a process of its own, once for
+  both dies and ``CORES`` blocks at a time. In a flat build every cell is
+  copied once per die when Verilator builds the scopes, and on the six-unit
+  builds below the largest process needed 4.5 to 5.7 GB flat and 1.9 GB
+  with blocks.
+* The DFG optimizer is off (``-fno-dfg``). On the stream unit netlist it
+  took 40% of the Verilator time, and without it the C++ grew by 17%.
+
+``GATESIM_FLAGS`` replaces the last two (``--hierarchical -fno-dfg``), and
+an empty value gives the flat build with DFG.
 
 Every phase runs under ``/usr/bin/time``, and the run prints the wall time
-and peak memory of Verilator, of the C++ compile and of the test. The peak
+and peak memory of Verilator, of the C++ compile and of the test and keeps
+them in ``build/gatesim/<units>.times.txt``. The peak
 is that of the largest single process, which for the compile is one
 ``cc1plus``.
 
@@ -451,45 +464,62 @@ combinationally and still leaves 1.2 ns.
 Gate-level runs
 ---------------
 
-Every AXI run below used a netlist of the ``make synth`` run above in both
-dies and passed ``tb_axi_same_id``. Each was made with
-``make -C syn gatesim-axi GATESIM_UNITS=<unit> CORES=2``. The six smallest
-units ran together in one build (``GATESIM_UNITS`` naming all six), so each
-of them passed with the other five also as gates. These builds were made
-before the two-run packer and the AXI master's register-file queues were
-merged, so those two units ran as their previous RTL in both dies. The
-times are wall times and peak memory from the lines that the run prints.
+The AXI runs below used the netlists of the ``make synth`` run above, with
+the named units as gates in both dies and every other unit as RTL. Each was
+made with ``make -C syn gatesim-axi GATESIM_UNITS="<units>" CORES=2`` on
+cores 4 to 7, next to two or three layout runs that held 10 to 20 GB of the
+23 GB. Times are wall times and memory is the peak of the largest single
+process, both as the run prints them. The cell count is that of one die.
+The first build was flat with DFG, and every later build used the
+hierarchical blocks without DFG.
 
-==================================  =======  ==================  =================  ========
-Units as gates                      Cells    Verilator           C++ compile        Test
-==================================  =======  ==================  =================  ========
-``abd_lane_tx``                     63,874   46.9 min, 1.9 GB    30.7 min, 511      3.6 min
-``abd_deskew``                      35,357   15.4 min, 1.0 GB    21.2 min, 242      6.6 min
-``abd_lane_rx``                     57,946   34.6 min, 1.7 GB    29.3 min, 383      4.6 min
-``abd_replay``                      58,220   15.4 min, 1.8 GB    22.9 min, 501      12.7 min
-``abd_rxcheck``                     25,317   13.5 min, 0.9 GB    16.5 min, 234      5.0 min
-``abd_stream``                      84,830   31.8 min, 2.4 GB    6.0 min, 420       1.3 min
-``abd_credit``, ``abd_link``,       39,847   20.1 min, 1.2 GB    19.9 min, 261      3.0 min
-``abd_det_tx``,
-``abd_det_release``,
-``abd_time``, ``abd_regs``
-==================================  =======  ==================  =================  ========
+=====================================  =======  ===================  ================  ========  ========
+Units as gates                         Cells    Verilator            C++ compile       Test      Result
+=====================================  =======  ===================  ================  ========  ========
+``abd_lane_tx``, ``abd_lane_rx``,      195,632  12.3 min, 5.7 GB     7.3 min, 0.7 GB   4.2 min   pass
+``abd_replay``, ``abd_link``,
+``abd_regs``, ``abd_time``
+``abd_deskew``, ``abd_rxcheck``,       156,409  6.5 min, 1.9 GB      10.8 min, 0.5 GB  11.1 min  pass
+``abd_credit``, ``abd_stream``,
+``abd_det_tx``, ``abd_det_release``
+``abd_packer``, first attempt          206,277  stopped after        none              none      not run
+                                                2.6 min at 2.5 GB
+``abd_packer``, second attempt         206,277  25.2 min, 4.1 GB     4.3 min, 0.5 GB   8.6 min   pass
+``abd_axi_master``                     232,584  not started          none              none      not run
+``abd_axi_slave``                      225,898  not started          none              none      not run
+=====================================  =======  ===================  ================  ========  ========
 
-The cell count is that of one die's netlist. The compile column gives the
-number of C++ files after the time, and no compiler process passed 0.5 GB.
-The machine was shared with two layout runs and several test builds at a
-load average of 16 to 45 on 8 cores, so each process got between a fifth
-and half of a core. Verilator runs on one thread, and its largest step on
-a netlist is inlining the cell instances. Verilating the receive check
-netlist on its own took 96 s of CPU over 474 s of wall time, and the inline
-step took 45% of it.
+The second six-unit build was first started flat, and the machine ran out
+of memory after 14.7 minutes of Verilating at 4.5 GB. The kernel then stops
+the process with the highest score, which is ours by design, so that a
+layout run is never the one to go. The first packer build was stopped the
+same way in its top-level Verilator process while the packer block was
+being converted beside it. The second started when a layout run had ended.
+Its top-level process held 2.5 GB while the block process ran, so the two
+together peaked at 6.5 GB. The block process stayed at 2.5 GB for 20 of
+the 25 minutes, and on the stream netlist the longest Verilator step was
+inlining the cells. The AXI master and AXI slave builds were not started
+for lack of time, because each would have needed at least as long as the
+packer's.
 
-The split build is what made these runs possible. Before it, the deskew
-build had compiled 38 of its 321 C++ files after an hour and the lane
-transmit build 5 of its 496. On twelve files of the replay build the C++
-bodies took 12 s of CPU at ``-O0`` and 21 s at ``-O1``, without the
-precompiled header, so the gate-level build compiles at ``-O0``. The test
-runs slower for it, but it never took more than 13 minutes here.
+The settings were compared on ``abd_time`` alone, with the two builds of
+each pair side by side. The second pair ran under heavier load.
+
+=======================  ================  ===========  ========
+Settings                 Verilator         C++ compile  Test
+=======================  ================  ===========  ========
+flat, DFG                42.5 s, 0.77 GB   103 s        24 s
+blocks, no DFG           29.9 s, 0.64 GB   130 s        31 s
+blocks, DFG              53.5 s, 0.45 GB   291 s        77 s
+flat, no DFG             45.4 s, 0.72 GB   298 s        85 s
+=======================  ================  ===========  ========
+
+On a unit this small the new settings cost time (190 s against 170 s for
+the whole run), because the block boundary and the missing DFG passes give
+more C++ and a slower model. We keep them because memory is what limits
+the large netlists on this machine. On twelve files of an earlier replay
+build the C++ bodies took 12 s of CPU at ``-O0`` and 21 s at ``-O1``, so
+the gate-level build still compiles at ``-O0``.
 
 The reset check on the whole joined netlist of the run above
 (``make -C syn gatesim-reset``) passed: all 24 control outputs were known for
@@ -507,15 +537,10 @@ ran in 34 to 39 s.
 Runs not made
 -------------
 
-* The AXI check with the packer, the AXI master or the AXI slave as gates.
-  Their netlists are 203,000 to 233,000 cells, and at the Verilator rate
-  above each build would have needed several hours on this machine.
+* The AXI check with the AXI master or the AXI slave as gates (above).
 * The AXI check on the whole joined netlist. Two adapters at gate level are
-  too large for Verilator here.
-* The AXI check again with the netlists of the six units whose RTL changed
-  since those runs. One build with the AXI slave netlist was started and
-  stopped after 25 minutes of Verilating (5.7 GB) because a layout run
-  needed the memory.
+  too large for Verilator here, and the hierarchical build has not been
+  tried on it.
 * ``make pnr`` and the sign-off script on every unit not in the README's
   layout table.
 

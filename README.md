@@ -266,18 +266,15 @@ Gate-level checks (`make gatesim` targets, outside CI). The whole joined
 netlist of the `make synth` run above (`abd_top`, 1,016,800 cells)
 left reset from X in Icarus with all 24 control outputs known for 200 cycles
 (`make -C syn gatesim-reset`, build 165 s and 10.2 GB, run 188 s and
-3.6 GB). The top-level AXI test `tb_axi_same_id` passed in Verilator with the
-netlist of `abd_lane_tx`, `abd_deskew`, `abd_lane_rx`, `abd_replay`,
-`abd_rxcheck` or `abd_stream` in place of its RTL in both dies
-(`make -C syn gatesim-axi GATESIM_UNITS=<module>`), and with `abd_credit`,
-`abd_link`, `abd_det_tx`, `abd_det_release`, `abd_time` and `abd_regs` as
-gates together in one build. Those AXI runs used the netlists of the
-previous `make synth` run. Since then the RTL of `abd_lane_tx`,
-`abd_lane_rx`, `abd_replay`, `abd_link`, `abd_regs` and `abd_time` has
-changed, and their AXI runs have not been repeated. The AXI test has not
-been run with the packer, the AXI master or the AXI slave as gates (see the
-known issues). `doc/design/synthesis.rst` gives the build times and memory
-of each run and the runs not made.
+3.6 GB). On the unit netlists of that run, the top-level AXI test
+`tb_axi_same_id` passed in Verilator with `abd_lane_tx`, `abd_lane_rx`,
+`abd_replay`, `abd_link`, `abd_regs` and `abd_time` as gates in both dies in
+one build, and with `abd_deskew`, `abd_rxcheck`, `abd_credit`, `abd_stream`,
+`abd_det_tx` and `abd_det_release` in another
+(`make -C syn gatesim-axi GATESIM_UNITS="<units>"`). It also passed with
+`abd_packer` alone as gates. It has not been run with the AXI master or the
+AXI slave as gates (see the known issues). The synthesis design document
+(Gate-level runs) gives the build time, memory and settings of each run.
 
 ## Known issues
 
@@ -337,12 +334,11 @@ weakness found by reasoning, with its reason.
   (42,731) and top-level logic (51,510), the packer's copy stages (42,491
   each) and top-level logic, and the replay unit without its CRC engines
   (about 41,000).
-- The gate-level AXI test has not been run with the packer, the AXI master or
-  the AXI slave as gates (each netlist about 206,000 to 233,000 cells; a
-  build with the AXI slave was stopped after 25 minutes and 5.7 GB of
-  Verilating to free memory for layout), nor again with the six unit
-  netlists whose RTL changed after their AXI runs. The whole joined netlist
-  passes the reset check in Icarus.
+- The gate-level AXI test has not been run with the AXI master or the AXI
+  slave as gates (232,584 and 225,898 cells). The packer build, of similar
+  size, needed 25 minutes of Verilating and 6.5 GB, and the machine could
+  not spare that memory next to the layout runs in time. The whole joined
+  netlist passes the reset check in Icarus.
 - The AXI slave's W buffer uses 8 of the 64 rows of its register files,
   because its 1,024-bit read port, which lets the packer take 8 slots a
   cycle, needs 16 macros of 64 bits whatever the depth.
