@@ -329,9 +329,9 @@ kept.
   writes a control file beside the build with a ``hier_block`` line per
   unit, and Verilator converts each unit in a process of its own, once for
   both dies and ``CORES`` blocks at a time. In a flat build every cell is
-  copied once per die when Verilator builds the scopes, and on the six-unit
-  builds below the largest process needed 4.5 to 5.7 GB flat and 1.9 GB
-  with blocks.
+  copied once per die when Verilator builds the scopes. The second six-unit
+  build below needed 1.9 GB in its largest process with blocks, and flat it
+  had passed 4.5 GB when it was stopped.
 * The DFG optimizer is off (``-fno-dfg``). On the stream unit netlist it
   took 40% of the Verilator time, and without it the C++ grew by 17%.
 
@@ -340,9 +340,8 @@ an empty value gives the flat build with DFG.
 
 Every phase runs under ``/usr/bin/time``, and the run prints the wall time
 and peak memory of Verilator, of the C++ compile and of the test and keeps
-them in ``build/gatesim/<units>.times.txt``. The peak
-is that of the largest single process, which for the compile is one
-``cc1plus``.
+them in ``build/gatesim/<units>.times.txt``. The peak is that of the
+largest single process, which for the compile is one ``cc1plus``.
 
 ``GATESIM_UNITS`` picks the netlists that stand in for their RTL, by default
 ``abd_top`` for the whole joined adapter. Both checks read the prefixed unit
