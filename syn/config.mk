@@ -150,6 +150,12 @@ ABD_DIE_SIDE_abd_packer_buf      = 105
 ABD_DIE_SIDE_abd_packer_buf_wide = 125
 ABD_DIE_SIDE := $(ABD_DIE_SIDE_$(ABD_UNIT))
 
+# Hold repair into the 32 macros of the AXI master's W buffer banks adds about
+# six buffers per macro input, 13,000 in all, which do not fit in a core of
+# 40% utilization (detailed placement fails in CTS), so the banks get a core
+# twice as large
+ABD_UTILIZATION_abd_axi_master_w_buffer = 20
+
 export CORE_MARGIN = 2
 ifneq ($(ABD_DIE_SIDE),)
 export DIE_AREA         = 0 0 $(ABD_DIE_SIDE) $(ABD_DIE_SIDE)
@@ -157,6 +163,6 @@ export CORE_AREA        = $(CORE_MARGIN) $(CORE_MARGIN) $(shell echo $$(($(ABD_D
                           $(shell echo $$(($(ABD_DIE_SIDE) - $(CORE_MARGIN))))
 export CORE_UTILIZATION =
 else
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= $(or $(ABD_UTILIZATION_$(ABD_UNIT)),40)
 endif
 export PLACE_DENSITY    ?= 0.55
