@@ -472,7 +472,11 @@ cores 4 to 7, next to two or three layout runs that held 10 to 20 GB of the
 23 GB. Times are wall times and memory is the peak of the largest single
 process, both as the run prints them. The cell count is that of one die.
 The first build was flat with DFG, and every later build used the
-hierarchical blocks without DFG.
+hierarchical blocks without DFG, except the ``abd_time`` row. The first
+build still had the time unit's netlist from before the far lock of the
+deterministic port. The ``abd_time`` row is the netlist of the final RTL on
+its own, built flat with DFG by the earlier ``run_axi.py``, which lost its
+build times.
 
 =====================================  =======  ===================  ================  ========  ========
 Units as gates                         Cells    Verilator            C++ compile       Test      Result
@@ -486,6 +490,7 @@ Units as gates                         Cells    Verilator            C++ compile
 ``abd_packer``, first attempt          206,277  stopped after        none              none      not run
                                                 2.6 min at 2.5 GB
 ``abd_packer``, second attempt         206,277  25.2 min, 4.1 GB     4.3 min, 0.5 GB   8.6 min   pass
+``abd_time``, far-lock RTL             18,061   not kept             not kept          0.5 min   pass
 ``abd_axi_master``                     232,584  not started          none              none      not run
 ``abd_axi_slave``                      225,898  not started          none              none      not run
 =====================================  =======  ===================  ================  ========  ========
