@@ -656,6 +656,18 @@ parameters and ties off the inputs that the unit ties off. For example,
 end counts and its flush inputs held low, as in ``u_arq``. Every part runs at
 the size it has in the unit, and none of them has a reduced parameter.
 
+A wrapper also gives a part the registers that drive it inside the unit,
+where an input comes straight from a flop of the unit. Without them the
+SDC's port budgets (900 ps in, 900 ps out) would leave a path from port to
+port only 1,150 ps, which the unit never asks of it. ``abd_axi_master_awq``
+registers ``written`` as ``written_reg`` does, and
+``abd_axi_slave_tag_table`` registers the completion, serve valid and serve
+tag inputs and hides the tag being served, as the reorder engine does. Both
+missed 3.0 ns alone before (-393.8 ps and -97.8 ps) and meet it now
+(+420.1 ps and +743.8 ps before layout). ``abd_axi_master_w_buffer`` holds
+the W staging registers in front of the W buffer banks (see Hold into RAM
+macros).
+
 ==================  ========================  =============================  ========  ==================================================
 Unit                Design laid out           Parameters                     Cells     Command
 ==================  ========================  =============================  ========  ==================================================
@@ -667,7 +679,7 @@ Unit                Design laid out           Parameters                     Cel
 \                   ``abd_packer_plan``       none                           16,946    ``make -C syn pnr PNR_UNITS=abd_packer_plan``
 \                   ``abd_packer_out``, the   none                           22,896    ``make -C syn pnr PNR_UNITS=abd_packer_out``
                     flit registers
-``abd_axi_master``  ``abd_axi_master_awq``,   ``WIDTH`` 129, ``DEPTH`` 32,   7,714     ``make -C syn pnr PNR_UNITS=abd_axi_master_awq``
+``abd_axi_master``  ``abd_axi_master_awq``,   ``WIDTH`` 129, ``DEPTH`` 32,   7,700     ``make -C syn pnr PNR_UNITS=abd_axi_master_awq``
                     the AW request queue      ``AW`` 5, ``CNT_W`` 11
                                               (wrapper)
 \                   ``abd_axi_master_arq``,   ``WIDTH`` 107, ``DEPTH`` 32,   2,889     ``make -C syn pnr PNR_UNITS=abd_axi_master_arq``
@@ -677,10 +689,12 @@ Unit                Design laid out           Parameters                     Cel
                     the W and R ID lists      ``ID_W`` 8, ``TAG_W`` 6
                                               (defaults)
 \                   ``abd_axi_master_r``      none                           22,560    ``make -C syn pnr PNR_UNITS=abd_axi_master_r``
-\                   ``abd_axi_master_wbuf``,  ``ROWS`` 20 (default)          877       ``make -C syn pnr PNR_UNITS=abd_axi_master_wbuf``
-                    the W buffer banks
-``abd_axi_slave``   ``abd_axi_slave_tags``,   ``TAGS`` 64, ``TAG_W`` 6,      8,908     ``make -C syn pnr PNR_UNITS=abd_axi_slave_tags``
-                    both tag tables           ``ID_W`` 8 (defaults)
+\                   ``abd_axi_master_w_``     ``ROWS`` 20 (wrapper)          2,891     ``make -C syn pnr PNR_UNITS=abd_axi_master_w_buffer``
+                    ``buffer``, the W buffer
+                    banks
+``abd_axi_slave``   ``abd_axi_slave_tag_``    ``TAGS`` 64, ``TAG_W`` 6,      9,150     ``make -C syn pnr PNR_UNITS=abd_axi_slave_tag_table``
+                    ``table``, both tag       ``ID_W`` 8 (wrapper)
+                    tables
 ``abd_replay``      ``abd_crc32``, both CRC   none                           8,639     ``make -C syn pnr PNR_UNITS=abd_crc32``
                     engines
 ``abd_stream``      ``abd_stream_rx``, the    ``HALF_SLOTS`` 8 (default)     13,407    ``make -C syn pnr PNR_UNITS=abd_stream_rx``
@@ -802,26 +816,12 @@ ports, although inside the unit they face logic of the same unit. Its figures
 show that the submodule places, routes and closes timing as a block, not
 what the whole unit would do.
 
-Three parts already miss 3.0 ns in the pre-layout timing of their
-``synth-unit`` run, so their sign-off will fail on setup at the slow corner
-unless placement recovers the difference. Two of them fail on a path from
-port to port, which the budgets leave 1,150 ps (900 ps in, 900 ps out and the
-uncertainty).
-
-=========================  ==========  ==================================================  =====
-Design                     WC setup    Worst path                                          Depth
-=========================  ==========  ==================================================  =====
-``abd_packer_plan``        -660.3 ps   ``width8`` to ``grant_source_reg[1]``               57
-``abd_axi_master_awq``     -393.8 ps   ``written[8]`` to ``complete_end[9]``               30
-``abd_axi_slave_tags``     -97.8 ps    ``serve_tag[1]`` to ``pick_id[1]``                  25
-=========================  ==========  ==================================================  =====
-
-In the unit those ports connect to logic of the same unit instead of a
-budget, and both units meet timing as a whole (AXI master +739.5 ps, AXI
-slave +270.3 ps, Results). The AW queue's ``written`` input, for example,
-comes straight from a register of the AXI master. The planner misses in the
-unit as well (-520.4 ps, packer design). The other parts meet 3.0 ns before
-layout with +476 ps or more.
+Every part meets 3.0 ns in the pre-layout timing of its ``synth-unit`` run.
+The closest are the AW queue (+420.1 ps, through its wrapper), the planner
+(+235.4 ps alone, with the second-run figures of the packer design) and the
+tag table (+743.8 ps, through its wrapper). The planner alone had missed by
+-660.3 ps before those figures were added, and the AW queue and tag table
+by -393.8 ps and -97.8 ps before their wrappers held the unit's registers.
 
 Clock tree against the constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
