@@ -849,9 +849,12 @@ for the top-level clock tree, which no run here builds.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every row below is one run of the flow and the sign-off script on this RTL,
-made with the target named under the tables, on three threads and next to
-other work on the machine. Cells are counted after layout without filler,
+Every row below is one run of the flow and the sign-off script, made with
+the target named under the tables, on three threads and next to other work
+on the machine. ``abd_det_release`` ran on this RTL, while ``abd_link`` and
+``abd_regs`` ran on their RTL before the retrain limit, which added a count
+to the link and a counter, a field and an interrupt to the registers, and
+have not been laid out again. Cells are counted after layout without filler,
 decap and tap cells, next to the count from synthesis. Area and utilization
 are those of ``report_design_area`` in the sign-off log, which counts the
 macros. Run time and peak memory are those of ``build/syn/<unit>/pnr_time.txt``
@@ -909,72 +912,98 @@ Runs of the reduced configurations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The runs below were made with two threads each, up to four at a time, next
-to synthesis and test runs. ``abd_time`` ran on its RTL before the last
-change of ``abd_time_sync.v`` (13 lines, the interval end gated with
-``ls_active`` and one time flit in flight) and has not been laid out again.
+to synthesis, gate-level and test runs. ``abd_time`` and ``abd_rxcheck`` are
+whole units and are listed here because they ran in the same rounds.
+``abd_time`` is the run on the final RTL. It also passed on its two earlier
+versions of this day, with +535.7 ps and +691.2 ps of slow-corner setup
+slack.
 
-======================  =======================  ===============  ==========  ===========  =========  ============  ======
-Unit                    Design laid out          Cells            Area (um2)  Utilization  Router     Run time,     Result
-                                                 (synthesis,                               DRC        peak memory
-                                                 layout)
-======================  =======================  ===============  ==========  ===========  =========  ============  ======
-``abd_replay``          ``abd_crc32``            8,639 / 9,388    1,474       42%          0          65 min,       pass
-                                                                                                      4.0 GB
-``abd_lane_tx``         ``abd_lane_tx_lane``     539 / 713        100         48%          0          7 min,        pass
-                                                                                                      1.2 GB
-``abd_lane_rx``         ``abd_lane_rx_lane``     1,039 / 1,183    170         46%          0          16 min,       pass
-                                                                                                      3.2 GB
-``abd_axi_master``      ``abd_axi_master_arq``   2,889 / 5,227    1,464       46%          0          40 min,       pass
-                                                                                                      2.6 GB
-``abd_time``            whole, previous RTL      18,000 / 18,667  2,680       43%          0          94 min,       pass
-                                                                                                      6.6 GB
-``abd_axi_master``      ``abd_axi_master_idq``   8,899 / 8,558    1,351       41%          0          55 min,       pass
-                                                                                                      3.9 GB
-``abd_stream``          ``abd_stream_tx``        8,623 / 8,045    1,084       41%          0          57 min,       pass
-                                                                                                      3.4 GB
-======================  =======================  ===============  ==========  ===========  =========  ============  ======
+======================  ===========================  ===============  ==========  ===========  =========  ============  ======
+Unit                    Design laid out              Cells            Area (um2)  Utilization  Router     Run time,     Result
+                                                     (synthesis,                               DRC        peak memory
+                                                     layout)
+======================  ===========================  ===============  ==========  ===========  =========  ============  ======
+``abd_replay``          ``abd_crc32``                8,639 / 9,388    1,474       42%          0          65 min,       pass
+                                                                                                          4.0 GB
+``abd_lane_tx``         ``abd_lane_tx_lane``         539 / 713        100         48%          0          7 min,        pass
+                                                                                                          1.2 GB
+``abd_lane_rx``         ``abd_lane_rx_lane``         1,039 / 1,183    170         46%          0          16 min,       pass
+                                                                                                          3.2 GB
+``abd_axi_master``      ``abd_axi_master_arq``       2,889 / 5,227    1,464       46%          0          40 min,       pass
+                                                                                                          2.6 GB
+``abd_axi_master``      ``abd_axi_master_idq``       8,899 / 8,558    1,351       41%          0          55 min,       pass
+                                                                                                          3.9 GB
+``abd_stream``          ``abd_stream_tx``            8,623 / 8,045    1,084       41%          0          57 min,       pass
+                                                                                                          3.4 GB
+``abd_time``            whole                        18,061 / 18,798  2,694       43%          0          69 min,       pass
+                                                                                                          6.6 GB
+``abd_rxcheck``         whole                        25,317 / 28,931  4,448       44%          0          103 min,      pass
+                                                                                                          9.9 GB
+``abd_axi_master``      ``abd_axi_master_awq``       7,700 / 8,648    1,652       43%          0          53 min,       pass
+                                                                                                          3.5 GB
+``abd_axi_slave``       ``abd_axi_slave_tag_table``  9,150 / 8,951    1,249       42%          0          51 min,       pass
+                                                                                                          3.9 GB
+``abd_packer``          ``abd_packer_buf``           9,616 / 13,290   1,816       18%          0          67 min,       pass
+                                                                                                          7.3 GB
+``abd_stream``          ``abd_stream_rx``            13,407 / 18,219  5,357       43%          0          141 min,      fail
+                                                                                                          7.5 GB
+======================  ===========================  ===============  ==========  ===========  =========  ============  ======
 
-======================  ==========  =========  ==========  =========  ================  ================
-Design                  WC setup    WC hold    BC setup    BC hold    WC tree           BC tree
-======================  ==========  =========  ==========  =========  ================  ================
-``abd_crc32``           +1,459.8    +87.0      +1,781.6    +32.7      88 to 101 ps      49 to 57 ps
-``abd_lane_tx_lane``    +1,627.8    +72.2      +1,856.1    +28.3      87 to 98 ps       43 to 49 ps
-``abd_lane_rx_lane``    +974.5      +42.7      +1,068.5    +27.8      111 to 127 ps     52 to 61 ps
-``abd_axi_master_arq``  +1,203.2    +87.7      +1,654.9    +29.0      128 to 151 ps     72 to 111 ps
-``abd_time``            +535.7      +57.5      +1,012.1    +26.9      157 to 188 ps     90 to 109 ps
-``abd_axi_master_idq``  +301.4      +72.8      +745.1      +31.4      128 to 154 ps     72 to 91 ps
-``abd_stream_tx``       +988.8      +48.0      +1,074.9    +30.8      119 to 140 ps     67 to 80 ps
-======================  ==========  =========  ==========  =========  ================  ================
+===========================  ==========  =========  ==========  =========  ================  ================
+Design                       WC setup    WC hold    BC setup    BC hold    WC tree           BC tree
+===========================  ==========  =========  ==========  =========  ================  ================
+``abd_crc32``                +1,459.8    +87.0      +1,781.6    +32.7      88 to 101 ps      49 to 57 ps
+``abd_lane_tx_lane``         +1,627.8    +72.2      +1,856.1    +28.3      87 to 98 ps       43 to 49 ps
+``abd_lane_rx_lane``         +974.5      +42.7      +1,068.5    +27.8      111 to 127 ps     52 to 61 ps
+``abd_axi_master_arq``       +1,203.2    +87.7      +1,654.9    +29.0      128 to 151 ps     72 to 111 ps
+``abd_axi_master_idq``       +301.4      +72.8      +745.1      +31.4      128 to 154 ps     72 to 91 ps
+``abd_stream_tx``            +988.8      +48.0      +1,074.9    +30.8      119 to 140 ps     67 to 80 ps
+``abd_time``                 +607.8      +54.2      +997.3      +19.6      159 to 188 ps     91 to 110 ps
+``abd_rxcheck``              +1,229.4    +54.0      +1,636.2    +25.2      200 to 239 ps     119 to 149 ps
+``abd_axi_master_awq``       +95.9       +54.5      +1,114.7    +30.9      125 to 171 ps     69 to 103 ps
+``abd_axi_slave_tag_table``  +93.5       +41.7      +1,106.6    +29.6      127 to 152 ps     71 to 90 ps
+``abd_packer_buf``           +414.0      +55.8      +806.7      +25.3      197 to 226 ps     115 to 138 ps
+``abd_stream_rx``            +345.5      +65.3      +1,027.5    -7.8       177 to 340 ps     108 to 276 ps
+===========================  ==========  =========  ==========  =========  ================  ================
 
 Slacks are in ps. Each row was made with ``make -C syn pnr PNR_UNITS=<design>
-PNR_CORES=2`` (``PNR_CORES=3`` for ``abd_time``), several designs to a chain.
+PNR_CORES=2``, several designs to a chain. The ``abd_packer_buf`` run went
+to global routing in 26 minutes, was stopped by the memory cap of its
+process group in detailed routing, and was resumed from there for another
+41 minutes (the figure is the sum, the memory that of the resumed part).
 
 Runs that did not pass:
 
-* ``abd_axi_master_wbuf`` (32 ``fakeram7_128x64`` macros on 877 cells)
-  stopped in CTS on the resizer's buffer limit with the budget of one
-  buffer per instance, because hold repair into the macro pins needs more
-  buffers than the design has instances. A second run with a budget of 400%
-  was refused by the resizer, which takes at most 100%. It needs a smaller
-  hold margin for this design or a different hold fix at the macro pins.
-* ``abd_deskew`` was stopped in detailed routing after its first pass (34
-  minutes, 9,069 violations, 11 GB), and ``abd_rxcheck`` in its first pass
-  (40 minutes, 8.8 GB), to free memory for the whole-netlist reset check.
-  ``abd_stream_rx`` was stopped in its first pass in an earlier run.
-* ``abd_packer_buf`` and ``abd_packer_buf_wide`` stopped in pin placement,
-  because their 2,611 and 3,127 ports do not fit around a core at 40%
-  utilization. They need a lower ``CORE_UTILIZATION`` or a die size of
-  their own.
+* ``abd_stream_rx`` fails hold at the fast corner by 7.8 ps after detailed
+  routing, on a path from a ``half_slots`` input to a pin of a receive
+  register file. Hold repair after global routing could not bring every such
+  path to its 30 ps margin, and routing took the rest. This was the third
+  run; the first two were stopped in detailed routing to free memory. Its
+  clock tree spreads over 164 ps at the slow corner, four times that of the
+  other designs, because the 16 register files take their clock later than
+  the flops.
+* The W buffer banks of the AXI master stop in CTS in every run. Alone
+  (``abd_axi_master_wbuf``), hold repair closed hold after four passes and
+  69,193 buffers, and detailed placement had not legalized them after 20
+  minutes when the run was stopped. With the unit's W staging registers in
+  a wrapper (``abd_axi_master_w_buffer``, 2,891 cells, 2,100 of them
+  flops), the repair found 3,440 failing macro inputs, up to -144.5 ps, and
+  inserted 13,255 buffers at 40% utilization and 18,164 at 20%, and
+  detailed placement failed both times (DPL-0036). The buffers crowd the
+  pins of the 32 macros, and the tree reaches the macros up to 280 ps apart
+  from the flops that feed them. A fix needs the clock tree to balance the
+  macro clock pins with those flops, or a hold margin per macro, and was not
+  tried.
 
 Layout runs not made
 ~~~~~~~~~~~~~~~~~~~~
 
-* ``abd_deskew``, ``abd_rxcheck`` and ``abd_stream_rx`` to the end (above),
-  and ``abd_time`` on its current RTL.
-* ``abd_lane_tx_map``, ``abd_lane_rx_unmap``, ``abd_packer_out``,
-  ``abd_axi_master_r``, ``abd_axi_master_awq`` and ``abd_axi_slave_tags``.
-  The run of ``abd_packer_plan`` was in detailed routing when this page was
-  written (1,461 violations after its first passes), and ``abd_stream_rx``
-  had started again.
+* ``abd_deskew`` (35,357 cells), which stopped in its first pass of detailed
+  routing at 11 GB in an earlier round and was not started again, because
+  the memory went to the whole units and parts above.
+* ``abd_lane_tx_map``, ``abd_lane_rx_unmap``, ``abd_packer_out`` and
+  ``abd_axi_master_r``, never started, and ``abd_packer_plan``, whose one
+  run was stopped in its third pass of detailed routing (1,408 violations
+  left) in an earlier round.
 * The parts of the packer, the AXI master, the AXI slave, the replay unit and
   the stream unit that have no configuration (Reduced configurations, above).
