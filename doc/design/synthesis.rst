@@ -527,16 +527,20 @@ the large netlists on this machine. On twelve files of an earlier replay
 build the C++ bodies took 12 s of CPU at ``-O0`` and 21 s at ``-O1``, so
 the gate-level build still compiles at ``-O0``.
 
-The reset check on the whole joined netlist of the run above
-(``make -C syn gatesim-reset``) passed: all 24 control outputs were known for
+The reset check on the whole joined netlist of the previous run, before the
+far lock changed ``abd_time`` (``make -C syn gatesim-reset``), passed: all 24 control outputs were known for
 200 cycles after reset from X. Icarus built it in 165 s with a peak of
 10.2 GB and ran it in 188 s with 3.6 GB, with no layout running beside it.
 
-The reset check also passed for each of the fifteen unit netlists of the
-previous run on its own, with the other units as RTL
-(``make -C syn gatesim-reset-units``). Six of those netlists have changed
+The reset check also passed for each of the fifteen unit netlists of an
+earlier run on its own, with the other units as RTL
+(``make -C syn gatesim-reset-units``). The six netlists that have changed
 since (the lane units, the replay unit, the link, the registers and the
-time unit). The largest runs, with the AXI master, AXI slave and packer
+time unit, this last one with the far lock) passed it again, each in under
+10 s of build and 6 s of run, with
+``make -C syn gatesim-reset-units GATESIM_EACH="abd_time abd_lane_tx abd_lane_rx abd_replay abd_link abd_regs"``.
+The whole joined netlist of the final run has not had the check, because
+its 10.2 GB could not be spared next to the layout runs. The largest runs, with the AXI master, AXI slave and packer
 netlists, built in Icarus in 49 to 58 s with a peak of 2.1 to 2.3 GB and
 ran in 34 to 39 s.
 

@@ -273,18 +273,22 @@ row but `abd_credit` and `abd_det_tx`. The runs that were stopped or failed
 are in the known issues.
 
 Gate-level checks (`make gatesim` targets, outside CI). The whole joined
-netlist of the `make synth` run above (`abd_top`, 1,016,800 cells)
-left reset from X in Icarus with all 24 control outputs known for 200 cycles
+netlist of the previous `make synth` run (1,016,800 cells, before the far
+lock of the deterministic port changed `abd_time`) left reset from X in
+Icarus with all 24 control outputs known for 200 cycles
 (`make -C syn gatesim-reset`, build 165 s and 10.2 GB, run 188 s and
-3.6 GB). On the unit netlists of that run, the top-level AXI test
+3.6 GB). The joined netlist of the final run has not had that check, but
+the final `abd_time` netlist, and those of the five other units whose RTL
+changed last session, each passed it with the rest of both dies as RTL
+(`make -C syn gatesim-reset-units`). The top-level AXI test
 `tb_axi_same_id` passed in Verilator with `abd_lane_tx`, `abd_lane_rx`,
-`abd_replay`, `abd_link`, `abd_regs` and `abd_time` as gates in both dies in
-one build, and with `abd_deskew`, `abd_rxcheck`, `abd_credit`, `abd_stream`,
-`abd_det_tx` and `abd_det_release` in another
-(`make -C syn gatesim-axi GATESIM_UNITS="<units>"`). It also passed with
-`abd_packer` alone as gates. It has not been run with the AXI master or the
-AXI slave as gates (see the known issues). The synthesis design document
-(Gate-level runs) gives the build time, memory and settings of each run.
+`abd_replay`, `abd_link`, `abd_regs` and the previous `abd_time` as gates in
+both dies in one build, with `abd_deskew`, `abd_rxcheck`, `abd_credit`,
+`abd_stream`, `abd_det_tx` and `abd_det_release` in another, with the final
+`abd_time` alone, and with `abd_packer` alone
+(`make -C syn gatesim-axi GATESIM_UNITS="<units>"`). RESULT_AXI The
+synthesis design document (Gate-level runs) gives the build time, memory and
+settings of each run.
 
 ## Known issues
 
@@ -321,29 +325,31 @@ weakness found by reasoning, with its reason.
   deterministic rate.
 - An AW in slot 14 at 16 lanes is rare with the two-run planner (about 2 in
   1,500 flits), so the review test for it aims its messages at such flits.
-- Layout (`make pnr`) has not covered the adapter. Whole units pass for
-  `abd_credit`, `abd_det_tx`, `abd_link`, `abd_det_release` and `abd_regs`,
-  and `abd_time` passed on its RTL before the last change. Of the reduced
-  configurations only `abd_crc32`, one lane of each lane unit, the AXI
-  master's AR queue and ID list and one class of the stream transmit side
-  have passed. The packer's input buffers stopped in pin placement (2,611
-  and 3,127 ports do not fit around a core at 40% utilization). `abd_deskew` and `abd_rxcheck` were stopped
-  in their first pass of detailed routing (9,069 violations in the deskew
-  after 34 minutes) to free memory, `abd_stream_rx` was stopped there in an
-  earlier run, and the AXI master's W buffer banks failed CTS on the hold
-  buffer limit at one buffer per instance (32 macros on 877 cells), the
-  most the resizer takes. The
-  runs still going when this tree was measured and the configurations never
-  started are listed in `doc/design/synthesis.rst`. Two configured parts
-  already miss 3.0 ns before layout on port-to-port paths that the SDC's
-  900 ps port budgets leave 1,150 ps (the AXI master's AW queue -394 ps, the
-  AXI slave's tag table -98 ps). Parts past
-  40,000 cells with no size parameter have no configuration and need a finer
-  RTL split: the AXI slave's staging (76,133 cells), W buffer (61,035) and
-  reorder engine (64,556), the AXI master's W path (79,814), response queue
-  (42,731) and top-level logic (51,510), the packer's copy stages (42,491
-  each) and top-level logic, and the replay unit without its CRC engines
-  (about 41,000).
+- Layout (`make pnr`) does not cover the adapter. Whole units pass for
+  `abd_credit`, `abd_det_tx`, `abd_det_release`, `abd_time` and
+  `abd_rxcheck`, and `abd_link` and `abd_regs` passed on their RTL before
+  the retrain limit and were not laid out again. Of the parts of the larger
+  units, `abd_crc32`, one lane of each lane unit, the AXI master's AR queue,
+  AW queue and ID list, the AXI slave's tag table, one of the packer's
+  stream buffers and one class of the stream transmit side pass. Three
+  parts fail after two runs or more: `abd_stream_rx` fails fast-corner hold
+  by 7.8 ps after detailed routing (a `half_slots` input to a receive
+  register file), the AXI master's W buffer banks stop in CTS because hold
+  repair into their 2,272 macro inputs needs 13,000 to 69,000 buffers that
+  detailed placement cannot legalize (at 40% and 20% utilization, with and
+  without the unit's write registers), and `abd_packer_buf_wide` was
+  stopped in detailed routing by memory caps of 4 and 8 GB on the die its
+  3,127 ports need (RESULT_WIDE). `abd_deskew` (35,357 cells) was stopped in
+  its first routing pass at 11 GB in an earlier round and not run again.
+  `abd_packer_plan` was stopped in its third routing pass in an earlier
+  round, and the lane-map slices, `abd_packer_out` and `abd_axi_master_r`
+  were never started. Parts past 40,000 cells with no size parameter have no
+  configuration and need a finer RTL split: the AXI slave's staging (76,133
+  cells), W buffer (61,035) and reorder engine (64,556), the AXI master's W
+  path (79,814), response queue (42,731) and top-level logic (51,510), the
+  packer's copy stages (42,491 each) and top-level logic, and the replay
+  unit without its CRC engines (about 41,000). `doc/design/synthesis.rst`
+  gives every run.
 - The gate-level AXI test has not been run with the AXI master or the AXI
   slave as gates (232,584 and 225,898 cells). The packer build, of similar
   size, needed 25 minutes of Verilating and 6.5 GB, and the machine could
