@@ -537,7 +537,7 @@ earlier run on its own, with the other units as RTL
 (``make -C syn gatesim-reset-units``). The six netlists that have changed
 since (the lane units, the replay unit, the link, the registers and the
 time unit, this last one with the far lock) passed it again, each in under
-10 s of build and 6 s of run, with
+10 s of build and 7 s of run, with
 ``make -C syn gatesim-reset-units GATESIM_EACH="abd_time abd_lane_tx abd_lane_rx abd_replay abd_link abd_regs"``.
 The whole joined netlist of the final run has not had the check, because
 its 10.2 GB could not be spared next to the layout runs. The largest runs, with the AXI master, AXI slave and packer
