@@ -184,6 +184,9 @@ through the channel model with 8 cycles of latency each way.
 | Retrain written to `CTRL` outside ACTIVE | refused visibly | counted in `STAT_RETRAIN_DROP`, no retrain | `test_top_faults.py::test_top_retrain_outside_active` |
 | Data errors that a retrain does not cure (one lane damaged in the second beat of every sequenced flit), under AXI and stream load both ways, replay timeout 160, replay limit 2, retrain limit 3 | no hang: the link is taken down after the retrain limit, every outstanding request ends | link down 4,900 to 5,200 cycles after the fault (3 retrains, 12 replays, `STAT_LINK_FAIL` 1, interrupt bits 1 and 9), every outstanding request ended with SLVERR within 282 to 1,385 cycles, new link up about 4,240 cycles later and checked against the models; also with the fault kept through two losses, both dies counting, software retrains and a limit of 0 | `dv/top/test_top_retrain_limit.py` |
 | Soak: every class at once on both dies with a seeded schedule of 14 link events (bit errors, bursts, timeouts, lane failures down to 8 lanes, software retrains, a lost sideband frame), three seeds | nothing lost, duplicated or reordered, deterministic releases on their cycle or flagged, statistics matching the events, time locked with equal visible times | 3 of 3 seeds pass; before the time unit fixes of this tree seed 701 fired a time checker at a retrain and seed 703 slewed the slave's time by a wrong measurement after a long replay at 8 lanes | `dv/top/test_top_soak.py` |
+| AXI corner cases: WRAP and FIXED bursts, 256-beat INCR and 4 KB page ends, every refused-burst rule, narrow unaligned transfers with sparse strobes, 40 IDs with 96 requests open, errors mid-burst, stalls at both ends, retrains, replays, 8 lanes, a reset of either die | every byte and response as the reference model allows, orderings as specified | 23 of 23 cases pass | `dv/top/test_top_axi_corners.py` |
+| Register map and interrupts: reset values and access types of every register, unmapped addresses, counters and their clear, every interrupt source but bit 8 raised through the ports, the remote window, event timers to the cycle | as the register table and the time specification give | 13 of 13 cases pass | `dv/top/test_top_regs.py` |
+| Class rules: stream head-of-line independence at 16 and 8 lanes, weights, credits across resets, retrains and a degrade; deterministic class across a degrade, a retrain and a reset of either die with both senders offering throughout, release buffer near full, L = 32 under errors, 8 lanes at 100 ppm; time steps and relock at 100 ppm | as specified | 19 of 20 cases pass, the degrade that leaves one direction's lanes all skewed an expected failure | `dv/top/test_top_class_rules.py` |
 | Replay restart, nak in to replayed beat at the PHY | design budget 6 cycles at 16 lanes, 8 at 8 lanes, one more with a marker word | 5 to 6 at 16 lanes (7 with a marker word), 5 to 8 at 8 lanes (9 with a marker word) | `dv/unit/replay/test_replay.py` (`nak_offsets_16`, `restart_budget_8`) |
 | Nak out, bad CRC to nak at the lane | design budget 6 cycles at 16 lanes, 8 at 8 lanes, one more with a marker word | 4 to 6 at 16 lanes, 5 to 8 at 8 lanes (9 with a marker word) | `test_replay.py` (`nak_offsets_16`, `restart_budget_8`) |
 | Deterministic message wait in the packer, acceptance to hand-over, full load | 8 cycles (16 lanes), 4 (8 lanes) | 7 and 3 cycles, 5 at 8 lanes when slots arrive late | `dv/unit/packer/test_packer_review.py` (`handover_bound_16_lanes`, `handover_bound_8_lanes`), `test_packer.py` (`eight_lanes_late_slots` an expected failure) |
