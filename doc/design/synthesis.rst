@@ -491,7 +491,7 @@ Units as gates                         Cells    Verilator            C++ compile
                                                 2.6 min at 2.5 GB
 ``abd_packer``, second attempt         206,277  25.2 min, 4.1 GB     4.3 min, 0.5 GB   8.6 min   pass
 ``abd_time``, far-lock RTL             18,061   not kept             not kept          0.5 min   pass
-``abd_axi_master``                     232,584  not started          none              none      not run
+``abd_axi_master``                     232,584  29.0 min, 4.2 GB     4.4 min, 0.5 GB   3.6 min   pass
 ``abd_axi_slave``                      225,898  not started          none              none      not run
 =====================================  =======  ===================  ================  ========  ========
 

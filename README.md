@@ -289,7 +289,8 @@ changed last session, each passed it with the rest of both dies as RTL
 both dies in one build, with `abd_deskew`, `abd_rxcheck`, `abd_credit`,
 `abd_stream`, `abd_det_tx` and `abd_det_release` in another, with the final
 `abd_time` alone, and with `abd_packer` alone
-(`make -C syn gatesim-axi GATESIM_UNITS="<units>"`). RESULT_AXI The
+(`make -C syn gatesim-axi GATESIM_UNITS="<units>"`). It also passed with
+`abd_axi_master` alone as gates. SLAVE_AXI The
 synthesis design document (Gate-level runs) gives the build time, memory and
 settings of each run.
 
@@ -353,12 +354,7 @@ weakness found by reasoning, with its reason.
   packer's copy stages (42,491 each) and top-level logic, and the replay
   unit without its CRC engines (about 41,000). `doc/design/synthesis.rst`
   gives every run.
-- The gate-level AXI test has not been run with the AXI master or the AXI
-  slave as gates (232,584 and 225,898 cells). The packer build, of similar
-  size, needed 25 minutes of Verilating and 6.5 GB, and the machine could
-  not spare that memory next to the layout runs in time. The whole joined
-  netlist passes the reset check in Icarus.
-- The AXI slave's W buffer uses 8 of the 64 rows of its register files,
+SLAVE_KNOWN- The AXI slave's W buffer uses 8 of the 64 rows of its register files,
   because its 1,024-bit read port, which lets the packer take 8 slots a
   cycle, needs 16 macros of 64 bits whatever the depth.
 - After retrains that make no progress the link is taken down, so a fault
