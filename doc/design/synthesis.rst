@@ -492,7 +492,7 @@ Units as gates                         Cells    Verilator            C++ compile
 ``abd_packer``, second attempt         206,277  25.2 min, 4.1 GB     4.3 min, 0.5 GB   8.6 min   pass
 ``abd_time``, far-lock RTL             18,061   not kept             not kept          0.5 min   pass
 ``abd_axi_master``                     232,584  29.0 min, 4.2 GB     4.4 min, 0.5 GB   3.6 min   pass
-``abd_axi_slave``                      225,898  not started          none              none      not run
+``abd_axi_slave``                      225,898  22.2 min, 4.0 GB     6.1 min, 0.5 GB   7.0 min   pass
 =====================================  =======  ===================  ================  ========  ========
 
 The second six-unit build was first started flat, and the machine ran out
@@ -504,9 +504,9 @@ being converted beside it. The second started when a layout run had ended.
 Its top-level process held 2.5 GB while the block process ran, so the two
 together peaked at 6.5 GB. The block process stayed at 2.5 GB for 20 of
 the 25 minutes, and on the stream netlist the longest Verilator step was
-inlining the cells. The AXI master and AXI slave builds were not started
-for lack of time, because each would have needed at least as long as the
-packer's.
+inlining the cells. The AXI master and AXI slave builds ran later, side by
+side, on the netlists of the final ``make synth`` run, each with a peak of
+about 4 GB in its block process.
 
 The settings were compared on ``abd_time`` alone, with the two builds of
 each pair side by side. The second pair ran under heavier load.
@@ -547,7 +547,6 @@ ran in 34 to 39 s.
 Runs not made
 -------------
 
-* The AXI check with the AXI master or the AXI slave as gates (above).
 * The AXI check on the whole joined netlist. Two adapters at gate level are
   too large for Verilator here, and the hierarchical build has not been
   tried on it.
@@ -949,6 +948,8 @@ Unit                    Design laid out              Cells            Area (um2)
                                                                                                           3.9 GB
 ``abd_packer``          ``abd_packer_buf``           9,616 / 13,290   1,816       18%          0          67 min,       pass
                                                                                                           7.3 GB
+``abd_packer``          ``abd_packer_buf_wide``      14,401 / 19,245  2,423       17%          0          59 min,       pass
+                                                                                                          10.5 GB
 ``abd_stream``          ``abd_stream_rx``            13,407 / 18,219  5,357       43%          0          141 min,      fail
                                                                                                           7.5 GB
 ======================  ===========================  ===============  ==========  ===========  =========  ============  ======
@@ -967,6 +968,7 @@ Design                       WC setup    WC hold    BC setup    BC hold    WC tr
 ``abd_axi_master_awq``       +95.9       +54.5      +1,114.7    +30.9      125 to 171 ps     69 to 103 ps
 ``abd_axi_slave_tag_table``  +93.5       +41.7      +1,106.6    +29.6      127 to 152 ps     71 to 90 ps
 ``abd_packer_buf``           +414.0      +55.8      +806.7      +25.3      197 to 226 ps     115 to 138 ps
+``abd_packer_buf_wide``      +366.9      +69.7      +792.3      +26.9      193 to 222 ps     112 to 134 ps
 ``abd_stream_rx``            +345.5      +65.3      +1,027.5    -7.8       177 to 340 ps     108 to 276 ps
 ===========================  ==========  =========  ==========  =========  ================  ================
 
@@ -975,6 +977,10 @@ PNR_CORES=2``, several designs to a chain. The ``abd_packer_buf`` run went
 to global routing in 26 minutes, was stopped by the memory cap of its
 process group in detailed routing, and was resumed from there for another
 41 minutes (the figure is the sum, the memory that of the resumed part).
+``abd_packer_buf_wide`` went the same way, with a second stop at a cap of
+8 GB, and its third part ran without a cap (26 and 33 minutes, 10.5 GB).
+The port wiring of these two dies makes their routing take more memory
+than their cell count suggests.
 
 Runs that did not pass:
 

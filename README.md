@@ -241,7 +241,8 @@ Layout (`make pnr`), stock ORFS flow, one `syn/config.mk` and `syn/abd.sdc`,
 CTS with the real clock tree, detailed routing, sign-off by `syn/signoff.tcl`
 at the WC and BC corners. Hold into a RAM macro needs more buffers than the
 flow allows by default, so every layout with a RAM wrapper lets hold repair
-insert up to one buffer per instance (`syn/hold_buffers.tcl`). A unit past
+insert up to one buffer per instance and repeats a repair that ran out of
+that budget while it makes progress (`syn/hold_buffers.tcl`). A unit past
 40,000 cells is laid out submodule by submodule, each named by its module in
 `PNR_UNITS` (`doc/design/synthesis.rst`, section Layout, lists them, and a
 part that its unit instantiates with other parameters goes through a wrapper
@@ -268,6 +269,7 @@ retrain limit (a count and a register more) and have not been repeated.
 | `abd_rxcheck` | whole | 28,931 | 4,448 um2 | 44% | +1,229.4 ps, +54.0 ps | +1,636.2 ps, +25.2 ps | 0 | WC 200 to 239 ps, BC 119 to 149 ps | 103 min, 9.9 GB | pass (second attempt, the first was stopped) | `make -C syn pnr PNR_UNITS=abd_rxcheck` |
 | `abd_axi_master` | `abd_axi_master_awq`, the AW request queue, with the unit's `written_reg` in its wrapper | 8,648 | 1,652 um2 | 43% | +95.9 ps, +54.5 ps | +1,114.7 ps, +30.9 ps | 0 | WC 125 to 171 ps, BC 69 to 103 ps | 53 min, 3.5 GB | pass | `make -C syn pnr PNR_UNITS=abd_axi_master_awq` |
 | `abd_packer` | `abd_packer_buf`, one of the four stream buffers, on a 105 um die | 13,290 | 1,816 um2 | 18% | +414.0 ps, +55.8 ps | +806.7 ps, +25.3 ps | 0 | WC 197 to 226 ps, BC 115 to 138 ps | 67 min (26 min to global routing, then 41 min resumed), 7.3 GB | pass (second attempt; the first stopped in pin placement, a run on the new die was stopped by a memory cap in detailed routing and resumed there) | `make -C syn pnr PNR_UNITS=abd_packer_buf` |
+| `abd_packer` | `abd_packer_buf_wide`, the W or response buffer, on a 125 um die | 19,245 | 2,423 um2 | 17% | +366.9 ps, +69.7 ps | +792.3 ps, +26.9 ps | 0 | WC 193 to 222 ps, BC 112 to 134 ps | 59 min (26 min to global routing, then 33 min resumed), 10.5 GB | pass (third attempt; two runs stopped by memory caps of 4 and 8 GB in detailed routing) | `make -C syn pnr PNR_UNITS=abd_packer_buf_wide` |
 | `abd_axi_slave` | `abd_axi_slave_tag_table`, both tag tables, with the reorder engine's registers on their inputs | 8,951 | 1,249 um2 | 42% | +93.5 ps, +41.7 ps | +1,106.6 ps, +29.6 ps | 0 | WC 127 to 152 ps, BC 71 to 90 ps | 51 min, 3.9 GB | pass | `make -C syn pnr PNR_UNITS=abd_axi_slave_tag_table` |
 | `abd_stream` | `abd_stream_rx`, the receive buffer of one class | 18,219 | 5,357 um2 | 43% | +345.5 ps, +65.3 ps | +1,027.5 ps, -7.8 ps | 0 | WC 177 to 340 ps, BC 108 to 276 ps | 141 min, 7.5 GB | fail, BC hold (third run, the first two were stopped) | `make -C syn pnr PNR_UNITS=abd_stream_rx` |
 
@@ -290,7 +292,7 @@ both dies in one build, with `abd_deskew`, `abd_rxcheck`, `abd_credit`,
 `abd_stream`, `abd_det_tx` and `abd_det_release` in another, with the final
 `abd_time` alone, and with `abd_packer` alone
 (`make -C syn gatesim-axi GATESIM_UNITS="<units>"`). It also passed with
-`abd_axi_master` alone as gates. SLAVE_AXI The
+`abd_axi_master` alone and with `abd_axi_slave` alone as gates. The
 synthesis design document (Gate-level runs) gives the build time, memory and
 settings of each run.
 
@@ -334,16 +336,14 @@ weakness found by reasoning, with its reason.
   `abd_rxcheck`, and `abd_link` and `abd_regs` passed on their RTL before
   the retrain limit and were not laid out again. Of the parts of the larger
   units, `abd_crc32`, one lane of each lane unit, the AXI master's AR queue,
-  AW queue and ID list, the AXI slave's tag table, one of the packer's
-  stream buffers and one class of the stream transmit side pass. Three
-  parts fail after two runs or more: `abd_stream_rx` fails fast-corner hold
+  AW queue and ID list, the AXI slave's tag table, both kinds of the
+  packer's input buffers and one class of the stream transmit side pass.
+  Two parts fail after two runs or more: `abd_stream_rx` fails fast-corner hold
   by 7.8 ps after detailed routing (a `half_slots` input to a receive
   register file), the AXI master's W buffer banks stop in CTS because hold
   repair into their 2,272 macro inputs needs 13,000 to 69,000 buffers that
   detailed placement cannot legalize (at 40% and 20% utilization, with and
-  without the unit's write registers), and `abd_packer_buf_wide` was
-  stopped in detailed routing by memory caps of 4 and 8 GB on the die its
-  3,127 ports need (RESULT_WIDE). `abd_deskew` (35,357 cells) was stopped in
+  without the unit's write registers). `abd_deskew` (35,357 cells) was stopped in
   its first routing pass at 11 GB in an earlier round and not run again.
   `abd_packer_plan` was stopped in its third routing pass in an earlier
   round, and the lane-map slices, `abd_packer_out` and `abd_axi_master_r`
@@ -354,7 +354,7 @@ weakness found by reasoning, with its reason.
   packer's copy stages (42,491 each) and top-level logic, and the replay
   unit without its CRC engines (about 41,000). `doc/design/synthesis.rst`
   gives every run.
-SLAVE_KNOWN- The AXI slave's W buffer uses 8 of the 64 rows of its register files,
+- The AXI slave's W buffer uses 8 of the 64 rows of its register files,
   because its 1,024-bit read port, which lets the packer take 8 slots a
   cycle, needs 16 macros of 64 bits whatever the depth.
 - After retrains that make no progress the link is taken down, so a fault
