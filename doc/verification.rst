@@ -851,25 +851,26 @@ test reached, a total below 90%, or a listed cover point that no test logged,
 and it lists what failed. The SVA cover properties of the checkers are counted
 and the ones never hit are listed.
 
-Results of the ``make test`` run in ``.ci/run`` on a fresh clone (148 passed,
-2 expected failures, 128 data files, 7 minutes on 8 cores):
+Results of the ``make test`` run in ``.ci/run`` on a fresh clone (203 passed,
+3 expected failures, 184 data files, 19 minutes on 8 cores next to a layout
+run):
 
 ================  ===============  ===============
 Unit folder       Lines            Branches
 ================  ===============  ===============
 ``rtl/axi``       100.0%           99.3%
 ``rtl/common``    100.0%           100.0%
-``rtl/flit``      94.4%            99.5%
-``rtl/lane``      100.0%           95.7%
-``rtl/link``      99.1%            94.3%
-``rtl/regs``      100.0%           96.1%
+``rtl/flit``      94.4%            99.6%
+``rtl/lane``      100.0%           96.0%
+``rtl/link``      99.4%            94.4%
+``rtl/regs``      100.0%           98.7%
 ``rtl/stream``    100.0%           99.5%
-``rtl/time``      98.5%            93.5%
-Total             98.1% (4,095 of  97.3% (5,972 of
-                  4,173)           6,138)
+``rtl/time``      98.6%            93.6%
+Total             98.2% (4,104 of  97.4% (5,985 of
+                  4,180)           6,142)
 ================  ===============  ===============
 
-All 49 test plan cover points were hit. 56 of the 59 SVA cover property
+All 63 test plan cover points were hit. 56 of the 59 SVA cover property
 instances were hit; the three never hit are listed in the README known issues,
 and the target reports them without failing. The branch count of
 ``rtl/lane`` grew from 438 to 2,082 points when the lane units were split
