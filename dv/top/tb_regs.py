@@ -66,7 +66,7 @@ TABLE = [
     ("STAT_CLEAR", 0x2FC, WO, 0x00000000, 0x00000000),
     ("REMOTE_ADDR", 0x300, RW, 0x00000000, 0x00000FFF),
     ("REMOTE_WDATA", 0x304, RW, 0x00000000, 0xFFFFFFFF),
-    ("REMOTE_CTRL", 0x308, CMD, 0x00000000, 0x0000001E),
+    ("REMOTE_CTRL", 0x308, CMD, 0x00000000, 0x0000001C),
     ("REMOTE_RDATA", 0x30C, RO, 0x00000000, 0xFFFFFFFF),
 ] + [(f"LANE_ERR{n}", 0x400 + 4 * n, RO, None, 0x0000FFFF) for n in range(18)]
 
@@ -329,7 +329,7 @@ async def regs_map(dut):
         checks.equal(await apb.read(REG[name]), 0, f"a: {name}, a {ENTRY[name][1]} register")
     await apb.write(REG["REMOTE_CTRL"], 0xFFFFFFFE)
     remote = await apb.read(REG["REMOTE_CTRL"])
-    checks.equal(remote & ~REMOTE_WRITE, 0, "a: REMOTE_CTRL after a write without go")
+    checks.equal(remote, 0, "a: REMOTE_CTRL after a write without go")
     env.log.info("REMOTE_CTRL reads %#x after a write of 0xfffffffe without go", remote)
 
     # Unmapped words and unaligned addresses answer PSLVERR, read as 0 and change nothing

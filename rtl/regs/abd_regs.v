@@ -285,7 +285,7 @@ module abd_regs (
       `ABD_R_REMOTE_ADDR: read_data = {20'd0, remote_addr_reg};
       `ABD_R_REMOTE_WDATA: read_data = remote_wdata_reg;
       `ABD_R_REMOTE_CTRL:
-      read_data = {27'd0, remote_err_reg, remote_done_reg, remote_busy_reg, remote_write_reg, 1'b0};
+      read_data = {27'd0, remote_err_reg, remote_done_reg, remote_busy_reg, 2'b00};
       `ABD_R_REMOTE_RDATA: read_data = remote_rdata_reg;
       default: begin
         read_hit  = lane_hit;

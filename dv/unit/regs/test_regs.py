@@ -517,10 +517,12 @@ async def remote_window(dut):
         await bench.write(0x304, wdata)
         await bench.write(0x308, 1 | write << 1)
         ctrl = await bench.read(0x308)
+        assert ctrl in (0x4, 0x8, 0x18), f"{ctrl:#x} right after go"
         while ctrl & 0x4:
             ctrl = await bench.read(0x308)
+            assert ctrl in (0x4, 0x8, 0x18), f"{ctrl:#x} while busy"
         err = addr >= 0x800
-        assert ctrl == (write << 1 | 0x8 | err << 4), f"{ctrl:#x}"
+        assert ctrl == (0x8 | err << 4), f"{ctrl:#x}"
         if write and not err:
             model[addr] = wdata
         rdata = 0 if (write or err) else model.get(addr, addr * 0x01010101 & 0xFFFFFFFF)
