@@ -59,7 +59,10 @@ therefore ends in the 256th cycle of ACTIVE and every 256 cycles after it.
 An interval ends only in a cycle with ``ls_active`` high and
 ``cfg_sync_interval`` not 0, and the unit
 raises ``tm_tx_req`` with a new payload in the next cycle and holds both
-until ``pk_tm_ack``. A cycle with ``ls_active`` low never ends an interval,
+until ``pk_tm_ack``, also through a retrain. In a cycle in which the link is
+lost (``ls_active`` and ``ls_retrain`` both low) the request is dropped from
+the next cycle on, because the packer and the replay unit drop a time flit
+then, so the first time flit of a new link is always built in that link. A cycle with ``ls_active`` low never ends an interval,
 so ``tm_tx_req`` rises only in a cycle after one with ``ls_active`` high. An
 interval that ends while a request is still waiting, or before the departure
 stamp of the last time flit has come, sends nothing more, and a value of 0
@@ -322,7 +325,9 @@ failure). A link loss drops or counts every message not yet at the far die,
 and the far die releases what it holds within 255 cycles, before anything
 of the next link can arrive (Deterministic class, Link loss), so no message
 accepted against the old base is released against a base that was stepped
-for the new link.
+for the new link. No time flit built before a link loss is sent after it
+(Sync exchange), so ``tm_far_locked`` rises in a new link only on a flit
+whose sender was locked in that link.
 
 The lock rules close both ports in these cases:
 

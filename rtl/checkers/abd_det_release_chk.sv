@@ -34,7 +34,7 @@ module abd_det_release_chk (
 
   // Reset empties the buffer
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !m_det_valid && !ev_det_late);
+  assert property (@(posedge clk) !rst_n |-> !m_det_valid && !m_det_late && !ev_det_late && !ev_det_overflow);
 
   // Never early, and on time unless flagged
   a_never_early :

@@ -5,6 +5,7 @@ module abd_time_chk (
     input logic                           rst_n,
     input logic                           cfg_time_master,
     input logic                           ls_active,
+    input logic                           ls_retrain,
     input logic                           tm_tx_req,
     input logic [`ABD_TIME_PAYLOAD_W-1:0] tm_tx_payload,
     input logic                           pk_tm_ack,
@@ -55,6 +56,10 @@ module abd_time_chk (
   a_req_needs_link :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (tm_tx_req && !$past(tm_tx_req)) |-> $past(ls_active));
+
+  // Nothing of the old link is sent in the next one
+  a_req_dropped_at_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) (!ls_active && !ls_retrain) |=> !tm_tx_req);
 
   // Quiet in reset
   a_reset_quiet :
@@ -110,6 +115,7 @@ bind abd_time abd_time_chk u_time_chk (
     .rst_n          (rst_n),
     .cfg_time_master(cfg_time_master),
     .ls_active      (ls_active),
+    .ls_retrain     (ls_retrain),
     .tm_tx_req      (tm_tx_req),
     .tm_tx_payload  (tm_tx_payload),
     .pk_tm_ack      (pk_tm_ack),

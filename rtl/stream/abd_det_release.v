@@ -251,12 +251,12 @@ module abd_det_release #(
   end
 
   // Outputs
-  assign m_det_valid      = pop;
+  assign m_det_valid      = rst_n && pop;
   assign m_det_data       = head_reg[MW-1:0];
   // A forward step skips release times, so the step cycle is never on time
-  assign m_det_late       = pop && (head_reg[EW-1] || overdue || tm_mono_step);
+  assign m_det_late       = m_det_valid && (head_reg[EW-1] || overdue || tm_mono_step);
   assign ev_det_late      = m_det_late;
-  assign ev_det_overflow  = c_valid_reg && !bypass && ram_full;
+  assign ev_det_overflow  = rst_n && c_valid_reg && !bypass && ram_full;
   assign st_det_slack_min = slack_min_reg;
 
 endmodule

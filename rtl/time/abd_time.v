@@ -114,6 +114,7 @@ module abd_time (
       .cfg_sync_interval  (cfg_sync_interval),
       .locked             (tm_locked),
       .ls_active          (ls_active),
+      .link_lost          (link_lost),
       .flush              (flush),
       .offset             (offset),
       .tm_tx_req          (tm_tx_req),

@@ -12,6 +12,7 @@ module abd_time_sync (
     input  wire [                   15:0] cfg_sync_interval,
     input  wire                           locked,
     input  wire                           ls_active,
+    input  wire                           link_lost,
     input  wire                           flush,
     input  wire [        `ABD_TIME_W-1:0] offset,
     // time flit send
@@ -137,14 +138,15 @@ module abd_time_sync (
   reg [`ABD_TIME_PAYLOAD_W-1:0] payload_reg;
 
   // A request stays up until the packer takes it, even through a retrain,
-  // because the packer may already hold the flit and hand it over later.
-  // We also wait for the departure stamp of the last flit, because a replay
+  // because the packer may already hold the flit and hand it over later. A
+  // link loss drops it, because the packer and the replay unit drop the flit
+  // then and its lock flag and stamps belong to the old link. We also wait for the departure stamp of the last flit, because a replay
   // can hold a time flit for longer than an interval and the stamp names no
   // flit.
   wire req_start = interval_done && !req_reg && !ack_wait_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || link_lost) begin
       req_reg <= 1'b0;
     end else if (pk_tm_ack && req_reg) begin
       req_reg <= 1'b0;
