@@ -5,9 +5,9 @@ Abha-D2D is one die-to-die adapter. Two instances face each other across 16
 data lanes and 2 spare lanes and carry AXI4 in both directions in 256-byte
 flits protected by CRC-32 and go-back-N replay. Every port is synchronous to
 ``clk`` (333.33 MHz, 3.0 ns) except ``sb_rx``, which is asynchronous and is
-synchronized inside. ``rst_n`` is a synchronous, active-low reset. While
-``rst_n`` is low every valid and ready output is low and the PHY transmit
-words are zero.
+synchronized inside. ``rst_n`` is a synchronous, active-low reset, and it may
+be low for a single cycle. While ``rst_n`` is low every valid and ready output
+is low and the PHY transmit words are zero.
 
 This page gives the ports and the rules that hold across units. The pages
 included at the end give the lane, training, flit, AXI and register rules in

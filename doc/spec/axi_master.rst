@@ -124,9 +124,9 @@ descriptor. While the packer takes every slot offered, 256-byte reads of four
 descriptor, 16 data slots) at the same rate, so the unit sustains 64 bytes a
 cycle (21.3 GB/s at 333 MHz) of reads.
 
-The response class has 320 slots of receive buffer at the far slave side.
+The response class has 448 slots of receive buffer at the far slave side.
 Reads at 64 bytes a cycle use 4.25 slots a cycle, so a credit round trip of up
-to 75 cycles (the link's is about 55 to 70) keeps the stream going without a
+to 105 cycles (the link's is about 55 to 70) keeps the stream going without a
 credit stall.
 
 Once every W data and strobe slot of an issued burst is in the W buffer, its

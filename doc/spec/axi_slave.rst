@@ -121,11 +121,11 @@ Responses from the link
 
 The bridge takes the slots of ``rx_flit_valid`` flits whose class is
 ``BDESC``, ``RDESC`` or ``RDATA``, in slot order, into a staging buffer of
-``ABD_RSP_SLOTS`` (320) slots. Other slots are ignored. The buffer is credited
+``ABD_RSP_SLOTS`` (448) slots. Other slots are ignored. The buffer is credited
 in slots (credit class response): ``as_rcv_used`` is the number of slots it
 holds and ``as_rcv_free`` the number that leave it in the current cycle (0 to
 8), which are returned as credits. After reset and after ``ls_flush`` the
-buffer is empty. The far side must never have more than 320 response slots
+buffer is empty. The far side must never have more than 448 response slots
 outstanding.
 
 Slots are read in arrival order, which is the order of the response stream.

@@ -14,6 +14,8 @@ time is delivered as soon as it can be, with its late flag set, and it is
 never delivered early. A message that a link loss drops is counted in
 ``STAT_DET_DROP`` by the die that held it, so every accepted message is
 either released on the far die or counted (see Link loss).
+With the two clocks apart, latency counts whole receiver cycles from the
+acceptance edge to the release edge, and is L - 1 to L + 1.
 
 Ports
 -----

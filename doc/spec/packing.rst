@@ -304,15 +304,15 @@ receive buffer size of their class, and checker assertions stop the
 simulation otherwise. ``ls_link_init`` and ``ls_flush`` set every counter to
 zero, and a use or return in that cycle is ignored.
 
-=============  ==========================  ========
-Class          Receive buffer              Size
-=============  ==========================  ========
-request AW     master-side AW queue        32
-request AR     master-side AR queue        32
-data           master-side W buffer        320
-response       slave-side response stage   448
-stream 0..3    stream receive buffer       128 each
-=============  ==========================  ========
+=============  ======  ==========================  ========
+Class          Code    Receive buffer              Size
+=============  ======  ==========================  ========
+request AW     0       master-side AW queue        32
+request AR     1       master-side AR queue        32
+data           2       master-side W buffer        320
+response       3       slave-side response stage   448
+stream 0..3    4 to 7  stream receive buffer       128 each
+=============  ======  ==========================  ========
 
 The receive side keeps the units waiting to be returned per class. Every
 cycle adds ``rcv_free`` of that cycle and removes the offered count in a

@@ -48,26 +48,26 @@ Sync exchange
 -------------
 
 The interval counter runs while ``ls_active`` is high and restarts when it
-drops. The interval ``I`` is ``cfg_sync_interval``, except that values from
-1 to 127 act as 128. A measurement needs the far die to name one of our last
-two time flits, so an interval shorter than a round trip of a time flit with
-its waits in the packer would make none at all. The counter reads 0 in the
-first cycle with ``ls_active`` high and counts the cycles with ``ls_active``
-high, and an interval ends in the cycle in which it reads ``I - 1`` or more,
-after which it reads 0 again. With the reset value of 256 an interval
-therefore ends in the 256th cycle of ACTIVE and every 256 cycles after it.
-An interval ends only in a cycle with ``ls_active`` high and
-``cfg_sync_interval`` not 0, and the unit
-raises ``tm_tx_req`` with a new payload in the next cycle and holds both
-until ``pk_tm_ack``, also through a retrain. In a cycle in which the link is
-lost (``ls_active`` and ``ls_retrain`` both low) the request is dropped from
-the next cycle on, because the packer and the replay unit drop a time flit
-then, so the first time flit of a new link is always built in that link. A cycle with ``ls_active`` low never ends an interval,
-so ``tm_tx_req`` rises only in a cycle after one with ``ls_active`` high. An
-interval that ends while a request is still waiting, or before the departure
-stamp of the last time flit has come, sends nothing more, and a value of 0
-stops the exchange. Flits are numbered from 0 after reset, and the number
-advances at each ``pk_tm_ack``.
+drops. The interval ``I`` is ``cfg_sync_interval``, except that values from 1
+to 127 act as 128. A measurement needs the far die to name one of our last two
+time flits, so an interval shorter than a round trip of a time flit with its
+waits in the packer would make none at all. The counter reads 0 in the first
+cycle with ``ls_active`` high and counts the cycles with ``ls_active`` high,
+and an interval ends in the cycle in which it reads ``I - 1`` or more, after
+which it reads 0 again. With the reset value of 256 an interval therefore ends
+in the 256th cycle of ACTIVE and every 256 cycles after it. An interval ends
+only in a cycle with ``ls_active`` high and ``cfg_sync_interval`` not 0, and
+the unit raises ``tm_tx_req`` with a new payload in the next cycle and holds
+both until ``pk_tm_ack``, also through a retrain. In a cycle in which the link
+is lost (``ls_active`` and ``ls_retrain`` both low) the request is dropped
+from the next cycle on, because the packer and the replay unit drop a time
+flit then, so the first time flit of a new link is always built in that link.
+A cycle with ``ls_active`` low never ends an interval, so ``tm_tx_req`` rises
+only in a cycle after one with ``ls_active`` high. An interval that ends while
+a request is still waiting, or before the departure stamp of the last time
+flit has come, sends nothing more, and a value of 0 stops the exchange. Flits
+are numbered from 0 after reset, and the number advances at each
+``pk_tm_ack``.
 
 The departure stamp of a time flit is the ``lt_time_stamp`` that follows its
 ``pk_tm_ack``. Because only one time flit waits for its stamp at a time, a
@@ -109,7 +109,10 @@ flits. With the stamps
 
 the offset of our base from the far base is ``((t2 - t1) - (t4 - t3)) / 2``
 (an arithmetic shift) and the path delay is ``((t2 - t1) + (t4 - t3)) / 2``.
-A measurement with a negative delay is dropped.
+A measurement with a negative delay is dropped. The offset figure assumes a
+PHY whose latency is fixed in each direction. A word held after its
+departure stamp, or delayed before its arrival stamp, adds to that
+direction's path, and half of it shows as offset.
 
 Every stamp is forgotten in each cycle with ``ls_active`` low (a retrain or
 a link loss) and at a servo step, and no stamp is recorded and no measurement
