@@ -8,6 +8,7 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
 from draw_mutants import COLUMNS, ROOT, TABLE, read_table
 
@@ -28,6 +29,19 @@ def unit_of(path):
     return {rel.stem.removeprefix("abd_"), rel.parent.name}
 
 
+def locate(lines, entry):
+    """The row's line, or the one other line that holds its old text."""
+    number = int(entry["line"])
+    if number <= len(lines) and lines[number - 1].strip() == entry["old"]:
+        return number, None
+    places = [n for n, line in enumerate(lines, 1) if line.strip() == entry["old"]]
+    if len(places) == 1:
+        return places[0], None
+    if not places:
+        return None, "line gone"
+    return None, f"old text on lines {', '.join(map(str, places))}"
+
+
 def run_one(row, args):
     entry = dict(zip(COLUMNS, row))
     copy = args.work / entry["id"]
@@ -36,10 +50,12 @@ def run_one(row, args):
         shutil.copytree(args.root / part, copy / part, ignore=IGNORE)
 
     target = copy / entry["file"]
+    if not target.exists():
+        return entry, None, "file gone"
     lines = target.read_text().splitlines(keepends=True)
-    number = int(entry["line"])
-    if number > len(lines) or lines[number - 1].strip() != entry["old"]:
-        return entry, "line gone"
+    number, reason = locate(lines, entry)
+    if reason:
+        return entry, number, reason
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + entry["new"] + "\n"
     target.write_text("".join(lines))
@@ -62,14 +78,17 @@ def run_one(row, args):
     except subprocess.TimeoutExpired:
         os.killpg(test.pid, signal.SIGKILL)
         test.communicate()
-        return entry, "timeout"
+        return entry, number, f"timeout after {args.timeout} s"
     (copy / "test.log").write_text(output)
     if test.returncode == 0:
-        return entry, "survived"
+        return entry, number, "survived"
 
-    # No results file means the simulation never ran, so the build failed
-    ran = any((copy / "build").glob("*/results_*.xml"))
-    return entry, "killed" if ran else "no build"
+    # Only a failure that the simulation reported is a kill. Without one the
+    # build failed or the simulator never got to report.
+    for results in (copy / "build").glob("*/results_*.xml"):
+        if ElementTree.parse(results).find(".//failure") is not None:
+            return entry, number, "killed"
+    return entry, number, "no build"
 
 
 def main():
@@ -99,14 +118,18 @@ def main():
     with ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, args), chosen))
 
-    failed = 0
-    for entry, outcome in results:
+    failed = moved = 0
+    for entry, number, outcome in results:
         waiver = entry["waiver"]
-        bad = outcome in ("survived", "timeout") and not waiver
+        bad = outcome != "killed" and not (outcome == "survived" and waiver)
         failed += bad
-        note = f" (waived: {waiver})" if waiver and outcome != "killed" else ""
-        print(f"{entry['id']:5} {outcome:9} {entry['file']}:{entry['line']}{note}")
-    print(f"{failed} unwaived survivors")
+        place = f"{entry['file']}:{entry['line']}"
+        if number and number != int(entry["line"]):
+            moved += 1
+            place += f" moved to line {number}"
+        note = f" (waived: {waiver})" if waiver and outcome == "survived" else ""
+        print(f"{entry['id']:5} {'FAIL' if bad else 'ok':4} {outcome:9} {place}{note}")
+    print(f"{len(results)} run, {failed} failed, {moved} moved")
     return 1 if failed else 0
 
 
