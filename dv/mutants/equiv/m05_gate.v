@@ -1,8 +1,8 @@
-// Line 334 of abd_packer.v with mutant M05
+// W availability in abd_packer_plan_avail.v with mutant M05
 module m05_line (
-    input  wire [4:0] count_value,
-    input  wire [4:0] credit_value,
-    output wire [4:0] avail
+    input  wire [3:0] count_value,
+    input  wire [3:0] headroom,
+    output wire [3:0] avail
 );
-  assign avail = (count_value <= credit_value) ? count_value : credit_value;
+  assign avail = (count_value <= headroom) ? count_value : headroom;
 endmodule
