@@ -123,12 +123,12 @@ def main():
         waiver = entry["waiver"]
         bad = outcome != "killed" and not (outcome == "survived" and waiver)
         failed += bad
-        place = f"{entry['file']}:{entry['line']}"
+        if waiver and outcome == "survived":
+            outcome += f", waived ({waiver})"
         if number and number != int(entry["line"]):
             moved += 1
-            place += f" moved to line {number}"
-        note = f" (waived: {waiver})" if waiver and outcome == "survived" else ""
-        print(f"{entry['id']:5} {'FAIL' if bad else 'ok':4} {outcome:9} {place}{note}")
+            outcome += f", moved to line {number}"
+        print(f"{entry['id']:5} {'FAIL' if bad else 'ok':4} {entry['file']}:{entry['line']}: {outcome}")
     print(f"{len(results)} run, {failed} failed, {moved} moved")
     return 1 if failed else 0
 
