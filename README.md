@@ -210,7 +210,7 @@ through the channel model with 8 cycles of latency each way.
 | AXI slave side, cycles per 256-byte read and write | 4 | 4.00 and 4.00 | `dv/unit/axi_slave/test_axi_slave.py` (`read_bandwidth`, `write_bandwidth`) |
 | RTL coverage, unit and top-level tests | 90% of lines and of branches | 98.2% of lines, 97.6% of branches, 63 of 63 test plan cover points, 56 of 59 SVA cover properties | `make coverage` |
 | Formal proofs | no failure, no undecided proof | 5 of 5 proofs (12 tasks) pass: credit, tags and the sideband register window with sessions by induction; replay with rxcheck bounded at 16 cycles (4-flit buffer, 8-bit numbers) and at 28 cycles across a sequence-number wrap during a replay (2-flit buffer, 2-bit numbers); release buffer bounded at 12 cycles, with a wait of up to 8 cycles reached | `make formal` |
-| Planted faults caught | 30, at most 2 waived | 29 killed, 1 waived (M34, equivalent by reasoning) | `make mutants` |
+| Planted faults caught | 30, at most 2 waived | 34 rows: 32 killed, 2 waived (M05 proved equivalent with eqy, M34 equivalent by reasoning), no row moved | `make mutants` |
 | Replay protocol models | no error | no error, 2.8 million states | `make model` |
 
 Synthesis, ASAP7 slow corner (WC), 3.0 ns clock, before placement, data pins
