@@ -509,6 +509,21 @@ port may be open while its ``tp_locked`` is low.
 | [time_flits_dropped], [_short]               | reset interval and at 64 (which acts as      |
 |                                              | 128).                                        |
 +----------------------------------------------+----------------------------------------------+
+| test_top_time_master_reset                   | a, the master, reset alone for 3 cycles, ten |
+|                                              | times, b's replay timeout at 128 and its     |
+|                                              | sync interval due 250 to 340 cycles after    |
+|                                              | the reset, while b replays toward a. a's     |
+|                                              | s_det_ready must stay low until b is locked  |
+|                                              | in the new link.                             |
++----------------------------------------------+----------------------------------------------+
+| test_top_time_repairs_opposite               | b 100 ppm slow, messages at 0.7 of the port  |
+| [repairs_opposite_ppm], [_late],             | rate. b's lane 6 and a's lane 0 fail 1,715   |
+| [_random_1] to [_random_3]                   | cycles apart, b's lane 9 and a's lane 4      |
+|                                              | 2,523 apart, and in each of three runs two   |
+|                                              | seeded pairs 700 to 2,000 apart. The offset  |
+|                                              | must stay within 3 ns while both dies are    |
+|                                              | locked.                                      |
++----------------------------------------------+----------------------------------------------+
 
 The loss cases also read ``STAT_DET_DROP`` when each die is back in ACTIVE,
 which must equal the final count, because the counts of a loss are complete

@@ -29,6 +29,7 @@ EXPECTED_MINUTES = {
     "test_top_window_link_lost": 1.0,
     "test_top_reset_classes": 1.3,
     "test_lanes_train[train_ppm]": 1.2,
+    "test_top_time_master_reset": 1.5,
     "test_top_time_step_events": 0.6,
     "test_top_cover_states": 0.5,
 }

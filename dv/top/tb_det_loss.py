@@ -36,7 +36,7 @@ DRAIN = 700
 class LossRun:
     """Both dies under AXI, the four stream classes and the deterministic class at its full rate both ways."""
 
-    def __init__(self, dut, seed, fault_side=None):
+    def __init__(self, dut, seed, fault_side=None, watchdog_cycles=90000):
         quiet_none()
         self.env = env = TbEnv(dut, seed=seed, max_latency=80000)
         self.seed = seed
@@ -58,7 +58,7 @@ class LossRun:
         self.drops_at_active = {}
         self.problems = []
         self.event_fs = None
-        cocotb.start_soon(watchdog(env, 90000))
+        cocotb.start_soon(watchdog(env, watchdog_cycles))
 
     def check(self, condition, message):
         if not condition:

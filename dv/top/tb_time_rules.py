@@ -1,16 +1,21 @@
-"""Time rules under deterministic load: servo steps, lane map changes, roles and loss of lock."""
+"""Time rules under deterministic load: servo steps, lane map changes, roles, loss of lock and a master reset."""
+import random
+
 import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from abd_tb_axi import Sig
-from abd_tb_det import (CTRL_TIME_MASTER, FRACTION, R_CTRL, R_DET_COMMIT, R_DET_L, R_RX_MAP, R_STATUS,
-                        R_SYNC_INTERVAL, STATUS_TX_WIDTH8, UNIT, UNITS_PER_CYCLE, DetExpect, DetModel, DetPort,
-                        cover, edge_index, log_cover, quiet_none, read_stats, signed, stat_delta, wait_until,
-                        write_reg)
+from abd_tb_det import (CTRL_TIME_MASTER, FRACTION, R_CTRL, R_DET_COMMIT, R_DET_L, R_REPLAY_TIMEOUT, R_RX_MAP,
+                        R_STATUS, R_SYNC_INTERVAL, R_TX_MAP, STATUS_TX_WIDTH8, UNIT, UNITS_PER_CYCLE, DetExpect,
+                        DetModel, DetPort, cover, edge_index, log_cover, quiet_none, read_stats, set_time_master,
+                        signed, start_die_clocks, stat_delta, wait_until, write_reg)
 from abd_tb_env import SIDES, TbEnv, watchdog
-from abd_tb_flit import KIND_TIME, FlitMonitor
+from abd_tb_flit import KIND_TIME, FlitMonitor, header_fields
 from abd_tb_model import other
 from tb_det_links import SKEW_CHANGE, CollectingModel, Group, TimeEqual
 from tb_det_load import Load, bring_up
+from tb_det_loss import LossRun
 
 R_TIME_INC = 0x048
 TIME_INC_DEFAULT = 0x03000000
@@ -551,3 +556,348 @@ async def servo_step(dut, seed, increment):
     if problems:
         env._fail("; ".join(problems[:8]))
 
+
+
+# Reset of the master while the slave replays toward it
+R_REPLAY_LIMIT = 0x02C
+REPLAY_LIMIT_DEFAULT = 0x308
+MASTER_RESET_CYCLES = 3
+
+
+class QuietFlitMonitor(FlitMonitor):
+    """Flit monitor that notes a flit cut short instead of failing, because a link loss may cut one."""
+
+    def _unfitted(self, beat0, word, seen, position):
+        self.dropped.append((self.cycle, header_fields(beat0 & ((1 << 64) - 1))))
+
+
+class TimeFlitLog:
+    """Time flits of one die as its lanes carry them: edge, flit number, master and lock flags."""
+
+    def __init__(self, env, side):
+        self.env = env
+        self.side = side
+        self.sent = []
+
+    def flit(self, beat0, beat1, cycle):
+        if beat0 & 3 != KIND_TIME:
+            return
+        payload = beat0 >> 64
+        self.sent.append((edge_index(self.env, self.side), payload & 0xFF, payload >> 8 & 1, payload >> 11 & 1))
+
+    def after(self, edge):
+        return [entry for entry in self.sent if entry[0] > edge]
+
+
+class FarLockGate:
+    """a's s_det_ready from a's reset until b is locked again in the new link.
+
+    Runs on a's clock, and reads b's tp_locked at the same instant, so the two
+    dies must share one clock.
+    """
+
+    def __init__(self, env):
+        self.ready = Sig(env.dut.a_s_det_ready)
+        self.far_locked = Sig(env.dut.b_tp_locked)
+        self.armed = None
+        self.fell = None
+        self.episodes = []
+        self.log = env.log
+
+    def arm(self, edge):
+        self.armed = edge
+        self.fell = None
+        self.episodes.append({"reset": edge, "fell": None, "relocked": None, "open": []})
+
+    def step(self, edge, instant):
+        if self.armed is None:
+            return
+        episode = self.episodes[-1]
+        locked = self.far_locked.get()
+        if not locked and episode["fell"] is None:
+            episode["fell"] = edge
+        if locked and episode["fell"] is not None:
+            episode["relocked"] = edge
+            self.armed = None
+            return
+        if self.ready.get():
+            if not episode["open"]:
+                self.log.error("a: s_det_ready high at edge %d, b not locked since the link came back "
+                               "(a reset at edge %d, b lost its lock at edge %s)", edge, episode["reset"],
+                               episode["fell"])
+            episode["open"].append(edge)
+
+
+async def master_reset(dut, seed, phases):
+    """a, the time master, reset alone for 3 cycles with b's sync interval ending while b replays.
+
+    ``phases`` gives, for each reset, how many cycles after the reset b's next time flit was due on the
+    sync interval seen from b's earlier time flits. b's replay timeout is written with 0 (128 cycles), so
+    b replays toward a from about 130 cycles after the reset until a's SBINIT request takes its link down.
+    """
+    run = LossRun(dut, seed, watchdog_cycles=20000 + 8000 * len(phases))
+    env, model = run.env, run.model
+    gate = FarLockGate(env)
+    flits = TimeFlitLog(env, "b")
+    monitor = QuietFlitMonitor(env.channel["b"].name)
+    monitor.slots = flits
+    env.channel["b"].monitor = monitor
+    start_die_clocks(env, {"a": [gate], "b": []})
+    await run.start()
+    await write_reg(env, "b", R_REPLAY_TIMEOUT, 0)
+    for side in SIDES:
+        await write_reg(env, side, R_REPLAY_LIMIT, REPLAY_LIMIT_DEFAULT)
+    problems = []
+
+    for index, phase in enumerate(phases):
+        # Reset a so that b's next time flit falls due ``phase`` cycles later
+        await env.wait_cycles(2 * SYNC_DEFAULT)
+        last = flits.sent[-1][0]
+        now = edge_index(env, "a")
+        due = last + SYNC_DEFAULT * -(-(now + 16 + phase - last) // SYNC_DEFAULT)
+        await ClockCycles(env.clock["a"], due - phase - now)
+        run.loss_ahead()
+        reset_edge = edge_index(env, "a")
+        env.log.info("reset %d: a reset at edge %d, b's last time flit left at edge %d, its next due at %d",
+                     index + 1, reset_edge, last, due)
+        gate.arm(reset_edge)
+        violations = len(model.violations)
+        await env.reset_die("a", cycles=MASTER_RESET_CYCLES)
+        run.ports["a"].driving = None
+        run.streams["a"].held = [None] * len(run.streams["a"].held)
+        await set_time_master(env, "a")
+
+        # a's base starts again from 0, so messages accepted from now on need a new anchor
+        await RisingEdge(env.clock["a"])
+        model.time.take_anchor()
+        model.last_release = {}
+        await wait_until(env, lambda: gate.episodes[-1]["fell"] is not None, 4000, "b's link loss", poll=8)
+
+        # Judged as soon as b locks again, because messages taken early can overflow b's release buffer later
+        episode = gate.episodes[-1]
+        await wait_until(env, lambda: episode["relocked"] is not None, 12000, f"b's lock after reset {index + 1}",
+                         poll=8)
+        sent = flits.after(episode["fell"])
+        first = sent[0] if sent else None
+        env.log.info("reset %d: b lost its lock at edge %d and locked again at edge %d, time flits of b from "
+                     "the reset to its loss %s, first in the new link %s (edge, number, master, lock)", index + 1,
+                     episode["fell"], episode["relocked"],
+                     [entry for entry in flits.after(reset_edge) if entry[0] <= episode["fell"]], first)
+        if episode["open"]:
+            opened = episode["open"]
+            problems.append(f"reset {index + 1} at edge {reset_edge}: a's s_det_ready high at {len(opened)} edges "
+                            f"from edge {opened[0]} to {opened[-1]}, before b locked in the new link at edge "
+                            f"{episode['relocked']}; b's first time flit of the new link {first} "
+                            f"(edge, number, master, lock)")
+        for violation in model.violations[violations:violations + 3]:
+            problems.append(f"reset {index + 1}: {violation}")
+        if problems:
+            break
+        await run.back_up()
+
+    # Drain everything, then the releases and the ports once more
+    if not problems:
+        for port in run.ports.values():
+            port.count = port.sent
+        for generator, _ in run.generators:
+            generator.count = generator.queued
+        for port in run.streams.values():
+            port.sending = False
+        await env.wait_cycles(700)
+        for _, task in run.generators:
+            await task
+        await env.drain(100000)
+        await wait_until(env, lambda: not any(p.outstanding() or not p.idle() for p in run.streams.values()),
+                         20000, "all stream messages delivered")
+    env.log.info("model: %s", model.summary())
+    if model.violations and not any("break the rules" in problem for problem in problems):
+        problems.append(f"{len(model.violations)} releases break the rules, first: {model.violations[0]}")
+    for side in SIDES:
+        if run.ready[side].open_unlocked:
+            problems.append(f"{side}: s_det_ready high with tp_locked low at edges {run.ready[side].open_unlocked[:4]}")
+    cover(env, "time_master_reset_during_replay")
+    log_cover(env)
+    if problems:
+        env._fail("; ".join(problems[:8]))
+
+
+# a's SBINIT request takes b's link down about 320 cycles after the reset, and b replays from about 130
+MASTER_RESET_PHASES = [250, 260, 270, 280, 290, 300, 310, 320, 330, 340]
+
+
+@cocotb.test()
+async def master_reset_old_time_flit(dut):
+    await master_reset(dut, 691, MASTER_RESET_PHASES)
+
+
+# Lane repairs in opposite directions close together, clocks 100 ppm apart
+SKEW_OPPOSITE = {
+    "a": [int(digit) for digit in "222201210211222112"],
+    "b": [int(digit) for digit in "000211211021002210"],
+}
+OFFSET_LIMIT_NS = 3.0
+AFTER_REPAIRS = 10000
+PORT_SHARE = 0.7
+
+
+class PacedPort:
+    """Lets a die's deterministic sender offer a message in only a share of the port's 8-cycle slots.
+
+    The port offers a new message when its rate is 1, so we keep the rate at 0 until the slot we drew
+    after the last acceptance. This works whether this runs before or after the port on the same edge.
+    """
+
+    def __init__(self, port, share, seed):
+        self.port = port
+        self.share = share
+        self.rng = random.Random(seed)
+        self.counted = 0
+        self.allowed = 0
+
+    def step(self, edge, instant):
+        port = self.port
+        if len(port.accept_edges) != self.counted:
+            self.counted = len(port.accept_edges)
+            self.allowed = port.accept_edges[-1] + 7
+            while self.rng.random() >= self.share:
+                self.allowed += 8
+        port.rate = 1.0 if port.driving is None and edge >= self.allowed else 0.0
+
+
+class TimeSampler:
+    """tp_time and tp_locked of one die at every edge."""
+
+    def __init__(self, env, side):
+        self.time = Sig(getattr(env.dut, f"{side}_tp_time"))
+        self.locked = Sig(getattr(env.dut, f"{side}_tp_locked"))
+        self.samples = []
+
+    def step(self, edge, instant):
+        self.samples.append((instant, self.time.get(), bool(self.locked.get())))
+
+
+def locked_offsets(reference, other_samples):
+    """a's visible time less b's, b's taken between its two edges around each of a's, while both are locked."""
+    result = []
+    index = 0
+    for instant, value, locked in reference:
+        while index + 1 < len(other_samples) and other_samples[index + 1][0] <= instant:
+            index += 1
+        if index == 0 or other_samples[index][0] > instant:
+            continue
+        (before, earlier, locked_before), (edge, later, locked_after) = other_samples[index - 1], other_samples[index]
+        if not (locked and locked_before and locked_after):
+            continue
+        rate = (later - earlier) / (edge - before)
+        result.append((instant, (value - (later + rate * (instant - edge))) / FRACTION))
+    return result
+
+
+async def repairs_close(dut, seed, pairs):
+    """Lanes fail in both directions close together with b's clock 100 ppm slow, traffic at 0.7 of the rate.
+
+    Each pair is (wait, first, gap, second): ``wait`` cycles after lock, or after the last pair settled,
+    the first (sender, lane) starts to carry random words, and ``gap`` cycles later the second.
+    """
+    cycles = sum(wait + gap for wait, _, gap, _ in pairs) + (AFTER_REPAIRS + 3000) * len(pairs)
+    env, model, ports, load, traces, equal = await start_run(dut, seed, ppm=True, skew=SKEW_OPPOSITE,
+                                                              watchdog_cycles=30000 + cycles)
+    samplers = {side: TimeSampler(env, side) for side in SIDES}
+    pacing = {side: PacedPort(ports[side], PORT_SHARE, seed * 10 + index) for index, side in enumerate(SIDES)}
+    start_die_clocks(env, {side: [samplers[side], pacing[side]] for side in SIDES})
+    period = env.period["a"]
+    lock_fs = max(traces[side].rises[0] * env.period[side] for side in SIDES)
+    problems = []
+    before = {side: await read_stats(env, side) for side in SIDES}
+    settled_fs = lock_fs
+    for index, (wait, first, gap, second) in enumerate(pairs):
+        target = settled_fs + wait * period
+        now = get_sim_time("fs")
+        if target > now:
+            await Timer(target - now, unit="fs")
+        await RisingEdge(env.clock["a"])
+        edge = edge_index(env, "a")
+        for number, (sender, lane) in enumerate((first, second)):
+            if number:
+                await ClockCycles(env.clock["a"], gap)
+                edge = edge_index(env, "a")
+            env.log.info("pair %d: transmit lane %d of %s carries random words from edge %d", index + 1, lane,
+                         sender, edge)
+            env.channel[sender].fail_lane(lane, "random")
+        returned = await wait_active(env, edge)
+        maps = {side: await env.read_reg(side, R_TX_MAP) for side in SIDES}
+        env.log.info("pair %d: both dies back in ACTIVE by edge %d, transmit maps a %#07x b %#07x", index + 1,
+                     returned, maps["a"], maps["b"])
+        for sender, lane in (first, second):
+            if maps[sender] >> lane & 1:
+                problems.append(f"pair {index + 1}: {sender} still transmits on lane {lane}")
+        await env.wait_cycles(AFTER_REPAIRS)
+        settled_fs = get_sim_time("fs")
+
+    after = {side: await read_stats(env, side) for side in SIDES}
+    for side in SIDES:
+        failed = sum(1 for _, first, _, second in pairs for sender, _ in (first, second) if sender != side)
+        repairs = after[side]["repair"] - before[side]["repair"]
+        if repairs != failed:
+            problems.append(f"{side}: STAT_REPAIR rose by {repairs}, {failed} lanes failed toward it")
+        if traces[side].falls:
+            problems.append(f"{side}: tp_locked fell at edges {traces[side].falls[:4]}")
+
+    # Offset between the visible times wherever both dies report lock
+    measured = locked_offsets(samplers["a"].samples, samplers["b"].samples)
+    beyond = [(instant, offset) for instant, offset in measured if abs(offset) > OFFSET_LIMIT_NS]
+    if measured:
+        low = min(offset for _, offset in measured)
+        high = max(offset for _, offset in measured)
+        env.log.info("offset a less b over %d locked samples: %.3f to %.3f ns", len(measured), low, high)
+    if len(measured) < AFTER_REPAIRS * len(pairs):
+        problems.append(f"only {len(measured)} offset samples with both dies locked")
+    if beyond:
+        worst = max(beyond, key=lambda sample: abs(sample[1]))
+        problems.append(f"offset a less b beyond {OFFSET_LIMIT_NS} ns with both dies locked at {len(beyond)} "
+                        f"edges of a from edge {round(beyond[0][0] / period)}, worst {worst[1]:.3f} ns at edge "
+                        f"{round(worst[0] / period)}")
+    cover(env, "time_opposite_repairs_ppm")
+    await end_run(env, model, ports, load, traces, equal, problems)
+
+
+@cocotb.test()
+async def repairs_opposite_ppm(dut):
+    """b's lane 6, then a's lane 0 1,715 cycles later."""
+    await repairs_close(dut, 693, [(2837, ("b", 6), 1715, ("a", 0))])
+
+
+@cocotb.test()
+async def repairs_opposite_ppm_late(dut):
+    """b's lane 9, then a's lane 4 2,523 cycles later."""
+    await repairs_close(dut, 695, [(2837, ("b", 9), 2523, ("a", 4))])
+
+
+def random_pairs(seed):
+    """Two pairs of lanes on the 16 lanes of the first map, one pair starting from each die."""
+    rng = random.Random(seed)
+    pairs = []
+    used = {side: set() for side in SIDES}
+    for first_side in ("b", "a"):
+        pair = []
+        for sender in (first_side, other(first_side)):
+            lane = rng.choice([lane for lane in range(16) if lane not in used[sender]])
+            used[sender].add(lane)
+            pair.append((sender, lane))
+        pairs.append((rng.randrange(1500, 3000), pair[0], rng.randrange(700, 2001), pair[1]))
+    return pairs
+
+
+@cocotb.test()
+async def repairs_opposite_ppm_random_1(dut):
+    await repairs_close(dut, 697, random_pairs(697))
+
+
+@cocotb.test()
+async def repairs_opposite_ppm_random_2(dut):
+    await repairs_close(dut, 703, random_pairs(703))
+
+
+@cocotb.test()
+async def repairs_opposite_ppm_random_3(dut):
+    await repairs_close(dut, 705, random_pairs(705))

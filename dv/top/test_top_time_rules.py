@@ -29,3 +29,13 @@ def test_top_time_role_move(case):
                                   "time_flits_dropped_short"])
 def test_top_time_lock_loss(case):
     run_top_case("tb_time_rules", case)
+
+
+def test_top_time_master_reset():
+    run_top_case("tb_time_rules", "master_reset_old_time_flit")
+
+
+@pytest.mark.parametrize("case", ["repairs_opposite_ppm", "repairs_opposite_ppm_late", "repairs_opposite_ppm_random_1",
+                                  "repairs_opposite_ppm_random_2", "repairs_opposite_ppm_random_3"])
+def test_top_time_repairs_opposite(case):
+    run_top_case("tb_time_rules", case)
