@@ -573,6 +573,18 @@ test_top_reset_short                 Die a reset for 1, 2 and 3 cycles on an idl
                                      queue, under read-heavy traffic. No checker fires, the link
                                      comes back and random traffic both ways then drains and
                                      matches the model.
+test_top_reset_det                   Die b reset for 4 cycles from the cycle in which a held
+                                     deterministic message of a is due (aimed from the model's
+                                     release edge, four times), and five resets of 1 to 8
+                                     cycles of either die at random points while both send at
+                                     the full rate. Every valid and ready output of the reset
+                                     die and ``m_det_late`` are low in each reset cycle, the
+                                     first included, and the releases are an ordered
+                                     subsequence of what the far die sent.
+test_top_sideband_ppm                SB_BIT_TIME written 2 on both dies in RESET, die b's clock
+                                     100 ppm fast, then 150 remote reads of the far SCRATCH
+                                     from each die. Every read returns the far value and
+                                     STAT_SB_ERR stays 0 on both dies.
 test_top_cover_states                Response staging above 200 slots at the slave side, and a
                                      flit lost again in its replay (a second nak for the same
                                      number), three times.

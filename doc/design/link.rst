@@ -332,6 +332,15 @@ Test (``dv/unit/link``)                          What it shows
 ``resend_after_restart_not_run_again``           a resend reaching a die after its own SBINIT is
                                                  dropped, the requester ends in error, the write ran
                                                  once
+``test_sideband_clocks:``                        3,000 requests back to back from a, whose clock runs
+``stream_bit_time_2_fast``                       100 ppm fast of b's (each channel on its own clock,
+                                                 line to line), arrive once, in order and exact,
+                                                 without ``ev_sb_err``
+``stream_bit_time_3_fast``, ``_4_fast``,         the same at bit times 3 and 4, and with a's clock
+``_2_slow``, ``_3_slow``, ``_4_slow``            100 ppm slow
+``reset_cuts_frames``                            1,000 frames of a cut at a random bit by a reset of a
+                                                 for 1 to 16 cycles, each followed by a whole frame
+                                                 once a takes one; b delivers exactly the whole frames
 ``test_sideband_window:``                        every send of a write lost, then a write to the same
 ``given_up_request_not_answered_from_store``     register takes effect; every send of a read lost,
                                                  then reads of another and the same register run
