@@ -858,6 +858,16 @@ failure. ``ABD_TB_SEED=n`` moves every seed of a test away from its fixed
 default. Each test module leaves its results in
 ``build/top_tb/results_<module>.xml``.
 
+The marks of ``test_lanes_efficiency[axi_256]``, ``test_top_det_handover_8``
+and the packer unit cases ``eight_lanes_late_slots``,
+``three_runs_every_flit`` and ``credit_return_reaches_closing_decision``
+accept only ``FigureShortfall`` (``dv/lib/abd_tb_figure.py``), which the
+comparison of the named figure raises once every functional check of the test
+has passed, so a lost response, a hang or a credit underflow fails these tests
+as it fails any other. The marks are strict, and a test that meets its figure
+fails as an unexpected pass (in a packer unit case cocotb reports it as passed
+where an error was expected).
+
 Under pytest-xdist the tests are handed out longest first, so that the run
 ends near the time of its longest test. ``dv/conftest.py`` sorts them by a
 small table of expected wall times (a test not listed counts as one minute)

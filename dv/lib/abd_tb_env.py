@@ -14,6 +14,7 @@ from abd_tb_axi import (FIXED, INCR, WRAP, AxiHost, Burst, FarMemory, Sig, fill_
                         random_legal_burst)
 from abd_tb_channel import LaneChannel, ReadyGaps
 from abd_tb_cover import cover
+from abd_tb_figure import FigureShortfall
 from abd_tb_model import SIDES, AddressBook, RefModel, other
 
 PERIOD_FS = 3_000_000
@@ -199,6 +200,12 @@ class TbEnv:
         self.log.error(message)
         self.failures.append(message)
         raise AssertionError(message)
+
+    def _short(self, message):
+        """A measured figure missed its target, the one failure an expected-failure mark accepts."""
+        self.log.error(message)
+        self.failures.append(message)
+        raise FigureShortfall(message)
 
     async def wait_cycles(self, cycles, side="a"):
         """Wait about ``cycles`` cycles of a die without waking on every edge."""

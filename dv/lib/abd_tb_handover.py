@@ -67,6 +67,7 @@ class HandOverProbe:
         self.edge = 0
         self.first_edge = None
         self.trace = bytearray()
+        self.breach = None
 
     @classmethod
     def on_die(cls, env, side):
@@ -169,8 +170,12 @@ class HandOverProbe:
         times = bisect_right(self.time_flits, last) - bisect_left(self.time_flits, first)
         return lost + FLIT_CYCLES[message.width8] * times
 
-    def evaluate(self, log, expected, check=True):
-        """Log the wait of every message and return what fails, breaches of the bound only with ``check``."""
+    def evaluate(self, log, expected):
+        """Log the wait of every message and return what fails.
+
+        Breaches of the bound are the figure, not a functional failure, so they
+        go to ``breach`` for the test to compare on its own.
+        """
         side = self.side
         problems = []
         done = [m for m in self.messages if m.handed is not None]
@@ -228,10 +233,10 @@ class HandOverProbe:
                       "bound %d, %s cycles after the message before, flits %s|%s", side,
                       message.accepted, 8 if message.width8 else 16, message.handed - message.accepted,
                       BOUND[message.width8], gap, cycles[:cut], cycles[cut:])
-        if breaches and check:
+        if breaches:
             worst = max(m.handed - m.accepted for m in breaches)
-            problems.append(f"{side} packer: {len(breaches)} deterministic messages handed over after the "
-                            f"bound with the replay unit at its rate, up to {worst} cycles")
+            self.breach = (f"{side} packer: {len(breaches)} deterministic messages handed over after the "
+                           f"bound with the replay unit at its rate, up to {worst} cycles")
         return problems
 
 

@@ -5,6 +5,7 @@ from pathlib import Path
 from cocotb_tools.runner import get_runner
 
 import abd_runner
+from abd_tb_figure import raise_recorded_shortfall
 
 TOP_DIR = Path(__file__).resolve().parents[1] / "top"
 BUILD_NAME = "top_tb"
@@ -44,15 +45,20 @@ def run_top_case(test_module, testcase, seed=1):
     results file of its own.
     """
     build_dir = build_top()
-    get_runner("verilator").test(
-        hdl_toplevel="abd_tb_top",
-        hdl_toplevel_lang="verilog",
-        test_module=test_module,
-        test_dir=str(TOP_DIR),
-        build_dir=build_dir,
-        seed=seed,
-        testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                  *abd_runner.coverage_plusargs(build_name(), test_module, testcase)],
-        results_xml=str(build_dir / abd_runner.results_name(test_module, testcase)),
-    )
+    results = build_dir / abd_runner.results_name(test_module, testcase)
+    try:
+        get_runner("verilator").test(
+            hdl_toplevel="abd_tb_top",
+            hdl_toplevel_lang="verilog",
+            test_module=test_module,
+            test_dir=str(TOP_DIR),
+            build_dir=build_dir,
+            seed=seed,
+            testcase=testcase,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                      *abd_runner.coverage_plusargs(build_name(), test_module, testcase)],
+            results_xml=str(results),
+        )
+    except SystemExit:
+        raise_recorded_shortfall(results)
+        raise

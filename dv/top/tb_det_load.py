@@ -230,9 +230,14 @@ async def full_load(dut, seed, count, ppm=False, degrade=False, clustered=False,
 
     for probe in probes.values():
         probe.finish()
-        problems += probe.evaluate(env.log, count, check=hand_over == "check")
+        problems += probe.evaluate(env.log, count)
     if problems:
         env._fail("; ".join(problems))
+
+    # Hand-over bound
+    breaches = [probe.breach for probe in probes.values() if probe.breach]
+    if hand_over == "check" and breaches:
+        env._short("; ".join(breaches))
 
 
 @cocotb.test()

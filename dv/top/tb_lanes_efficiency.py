@@ -242,10 +242,10 @@ async def efficiency(dut, name, seed, hosts, classes=False, checked=SIDES, ceili
     if problems:
         env._fail("; ".join(problems))
     if short and ceiling is None:
-        env._fail(f"payload below {TARGET:.0%} of raw: {', '.join(short)}")
+        env._short(f"payload below {TARGET:.0%} of raw: {', '.join(short)}")
     if short:
-        env._fail(f"payload not within one point of the one-port ceiling of {ceiling:.1%}: "
-                  f"{', '.join(short)}")
+        env._short(f"payload not within one point of the one-port ceiling of {ceiling:.1%}: "
+                   f"{', '.join(short)}")
 
 
 @cocotb.test()

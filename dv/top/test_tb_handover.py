@@ -38,8 +38,10 @@ class Script:
             self.cycle(**values)
 
     def evaluate(self, expected):
+        """Functional problems and the breach of the bound, in one list."""
         self.probe.finish()
-        return self.probe.evaluate(logging.getLogger("test"), expected)
+        problems = self.probe.evaluate(logging.getLogger("test"), expected)
+        return problems + ([self.probe.breach] if self.probe.breach else [])
 
 
 def waits(probe):

@@ -2,6 +2,7 @@
 import pytest
 
 from abd_tb_det import run_case
+from abd_tb_figure import FigureShortfall
 
 def test_top_det_load_16():
     run_case("tb_det_load", "det_load_16")
@@ -11,7 +12,8 @@ def test_top_det_load_8():
     run_case("tb_det_load", "det_load_8")
 
 
-@pytest.mark.xfail(strict=True, reason="at 8 lanes a message accepted one cycle before a flit is handed "
+@pytest.mark.xfail(raises=FigureShortfall, strict=True,
+                   reason="at 8 lanes a message accepted one cycle before a flit is handed "
                    "over without it waits for the flit after it, 5 cycles against 4")
 def test_top_det_handover_8():
     run_case("tb_det_load", "det_handover_8")

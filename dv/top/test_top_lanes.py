@@ -1,6 +1,7 @@
 """Two-adapter link tests: training, lane repair and degrade, marker errors, retrain and efficiency."""
 import pytest
 
+from abd_tb_figure import FigureShortfall
 from abd_tb_run import run_top_case
 
 
@@ -47,7 +48,7 @@ def test_lanes_retrain():
 AXI_256_SHORT = pytest.mark.xfail(
     reason="payload 82.4% and 84.3% of raw against 88%, with 5.4 and 3.4 points of raw in idle slots (response "
            "credit 1.6 and 0.7, sources empty at the closing decision 1.6 and 1.4, packing rules 2.2 and 1.3), and "
-           "R and B descriptors that cap full flits at 87.7%", strict=False)
+           "R and B descriptors that cap full flits at 87.7%", raises=FigureShortfall, strict=True)
 
 
 @pytest.mark.parametrize("case", ["mixed", pytest.param("axi_256", marks=AXI_256_SHORT),

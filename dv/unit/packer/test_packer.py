@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import abd_runner
+from abd_tb_figure import FigureShortfall
 from packer_model import (BUFFER_SIZE, CLASSES, KIND_SEQ, KIND_TIME, RUN_RSP, RUN_WRITE, SLOT_MASK, SLOT_W,
                           SOURCES, CreditModel, Expected, decode_seq_flit)
 
@@ -708,7 +709,7 @@ async def eight_lanes_bursty(dut):
     assert max(env.det_latency) <= 6
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test(expect_error=FigureShortfall)
 async def eight_lanes_late_slots(dut):
     """8 lanes, sources short of credit, deterministic messages: the wait stays within 4 cycles.
     Expected to fail: when credit runs short no flit is on its way, and a message then waits the
@@ -722,7 +723,8 @@ async def eight_lanes_late_slots(dut):
     dut._log.info("8 lanes, late slots: det messages %d, wait max %d", len(env.det_latency),
                   max(env.det_latency))
     assert len(env.det_latency) > 100
-    assert max(env.det_latency) <= 4
+    if max(env.det_latency) > 4:
+        raise FigureShortfall(f"deterministic wait up to {max(env.det_latency)} cycles, bound 4")
 
 
 async def three_run_mix(dut, width8, seed):
@@ -747,11 +749,12 @@ def three_run_report(dut, label, steady, slots):
     filled = sum(r.filled for r in steady) / max(1, sum(r.room for r in steady))
     dut._log.info("%s: %d flits in %d hand-over slots (%.3f), %d with three runs, slots filled %.3f", label,
                   len(steady), slots, len(steady) / max(1, slots), three, filled)
-    assert three >= 0.9 * len(steady), f"only {three} of {len(steady)} flits have three runs"
     assert len(steady) >= slots - 2, f"{len(steady)} flits in {slots} hand-over slots"
+    if three < 0.9 * len(steady):
+        raise FigureShortfall(f"only {three} of {len(steady)} flits have three runs")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test(expect_error=FigureShortfall)
 async def three_runs_every_flit(dut):
     """Flits that all need three runs still leave in every flit time at 16 lanes.
     Expected to fail: every flit time is used, but 166 of 1,000 flits leave with a control run and one

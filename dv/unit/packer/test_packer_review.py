@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Timer
 
 import abd_runner
+from abd_tb_figure import FigureShortfall
 from packer_model import (CLASSES, CC_AR, CC_AW, CC_DATA, CC_RSP, CC_ST0, CT_AR, CT_AW, CT_BDESC, CT_RDESC,
                           DET_SLOT, KIND_SEQ, RUN_CTRL, RUN_IDLE, RUN_RSP, RUN_ST0, RUN_WRITE, SLOT_MASK, SLOT_W,
                           SOURCES, CreditModel, Header, rsp_follow)
@@ -655,7 +656,7 @@ async def three_runs_every_flit_time_8_lanes(dut):
 
 # Credit returned just before a closing decision
 
-@cocotb.test(expect_fail=True)
+@cocotb.test(expect_error=FigureShortfall)
 async def credit_return_reaches_closing_decision(dut):
     """16 lanes, a flit every second cycle with AW and AR only, the response source saturated and its class
     at zero. Units that cr_avail first shows in the cycle before a closing decision go into the flit that
@@ -689,8 +690,10 @@ async def credit_return_reaches_closing_decision(dut):
         await env.run(cycles=10, drain=False)
     dut._log.info("cycles from cr_avail showing response units to their hand-over, shown in odd cycles %s, "
                   "in even cycles %s", dict(delays[1]), dict(delays[0]))
-    assert set(delays[0]) == {4}, f"units shown in even cycles handed over after {dict(delays[0])} cycles"
-    assert set(delays[1]) == {3}, f"units shown in odd cycles handed over after {dict(delays[1])} cycles"
+    if set(delays[0]) != {4}:
+        raise FigureShortfall(f"units shown in even cycles handed over after {dict(delays[0])} cycles")
+    if set(delays[1]) != {3}:
+        raise FigureShortfall(f"units shown in odd cycles handed over after {dict(delays[1])} cycles")
 
 
 # Finding 17: reserved slots at the full deterministic rate
