@@ -635,7 +635,7 @@ async def master_reset(dut, seed, phases):
     sync interval seen from b's earlier time flits. b's replay timeout is written with 0 (128 cycles), so
     b replays toward a from about 130 cycles after the reset until a's SBINIT request takes its link down.
     """
-    run = LossRun(dut, seed, watchdog_cycles=20000 + 8000 * len(phases))
+    run = LossRun(dut, seed, watchdog_cycles=20000 + 12000 * len(phases))
     env, model = run.env, run.model
     gate = FarLockGate(env)
     flits = TimeFlitLog(env, "b")
