@@ -570,9 +570,12 @@ test_top_reset_classes               Each die reset alone while AXI, all four st
 test_top_reset_short                 Die a reset for 1, 2 and 3 cycles on an idle link, and a
                                      reset of 16 (die a) or 20 cycles (die b) that starts at the
                                      edge after one where a read request waits in the die's AR
-                                     queue, under read-heavy traffic. No checker fires, the link
-                                     comes back and random traffic both ways then drains and
-                                     matches the model.
+                                     queue, under read-heavy traffic. Die b reset for one cycle
+                                     four times while it reads 256-byte bursts from die a, each
+                                     time at the edge after a delivered flit that leaves 8 or
+                                     more R data slots owed. No checker fires, the link comes
+                                     back and random traffic both ways then drains and matches
+                                     the model.
 test_top_cover_states                Response staging above 200 slots at the slave side, and a
                                      flit lost again in its replay (a second nak for the same
                                      number), three times.

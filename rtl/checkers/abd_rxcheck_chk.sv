@@ -66,16 +66,15 @@ module abd_rxcheck_chk (
   ) && !rx_my_nak |-> rx_flit_valid);
 
   // Response count: moved only by an accepted flit, cleared with the sequence
+  // and by reset. A reset can be one cycle long, which disable iff alone does
+  // not cover, so both checks look at rst_n in the cycle before.
   a_owed_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      accept
-  ) && !$past(
-      restart
-  ) |-> owed_reg == $past(
-      owed_reg
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && !$past(accept) && !$past(restart) |->
+                   owed_reg == $past(owed_reg));
   a_owed_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(restart) |-> owed_reg == 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !$past(rst_n) || $past(restart) |-> owed_reg == 6'd0);
 
   c_owed_carried :
   cover property (@(posedge clk) disable iff (!rst_n) rx_flit_valid && owed_reg != 6'd0);
