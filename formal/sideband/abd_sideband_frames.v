@@ -7,7 +7,8 @@ module abd_sideband_rx (
     input  wire        sb_rx,
     output wire        m_valid,
     output wire [63:0] m_data,
-    output wire        error
+    output wire        error,
+    output wire        brk
 );
 endmodule
 

@@ -81,6 +81,7 @@ module abd_sideband_fv (
       .sb_msg_valid   (),
       .sb_msg         (),
       .sb_tick        (),
+      .sb_break       (),
       .ev_sb_err      ()
   );
 

@@ -40,7 +40,10 @@ module abd_ltsm_chk (
     input logic                  rs_store_empty,
     input logic [           3:0] rq_tries,
     input logic                  rq_active,
-    input logic                  rq_inflight
+    input logic                  rq_inflight,
+    input logic                  sb_break,
+    input logic                  sb_msg_valid,
+    input logic                  heard_reg
 );
 
   localparam logic [3:0] REQ_TRIES = 4'd8;
@@ -186,6 +189,15 @@ module abd_ltsm_chk (
       (rsp_type == `ABD_SBM_LT_RSP || rsp_type == `ABD_SBM_MAP_RSP || rsp_type == `ABD_SBM_ALN_RSP)
       |=> !lt_rsp_valid || rsp_type == `ABD_SBM_SBINIT_RSP);
 
+  // A far break takes the link down from training and up states, heard not set
+  wire break_acted = sb_break && (ls_state == `ABD_LS_LANETEST || ls_state == `ABD_LS_MAP ||
+      ls_state == `ABD_LS_DESKEW || ls_state == `ABD_LS_ACTIVE || ls_state == `ABD_LS_RETRAIN);
+  a_break_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      break_acted |=> ls_state == `ABD_LS_RESET && !heard_reg && ls_flush == $past(ls_link_up));
+  a_break_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_break |-> !sb_msg_valid);
+
 endmodule
 
 bind abd_ltsm abd_ltsm_chk u_ltsm_chk (
@@ -227,5 +239,8 @@ bind abd_ltsm abd_ltsm_chk u_ltsm_chk (
     .rs_store_empty (rs_store_empty),
     .rq_tries       (u_request.tries_reg),
     .rq_active      (u_request.active_reg),
-    .rq_inflight    (u_request.inflight_reg)
+    .rq_inflight    (u_request.inflight_reg),
+    .sb_break       (sb_break),
+    .sb_msg_valid   (sb_msg_valid),
+    .heard_reg      (heard_reg)
 );

@@ -32,7 +32,14 @@ module abd_sideband_chk (
     input logic        rs_flush,
     input logic        rs_store_valid_reg,
     input logic [ 3:0] session_reg,
-    input logic [ 3:0] far_session_reg
+    input logic [ 3:0] far_session_reg,
+    input logic        tx_accept,
+    input logic        tx_done,
+    input logic        rx_line,
+    input logic        rx_stop_low,
+    input logic        rx_start,
+    input logic        rx_break,
+    input logic        rx_error
 );
 
   localparam logic [2:0] RW_TRIES = 3'd5;
@@ -40,6 +47,9 @@ module abd_sideband_chk (
   localparam int TAG_W = `ABD_SBM_RW_TAG_W;
   localparam int RESEND_TICKS = 256;
   localparam int FRAME_BITS = 74;
+  localparam int BREAK_BITS = 76;
+  localparam int GUARD_BITS = 2;
+  localparam int ARM_BITS = 75;
 
   // Quiet in reset
   always_comb begin
@@ -47,8 +57,93 @@ module abd_sideband_chk (
       assert (!sb_rw_req_ready && !sb_rw_rsp_valid && !sb_ra_req_valid);
       assert (!sb_lt_req_ready && !sb_lt_rsp_ready && !sb_lt_req_done && !sb_lt_rsp_done);
       assert (!ev_sb_err && !sb_msg_valid);
+      assert (!sb_tx);
     end
   end
+
+  // Break after reset: low for 76 bit times, then high for 2 before any frame
+  logic [ 1:0] break_phase;
+  logic [15:0] break_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      break_phase  <= 2'd0;
+      break_cycles <= '0;
+    end else if (break_phase != 2'd2) begin
+      break_cycles <= break_cycles + 16'd1;
+      if (break_phase == 2'd0 && break_cycles + 16'd1 == 16'(BREAK_BITS * bit_time_reg)) begin
+        break_phase  <= 2'd1;
+        break_cycles <= '0;
+      end else if (break_phase == 2'd1 && break_cycles + 16'd1 == 16'(GUARD_BITS * bit_time_reg)) begin
+        break_phase <= 2'd2;
+      end
+    end
+  end
+
+  a_break_low :
+  assert property (@(posedge clk) disable iff (!rst_n) break_phase == 2'd0 |-> !sb_tx);
+  a_guard_high :
+  assert property (@(posedge clk) disable iff (!rst_n) break_phase == 2'd1 |-> sb_tx);
+  a_no_frame_in_break :
+  assert property (@(posedge clk) disable iff (!rst_n) break_phase != 2'd2 |-> !tx_accept);
+  a_idle_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_done |-> sb_tx ##1 sb_tx);
+
+  // Receiver: a break event follows a low stop bit with the line low for one
+  // bit time, and is no frame error
+  logic        stop_low_seen;
+  logic [ 8:0] stop_age;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_low_seen <= 1'b0;
+      stop_age      <= '0;
+    end else if (rx_stop_low) begin
+      stop_low_seen <= 1'b1;
+      stop_age      <= '0;
+    end else begin
+      if (rx_line) stop_low_seen <= 1'b0;
+      if (stop_age != 9'h1FF) stop_age <= stop_age + 9'd1;
+    end
+  end
+
+  a_break_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_break |-> stop_low_seen && stop_age == 9'(bit_time_reg));
+  a_break_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_break |-> !rx_error ##1 !ev_sb_err);
+
+  // Receiver arming: no start bit after reset until the line was high for 75
+  // bit times, or low for 75 and then high for one, and after a break until
+  // it was high for one
+  logic        rx_armed;
+  logic        long_low;
+  logic [15:0] high_run;
+  logic [15:0] low_run;
+  wire  [15:0] high_next = rx_line ? high_run + 16'd1 : 16'd0;
+  wire  [15:0] low_next = rx_line ? 16'd0 : low_run + 16'd1;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_armed <= 1'b0;
+      long_low <= 1'b0;
+      high_run <= '0;
+      low_run  <= '0;
+    end else begin
+      high_run <= high_next;
+      low_run  <= low_next;
+      if (rx_break) begin
+        rx_armed <= 1'b0;
+        long_low <= 1'b1;
+      end else begin
+        if (low_next >= 16'(ARM_BITS * bit_time_reg)) long_low <= 1'b1;
+        if (high_next >= 16'(ARM_BITS * bit_time_reg) ||
+            (long_low && high_next >= 16'(bit_time_reg))) begin
+          rx_armed <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_start_when_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_start |-> rx_armed);
 
   // Remote requests: one in flight, one response each, in bounded time while
   // the session is open
@@ -97,11 +192,12 @@ module abd_sideband_chk (
   a_ra_one_open :
   assert property (@(posedge clk) disable iff (!rst_n) sb_ra_req_valid |-> !ra_open);
 
-  // One frame on the line at a time, idle high
+  // One frame on the line at a time, idle high after the break
   a_one_frame :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inflight_reg));
   a_idle_high :
-  assert property (@(posedge clk) disable iff (!rst_n) (inflight_reg == 4'd0) |-> sb_tx);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (inflight_reg == 4'd0) && (break_phase == 2'd2) |-> sb_tx);
   a_accept_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sb_lt_req_ready || sb_lt_rsp_ready) |-> inflight_reg == 4'd0);
@@ -209,5 +305,12 @@ bind abd_sideband abd_sideband_chk u_sideband_chk (
     .rs_flush          (rs_flush),
     .rs_store_valid_reg(rs_store_valid_reg),
     .session_reg       (session_reg),
-    .far_session_reg   (far_session_reg)
+    .far_session_reg   (far_session_reg),
+    .tx_accept         (tx_accept),
+    .tx_done           (tx_done),
+    .rx_line           (u_rx.line),
+    .rx_stop_low       (u_rx.bit_mid && (u_rx.next_index == 7'd73) && !u_rx.line),
+    .rx_start          ((u_rx.state_reg == 3'd0) && !u_rx.line),
+    .rx_break          (rx_break),
+    .rx_error          (rx_error)
 );

@@ -82,6 +82,7 @@ module abd_link (
   wire        sb_msg_valid;
   wire [63:0] sb_msg;
   wire        sb_tick;
+  wire        sb_break;
 
   abd_ltsm u_ltsm (
       .clk            (clk),
@@ -133,7 +134,8 @@ module abd_link (
       .lt_restart     (lt_restart),
       .sb_msg_valid   (sb_msg_valid),
       .sb_msg         (sb_msg),
-      .sb_tick        (sb_tick)
+      .sb_tick        (sb_tick),
+      .sb_break       (sb_break)
   );
 
   abd_sideband u_sideband (
@@ -170,6 +172,7 @@ module abd_link (
       .sb_msg_valid   (sb_msg_valid),
       .sb_msg         (sb_msg),
       .sb_tick        (sb_tick),
+      .sb_break       (sb_break),
       .ev_sb_err      (ev_sb_err)
   );
 

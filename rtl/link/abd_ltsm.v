@@ -63,7 +63,8 @@ module abd_ltsm (
     // Reserved message bits are ignored
     input  wire [             63:0] sb_msg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                     sb_tick
+    input  wire                     sb_tick,
+    input  wire                     sb_break
 );
 
   localparam integer LANES = `ABD_LANES;
@@ -189,6 +190,9 @@ module abd_ltsm (
 
   // A far die that restarts sends SBINIT without having heard us
   wire far_restart = rx_sbinit && ((in_training && !msg_flag) || up_state);
+  // A far reset also breaks the line. We leave as on its SBINIT request, but
+  // set nothing that the request would and send no reply.
+  wire far_break = sb_break && (in_training || up_state);
   // The AXI slave side loses response credit after a stream it cannot parse, and
   // only a flush gives it back. We drop the link, and our SBINIT request takes the
   // far die down with us.
@@ -236,7 +240,7 @@ module abd_ltsm (
       end
 
       `ABD_LS_LANETEST, `ABD_LS_MAP, `ABD_LS_DESKEW: begin
-        if (far_restart) begin
+        if (far_restart || far_break) begin
           state_next = `ABD_LS_RESET;
         end else if (rx_error || rq_fail || step_timeout) begin
           state_next = `ABD_LS_FAILED;
@@ -254,7 +258,7 @@ module abd_ltsm (
       end
 
       `ABD_LS_ACTIVE: begin
-        if (far_restart || rsp_restart || stuck_restart) begin
+        if (far_restart || far_break || rsp_restart || stuck_restart) begin
           state_next = `ABD_LS_RESET;
         end else if (map_new || retrain_cause) begin
           state_next = `ABD_LS_RETRAIN;
@@ -262,7 +266,7 @@ module abd_ltsm (
       end
 
       `ABD_LS_RETRAIN: begin
-        if (far_restart || rsp_restart || rq_fail || retrain_timeout) begin
+        if (far_restart || far_break || rsp_restart || rq_fail || retrain_timeout) begin
           state_next = `ABD_LS_RESET;
         end else if (rx_error || (map_done && !map_ok)) begin
           state_next = `ABD_LS_FAILED;

@@ -46,10 +46,11 @@ module abd_sideband (
     output wire                   sb_msg_valid,
     output wire [           63:0] sb_msg,
     output wire                   sb_tick,
+    output wire                   sb_break,
     output wire                   ev_sb_err
 );
 
-  localparam [7:0] MIN_BIT_TIME = 8'd2;
+  localparam [7:0] MIN_BIT_TIME = 8'd3;
   localparam [8:0] RESEND_TICKS = 9'd256;
   localparam [2:0] RW_TRIES = 3'd5;
   localparam [2:0] RW_GIVE_UP_LIMIT = 3'd7;
@@ -95,6 +96,7 @@ module abd_sideband (
   wire        rx_valid;
   wire [63:0] rx_data;
   wire        rx_error;
+  wire        rx_break;
 
   abd_sideband_tx u_tx (
       .clk     (clk),
@@ -114,7 +116,8 @@ module abd_sideband (
       .sb_rx   (sb_rx),
       .m_valid (rx_valid),
       .m_data  (rx_data),
-      .error   (rx_error)
+      .error   (rx_error),
+      .brk     (rx_break)
   );
 
   // Register window state, declared ahead of the arbiter
@@ -250,6 +253,7 @@ module abd_sideband (
   end
 
   assign ev_sb_err = rst_n && err_reg;
+  assign sb_break  = rx_break;
 
   // Either die entering SBINIT empties both register stores. Only our own
   // entry restarts the requester, because a far SBINIT request can still be

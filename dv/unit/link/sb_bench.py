@@ -44,6 +44,7 @@ class Side:
         self.messages = []
         self.responses = []
         self.sb_errors = 0
+        self.breaks = []
         self.req_done = 0
         self.rsp_done = 0
         self.accepted = None
@@ -56,13 +57,16 @@ class Bench:
     def __init__(self, dut, bit_time=4, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.bit_time = bit_time
+        self.cfg_bit_time = bit_time
+        self.bit_time = sb.bit_time_in_use(bit_time)
         self.a = Side(dut, "a", self.rng)
         self.b = Side(dut, "b", self.rng)
         self.ab = sb.Wire(bit_time)
         self.ba = sb.Wire(bit_time)
         self.cycle = 0
         self.limit = 0
+        self.slip_ab = None
+        self.slip_ba = None
 
     async def start(self, limit):
         self.limit = limit
@@ -70,7 +74,7 @@ class Bench:
         for s in (self.a, self.b):
             s.rst_n.value = 0
             s.sb_rx.value = 1
-            s.cfg_sb_bit_time.value = self.bit_time
+            s.cfg_sb_bit_time.value = self.cfg_bit_time
             s.rg_rw_req_valid.value = 0
             s.rg_rw_req_write.value = 0
             s.rg_rw_req_addr.value = 0
@@ -95,7 +99,7 @@ class Bench:
         cocotb.start_soon(self.send_training(self.b, sb.TYPE_SBINIT_REQ << 60))
         await self.send_training(self.a, sb.TYPE_SBINIT_REQ << 60)
         await self.until(lambda: self.a.messages and self.b.messages, 4 * sb.FRAME_BITS * self.bit_time)
-        await self.cycles(4)
+        await self.cycles(self.bit_time + 4)
         self.ab = sb.Wire(self.bit_time)
         self.ba = sb.Wire(self.bit_time)
         for s in (self.a, self.b):
@@ -108,8 +112,10 @@ class Bench:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
             assert self.cycle < self.limit, "watchdog: test ran too long"
-            self.b.sb_rx.value = self.ab.step(int(self.a.sb_tx.value))
-            self.a.sb_rx.value = self.ba.step(int(self.b.sb_tx.value))
+            to_b = self.ab.step(int(self.a.sb_tx.value))
+            to_a = self.ba.step(int(self.b.sb_tx.value))
+            self.b.sb_rx.value = self.slip_ab.step(to_b) if self.slip_ab else to_b
+            self.a.sb_rx.value = self.slip_ba.step(to_a) if self.slip_ba else to_a
             for s in (self.a, self.b):
                 self.sample(s)
 
@@ -120,6 +126,8 @@ class Bench:
             s.responses.append((self.cycle, int(s.sb_rw_rsp_rdata.value), int(s.sb_rw_rsp_err.value)))
         if int(s.ev_sb_err.value):
             s.sb_errors += 1
+        if int(s.sb_break.value):
+            s.breaks.append(self.cycle)
         s.req_done += int(s.sb_lt_req_done.value)
         s.rsp_done += int(s.sb_lt_rsp_done.value)
         if int(s.sb_ra_req_valid.value):

@@ -33,6 +33,7 @@ module tb_sideband_pair (
     output wire a_sb_msg_valid,
     output wire [63:0] a_sb_msg,
     output wire a_sb_tick,
+    output wire a_sb_break,
     output wire a_ev_sb_err,
     input wire b_rst_n,
     output wire b_sb_tx,
@@ -66,6 +67,7 @@ module tb_sideband_pair (
     output wire b_sb_msg_valid,
     output wire [63:0] b_sb_msg,
     output wire b_sb_tick,
+    output wire b_sb_break,
     output wire b_ev_sb_err
 );
 
@@ -103,6 +105,7 @@ module tb_sideband_pair (
       .sb_msg_valid(a_sb_msg_valid),
       .sb_msg(a_sb_msg),
       .sb_tick(a_sb_tick),
+      .sb_break(a_sb_break),
       .ev_sb_err(a_ev_sb_err)
   );
 
@@ -140,6 +143,7 @@ module tb_sideband_pair (
       .sb_msg_valid(b_sb_msg_valid),
       .sb_msg(b_sb_msg),
       .sb_tick(b_sb_tick),
+      .sb_break(b_sb_break),
       .ev_sb_err(b_ev_sb_err)
   );
 

@@ -19,8 +19,12 @@ def random_training_msg(rng):
     return (kind << 60) | rng.getrandbits(60)
 
 
-async def check_frames(dut, bit_time):
+async def check_frames(dut, bit_time, slip=None):
     bench = Bench(dut, bit_time=bit_time, seed=bit_time)
+    if slip:
+        bench.slip_ab = sb.Slip(slip, bit_time)
+        bench.slip_ba = sb.Slip(slip, bit_time)
+    bit_time = sb.bit_time_in_use(bit_time)
     await bench.start(limit=40 * sb.FRAME_BITS * bit_time)
     sent_ab = [random_training_msg(bench.rng) for _ in range(6)]
     sent_ba = [random_training_msg(bench.rng) for _ in range(4)]
@@ -44,12 +48,31 @@ async def check_frames(dut, bit_time):
     assert min(gaps) >= sb.FRAME_BITS * bit_time, gaps
     assert bench.a.req_done == 6 and bench.b.rsp_done == 4
     assert bench.a.sb_errors == 0 and bench.b.sb_errors == 0
+    assert not bench.a.breaks and not bench.b.breaks
+
+
+@cocotb.test()
+async def frames_at_bit_time_2(dut):
+    """Bit time 2 acts as 3, and frames survive a cycle lost in each one."""
+    await check_frames(dut, 2, slip=250)
 
 
 @cocotb.test()
 async def frames_at_bit_time_3(dut):
     """Frames at bit time 3 decode on the line and arrive intact."""
-    await check_frames(dut, 3)
+    await check_frames(dut, 3, slip=250)
+
+
+@cocotb.test()
+async def frames_at_bit_time_4(dut):
+    """Frames at the reset bit time decode on the line and arrive intact."""
+    await check_frames(dut, 4, slip=300)
+
+
+@cocotb.test()
+async def frames_at_bit_time_255(dut):
+    """Frames at the longest bit time decode on the line and arrive intact."""
+    await check_frames(dut, 255)
 
 
 @cocotb.test()
@@ -193,6 +216,150 @@ async def resend_after_restart_not_run_again(dut):
     bench.b.lt_open.value = 1
     rdata, err = await bench.remote(bench.a, 1, COUNT_ADDR, 10)
     assert err == 0 and bench.b.regs.writes == 2
+
+
+async def reset_side(bench, side, cycles):
+    side.rst_n.value = 0
+    await bench.cycles(cycles)
+    side.rst_n.value = 1
+
+
+async def cut_frame(bench, bit, offset, length):
+    """A sends a frame and is reset ``offset`` cycles into bit ``bit`` of it; after the
+    reset it sends another. B must drop the cut frame without ev_sb_err unless it had
+    already sampled the stop bit, see one break and receive the next frame."""
+    n = bench.bit_time
+    first = random_training_msg(bench.rng)
+    second = random_training_msg(bench.rng)
+    b_messages = len(bench.b.messages)
+    b_errors = bench.b.sb_errors
+    b_breaks = len(bench.b.breaks)
+    frames = len(bench.ab.frames)
+    await bench.send_training(bench.a, first)
+    await bench.until(lambda: bench.ab.start is not None, 4 * n)
+    start = bench.ab.start
+    await bench.until(lambda: bench.cycle >= start + bit * n + offset, sb.FRAME_BITS * n)
+    await reset_side(bench, bench.a, length)
+    await bench.send_training(bench.a, second)
+    await bench.until(lambda: bench.b.messages and bench.b.messages[-1][1] == second,
+                      4 * sb.FRAME_BITS * n)
+    await bench.cycles(4 * n)
+    whole = [sb.decode(f) for _, f in bench.ab.frames[frames:]][:-1] == [first]
+    got = [m for _, m in bench.b.messages[b_messages:]]
+    assert got == ([first, second] if whole else [second]), (bit, offset, length, got)
+    assert bench.b.sb_errors == b_errors, (bit, offset, length)
+    assert len(bench.b.breaks) == b_breaks + 1, (bit, offset, length)
+    return whole
+
+
+@cocotb.test()
+async def frame_cut_by_reset(dut):
+    """A frame cut at every bit by a reset of its transmitter, of 1 and of 300 cycles."""
+    bench = Bench(dut, bit_time=4, seed=51)
+    await bench.start(limit=2_000_000)
+    bench.a.lt_open.value = 0
+    whole = 0
+    for length in (1, 300):
+        for bit in range(sb.FRAME_BITS):
+            whole += await cut_frame(bench, bit, bench.rng.randrange(bench.bit_time), length)
+    assert whole <= 2, "only a cut after the stop sample delivers the frame"
+    assert bench.a.sb_errors == 0
+
+
+@cocotb.test()
+async def receiver_reset_in_far_frames(dut):
+    """B is reset in the middle of A's frames, back to back, and takes no cut frame."""
+    bench = Bench(dut, bit_time=3, seed=61)
+    await bench.start(limit=400_000)
+    n = bench.bit_time
+    sent = []
+    for _ in range(8):
+        msgs = [random_training_msg(bench.rng) for _ in range(6)]
+        sent += msgs
+
+        async def feed(msgs=msgs):
+            for m in msgs:
+                await bench.send_training(bench.a, m)
+
+        task = cocotb.start_soon(feed())
+        await bench.cycles(bench.rng.randrange(6 * sb.FRAME_BITS * n))
+        await reset_side(bench, bench.b, bench.rng.choice([1, 2, 17, 100]))
+        await task
+        await bench.cycles((sb.FRAME_BITS + sb.ARM_BITS + 2) * n)
+    last = random_training_msg(bench.rng)
+    sent.append(last)
+    await bench.send_training(bench.a, last)
+    await bench.until(lambda: bench.b.messages and bench.b.messages[-1][1] == last,
+                      2 * sb.FRAME_BITS * n)
+    got = [m for _, m in bench.b.messages]
+    assert all(m in sent for m in got), "a message that was never sent arrived"
+    order = [sent.index(m) for m in got]
+    assert order == sorted(order)
+    assert bench.b.sb_errors == 0
+    assert not bench.b.breaks
+    assert len(bench.a.breaks) == 8, "A sees each break of B"
+
+
+async def both_reset(bench, skew, length):
+    """Resets of A and B that start ``skew`` cycles apart, then one message each way,
+    sent again after a resend period until it arrives."""
+    await bench.cycles(bench.rng.randrange(50))
+    a_reset = cocotb.start_soon(reset_side(bench, bench.a, length))
+    await bench.cycles(skew)
+    await reset_side(bench, bench.b, length)
+    await a_reset
+    n = bench.bit_time
+    for side, far in ((bench.a, bench.b), (bench.b, bench.a)):
+        msg = random_training_msg(bench.rng)
+        before = len(far.messages)
+        for _ in range(3):
+            await bench.send_training(side, msg)
+            for _ in range((sb.FRAME_BITS + 256) * n):
+                if len(far.messages) > before:
+                    break
+                await bench.cycles(1)
+            if len(far.messages) > before:
+                break
+        assert [m for _, m in far.messages[before:]] == [msg]
+
+
+@cocotb.test()
+async def both_dies_reset(dut):
+    """Both dies reset together train with no error and no break, and overlapping
+    resets take no frame that was not sent."""
+    bench = Bench(dut, bit_time=4, seed=71)
+    await bench.start(limit=400_000)
+    n = bench.bit_time
+    await both_reset(bench, 0, 5)
+    assert bench.a.sb_errors == 0 and bench.b.sb_errors == 0
+    assert not bench.a.breaks and not bench.b.breaks
+    for skew in (1, 10 * n, 40 * n, 74 * n, 76 * n, 100 * n):
+        await both_reset(bench, skew, 3)
+    assert bench.a.sb_errors == 0 and bench.b.sb_errors == 0
+
+
+@cocotb.test()
+async def stop_error_then_frame(dut):
+    """A low stop bit followed 2 idle cycles later by a frame: one ev_sb_err, no break,
+    and the next frame arrives, at bit times 3, 4 and 255."""
+    for bit_time in (3, 4, 255):
+        bench = Bench(dut, bit_time=bit_time, seed=81)
+        await bench.start(limit=200_000)
+        first = random_training_msg(bench.rng)
+        second = random_training_msg(bench.rng)
+        bench.ab.actions = {0: ("flip", sb.FRAME_BITS - 1)}
+        await bench.send_training(bench.a, first)
+        await bench.send_training(bench.a, second)
+        await bench.until(lambda: len(bench.ab.frames) == 2, 3 * sb.FRAME_BITS * bit_time)
+        await bench.cycles(4 * bit_time)
+        starts = [c for c, _ in bench.ab.frames]
+        assert starts[1] - starts[0] == sb.FRAME_BITS * bit_time + 2
+        assert [m for _, m in bench.b.messages] == [second]
+        assert bench.b.sb_errors == 1
+        assert not bench.b.breaks and not bench.ab.breaks
+        for side in (bench.a, bench.b):
+            side.rst_n.value = 0
+        await bench.cycles(4)
 
 
 def test_sideband():
