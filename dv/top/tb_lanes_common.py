@@ -192,8 +192,11 @@ class SidebandFault:
         """Watch frames from the sender and damage frame number ``frame`` (0 is the first)."""
         frame_cycles = 74 * self.bit_time
 
-        # The line is undefined until reset has been sampled, so counting starts after reset
+        # The line is undefined until reset has been sampled, and it is low in the break
+        # after reset, so counting starts when the break is over
         while self.env.in_reset[self.sender]:
+            await RisingEdge(self.clock)
+        while int(self.line.value) == 0:
             await RisingEdge(self.clock)
         idle = True
         while True:
@@ -260,6 +263,11 @@ class SidebandLog:
                 bits.append(int(self.line.value))
             message = int("".join(map(str, bits[:64])), 2)
             kind = SB_TYPES.get(message >> 60, f"type {message >> 60:#x}")
+            if not bits[72]:
+                await ClockCycles(self.clock, self.bit_time)
+                if not int(self.line.value):
+                    kind = "break"
+                    message = 0
             self.frames.append((start, kind, message >> 59 & 1, message))
 
     def since(self, cycle):

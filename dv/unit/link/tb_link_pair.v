@@ -108,7 +108,8 @@ module tb_link_pair (
 
   // Packed status, one read a cycle for the testbench
   assign a_status = {
-    8'd0,
+    7'd0,
+    u_a.sb_break,
     a_ev_link_fail,
     a_ev_retrain_drop,
     a_sb_rw_rsp_valid,
@@ -132,7 +133,8 @@ module tb_link_pair (
 
   // Packed status, one read a cycle for the testbench
   assign b_status = {
-    8'd0,
+    7'd0,
+    u_b.sb_break,
     b_ev_link_fail,
     b_ev_retrain_drop,
     b_sb_rw_rsp_valid,

@@ -25,9 +25,9 @@ class Die:
         ("link_up", 6, 1), ("link_init", 7, 1), ("flush", 8, 1), ("failed", 9, 1), \
         ("retrain", 10, 1), ("state", 11, 4), ("ev_retrain", 15, 1), ("ev_repair", 16, 1), \
         ("ev_train_fail", 17, 1), ("ev_sb_err", 18, 1), ("sb_tx", 19, 1), ("ev_retrain_drop", 22, 1), \
-        ("ev_link_fail", 23, 1)
+        ("ev_link_fail", 23, 1), ("sb_break", 24, 1)
     COUNTED = ("link_init", "flush", "ev_retrain", "ev_repair", "ev_train_fail", "ev_sb_err",
-               "ev_retrain_drop", "ev_link_fail")
+               "ev_retrain_drop", "ev_link_fail", "sb_break")
 
     def __init__(self, dut, name):
         self.dut = dut
@@ -302,6 +302,71 @@ async def reset_of_one_die(dut):
     pair.check_active_maps(list(range(16)), list(range(16)))
     assert pair.b.counts["link_init"] == 2 and pair.a.counts["link_init"] == 2
     assert pair.b.counts["flush"] == 1 and pair.a.counts["flush"] == 0
+    assert pair.b.counts["sb_break"] == 1 and pair.a.counts["sb_break"] == 0
+    assert pair.a.counts["ev_sb_err"] == 0 and pair.b.counts["ev_sb_err"] == 0
+    assert pair.a.counts["ev_train_fail"] == 0 and pair.b.counts["ev_train_fail"] == 0
+
+
+@cocotb.test()
+async def far_break_in_every_state(dut):
+    """B meets A's break in each state: from LANETEST, MAP, DESKEW, ACTIVE and RETRAIN it
+    goes to RESET at once, in SBINIT it carries on. Never through FAILED."""
+    pair = Pair(dut, seed=16)
+    await pair.start(limit=40 * TRAIN_LIMIT)
+    n = pair.bit_time
+    await train(pair)
+    for target in (STATE_SBINIT, STATE_LANETEST, STATE_MAP, STATE_DESKEW, STATE_ACTIVE, STATE_RETRAIN):
+        if target == STATE_RETRAIN:
+            pair.b.write("cfg_retrain_req", 1)
+            await pair.until(lambda: pair.b.status["state"] == STATE_RETRAIN, 50, "RETRAIN")
+            pair.b.write("cfg_retrain_req", 0)
+        elif target != STATE_ACTIVE:
+            # B restarts on A's reset, so reset A and wait for B to reach the state
+            pair.a.write("rst_n", 0)
+            await pair.cycles(3)
+            pair.a.write("rst_n", 1)
+            await pair.until(lambda: pair.b.status["state"] == target, 2 * TRAIN_LIMIT, f"state {target}")
+        breaks = pair.b.counts["sb_break"]
+        flushes = pair.b.counts["flush"]
+        state = pair.b.status["state"]
+        length = pair.rng.choice([1, 7, 40])
+        pair.a.write("rst_n", 0)
+        await pair.cycles(length)
+        pair.a.write("rst_n", 1)
+        await pair.until(lambda: pair.b.counts["sb_break"] > breaks, (2 * sb.FRAME_BITS + 80) * n, "break")
+        at_break = pair.b.status["state"]
+        await pair.cycles(2)
+        after = pair.b.status["state"]
+        dut._log.info("break %d cycles after a reset of A that began in state %d of B: B in %d, then %d",
+                      pair.cycle, state, at_break, after)
+        if at_break == STATE_SBINIT:
+            assert after == STATE_SBINIT
+        else:
+            assert after == STATE_RESET, (target, at_break, after)
+            assert pair.b.counts["flush"] == flushes + (at_break in (STATE_ACTIVE, STATE_RETRAIN))
+        await train(pair)
+        assert pair.a.counts["ev_sb_err"] == 0 and pair.b.counts["ev_sb_err"] == 0
+        assert pair.a.counts["ev_train_fail"] == 0 and pair.b.counts["ev_train_fail"] == 0
+
+
+@cocotb.test()
+async def both_dies_reset_together(dut):
+    """A reset of both dies in the same cycle trains again with no frame error and no break."""
+    pair = Pair(dut, seed=17)
+    await pair.start(limit=4 * TRAIN_LIMIT)
+    await train(pair)
+    for d in (pair.a, pair.b):
+        d.write("rst_n", 0)
+    await pair.cycles(5)
+    for d in (pair.a, pair.b):
+        d.write("rst_n", 1)
+    start = pair.cycle
+    taken = await train(pair)
+    dut._log.info("trained again in %d cycles after a reset of both dies", pair.cycle - start)
+    for d in (pair.a, pair.b):
+        assert d.counts["ev_sb_err"] == 0 and d.counts["sb_break"] == 0
+        assert d.counts["ev_train_fail"] == 0
+    assert taken
 
 
 @cocotb.test()
@@ -457,6 +522,7 @@ async def resets_at_random_points(dut):
         pair.check_active_maps(lm.expected_map(pair.ab.good_lanes()), list(range(16)))
         for d in (pair.a, pair.b):
             assert d.status["link_up"] == 1
+            assert d.counts["ev_train_fail"] == 0 and d.counts["ev_sb_err"] == 0
 
 
 @cocotb.test()
