@@ -29,8 +29,16 @@ The transmitter is a 64-bit shift register, an 8-bit cycle counter and a 7-bit
 bit counter. At the end of each bit time it puts the next bit on ``line_reg``,
 so ``sb_tx`` comes straight from a flop. The CRC is computed serially, one bit
 per bit time, while the message bits go out, and its eight bits follow from a
-small shift register. A frame takes 74 bit times and one idle cycle, 297
-cycles at the default bit time.
+small shift register. A frame takes 74 bit times and two idle cycles, 298
+cycles at the default bit time. ``s_ready`` is low in the cycle of ``done``,
+which gives the second idle cycle whatever the arbiter does.
+
+After reset the transmitter sends its break with the same counters. A
+``break_reg`` flag, set in reset, keeps ``s_ready`` low while the bit counter
+runs to 76 with the line low and on to 78 with it high. ``sb_tx`` is
+``rst_n && line_reg``, so the line is low from the first cycle of reset, not
+from the first clock edge in it. We took this one gate on the output path over
+a flop, because a reset can start without a clock edge before it.
 
 The receiver runs the line through ``abd_sync`` (reset value 1, the idle
 level). A low level in idle starts the bit counter with the first low cycle
@@ -42,8 +50,24 @@ three cycles after the middle of its stop bit on the line (two synchronizer
 stages and the output register), which at the default bit time is about when
 the sender's frame ends.
 
-The bit time is registered once and clamped to at least 2, which is the
-shortest bit time with a middle. A free-running tick of one pulse per bit time
+A low stop bit sends the receiver to ``ST_STOP_LOW``, which reuses the cycle
+counter for one more bit time. A high cycle there is a bit error (``error``,
+back to idle), and a full bit time low is a break (``brk``, one cycle). The
+receiver then waits in ``ST_ARM_LOW`` and ``ST_ARM_HIGH``, which count runs of
+one level in whole bit times with the cycle and bit counters. They are also
+the states after reset. ``long_low_reg`` records a low run of 75 bit times (or
+a break), after which one bit time high arms the receiver; without it the
+receiver needs 75 bit times high. For example, after a reset of the far die
+alone at bit time 4, our receiver finishes the cut frame with zeros, its stop
+sample is low, the line is still low 4 cycles later, and ``sb_break`` reaches
+the ltsm about 300 cycles after the far reset began (more when the reset cut a
+frame). The ltsm then takes the same path as for an SBINIT request without
+``heard`` (``far_break`` next to ``far_restart``), but it does not answer, and
+``heard_reg`` stays clear on the way into RESET.
+
+The bit time is registered once and clamped to at least 3. With 2 cycles a
+bit the sample falls in the last cycle of the bit, and a far clock 100 ppm
+fast moves it into the next one. A free-running tick of one pulse per bit time
 drives every timeout in the unit, so all protocol timeouts scale with the bit
 time and stay a fixed number of frames long.
 
@@ -232,7 +256,7 @@ both dies in ACTIVE                            1,222
 ==========  ==============  =========================
 Bit time    Repair cycles   Test
 ==========  ==============  =========================
-2           633             ``repair_at_bit_time_2``
+2 (acts 3)  926             ``repair_at_bit_time_2``
 4           1,222           ``repair_and_degrade``
 6           1,811           ``repair_at_bit_time_6``
 ==========  ==============  =========================
@@ -241,9 +265,10 @@ The repair time is close to ``296 * bit_time + 40`` cycles, so the 2,000-cycle
 target holds for bit times up to 6. The far die's receiver aligns while its
 map reply is on the line, and ours while the far die's aligned request is on
 the line, so alignment never adds to the total as long as it takes less than a
-frame. A full training takes 3,452 cycles from reset at bit time 4
-(``train_clean``), and 3,401 cycles through the real lane units
-(``train_through_lane_units``).
+frame. A full training takes 3,746 cycles from reset at bit time 4
+(``train_clean``), and 3,695 cycles through the real lane units
+(``train_through_lane_units``). The break after reset accounts for about 300
+of them.
 
 Timing and size
 ---------------
@@ -295,8 +320,18 @@ is followed by RESET and ``ls_flush``), ``a_stuck_restart`` and
 ``ev_link_fail``, and ``ev_link_fail`` has no other reason), ``a_far_repair``
 (a far lane failure in ACTIVE leads into RETRAIN without ``ev_link_fail``),
 ``a_map_ignored`` (no map reply for a map request in RESET, SBINIT or FAILED)
-and ``a_stale_rsp_dropped`` (a test, map or aligned reply waiting in the slot
-is gone after the store is emptied). A planted fault (``ls_link_init`` held for two cycles) was caught by
+``a_stale_rsp_dropped`` (a test, map or aligned reply waiting in the slot
+is gone after the store is emptied), and ``a_break_reset`` (a break in
+LANETEST to RETRAIN is followed by RESET with ``heard`` clear). For the line,
+the sideband checker asserts that ``sb_tx`` is low in reset and in the break
+(``a_break_low``), high for the 2 bit times after it (``a_guard_high``), that
+no frame starts before then (``a_no_frame_in_break``), that two idle cycles
+follow every frame (``a_idle_between_frames``), that a break event comes
+exactly one bit time after a low stop sample with the line low throughout and
+without ``ev_sb_err`` (``a_break_after_stop``, ``a_break_no_error``), and that
+the receiver takes a start bit only when a model of the arming rule says it is
+armed (``a_start_when_armed``). These line checks assume one bit time since
+reset and switch off after a later change of it. A planted fault (``ls_link_init`` held for two cycles) was caught by
 ``a_init_on_entry`` in ``train_clean``.
 
 The SymbiYosys proof in ``formal/sideband`` (``make -C formal sideband``,
@@ -320,8 +355,20 @@ All tests run with the checkers bound and ``--assert``.
 ===============================================  ====================================================
 Test (``dv/unit/link``)                          What it shows
 ===============================================  ====================================================
-``test_sideband: frames_at_bit_time_3``, ``_7``  frames decoded from the line by an independent model,
-                                                 CRC against the Python CRC-8, frame length
+``test_sideband: frames_at_bit_time_2``, ``_3``,  frames decoded from the line by an independent model,
+``_4``, ``_7``, ``_255``                         CRC against the Python CRC-8, frame length; at 2
+                                                 (acting as 3), 3 and 4 with one cycle of the line
+                                                 lost in every frame, as a far clock running fast
+``frame_cut_by_reset``                           a frame cut at every bit by transmitter resets of 1
+                                                 and 300 cycles is dropped without ``ev_sb_err``, the
+                                                 far side sees one break and takes the next frame
+``receiver_reset_in_far_frames``                 receiver resets of 1 to 100 cycles inside back to
+                                                 back far frames, no frame taken that was not sent
+``both_dies_reset``                              both reset together, no error and no break; resets
+                                                 0 to 100 bit times apart, nothing false taken
+``stop_error_then_frame``                        a low stop bit with the next frame 2 cycles later,
+                                                 one ``ev_sb_err``, no break, the next frame taken,
+                                                 at bit times 3, 4 and 255
 ``crc_errors_dropped_and_counted``               flipped data, CRC and stop bits and an unknown
                                                  type dropped, one ``ev_sb_err`` each
 ``lost_reply_runs_once``                         lost reply to a counted write, answered from the
@@ -368,7 +415,11 @@ Test (``dv/unit/link``)                          What it shows
 ``train_three_failed_lanes_gives_8``             three bad lanes give 8 lanes in that direction only
 ``lost_sideband_messages_only_delay``            six frames dropped or corrupted during training
 ``repair_and_degrade``                           four lane failures in ACTIVE, the fourth degrades to 8
-``reset_of_one_die``                             survivor flushes, both train again
+``reset_of_one_die``                             survivor sees one break and flushes, both train
+                                                 again, no frame error and no FAILED
+``far_break_in_every_state``                     a far reset in SBINIT is ignored, in LANETEST, MAP,
+                                                 DESKEW, ACTIVE and RETRAIN it leads to RESET
+``both_dies_reset_together``                     trains again with no frame error and no break
 ``retrain_on_request``                           software and replay retrain requests
 ``training_failure_backs_off``                   11 dead lanes fail training, both dies back off, a
                                                  healed channel trains

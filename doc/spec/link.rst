@@ -16,8 +16,9 @@ Sideband frame
 
 ``sb_tx`` idles high. A message is sent as one frame of 74 bits, each bit
 lasting ``cfg_sb_bit_time`` cycles (4 after reset, so a frame takes 296
-cycles). Values below 2 act as 2. Frames follow each other with at least one
-idle cycle between them.
+cycles). Values below 3 act as 3, so that every sample lands inside its bit
+with about one cycle of margin when the two clocks are 100 ppm apart. Frames
+follow each other with at least two idle cycles between them.
 
 =========  ======  ======================================================
 Bit        Level   Content
@@ -37,14 +38,44 @@ message ``0x1001000000000000`` is sent with CRC ``0xE8``.
 ``sb_rx`` is asynchronous and passes through a two-flop synchronizer. A low
 level after idle starts a frame. The start bit is sampled again in its middle
 and a high level there is taken for a glitch, and the receiver goes back to
-idle. Every following bit is sampled once in its middle. A frame whose CRC
-does not match or whose stop bit is low is dropped and pulses ``ev_sb_err``
-for one cycle. A frame with a good CRC and a message type that is not in the
-table below is also dropped with one ``ev_sb_err`` pulse. After any frame the
-receiver looks for the next start bit from the middle of the stop bit. Both
-dies must use the same bit time. A change of ``cfg_sb_bit_time`` takes effect
-one cycle later and can corrupt a frame in flight, which is then recovered by
-a resend.
+idle. Every following bit is sampled once in its middle. A frame with a high
+stop bit whose CRC does not match is dropped and pulses ``ev_sb_err`` for one
+cycle. A frame with a good CRC and a message type that is not in the table
+below is also dropped with one ``ev_sb_err`` pulse. After a frame with a high
+stop bit the receiver looks for the next start bit from the middle of the stop
+bit. A change of ``cfg_sb_bit_time`` takes effect one cycle later and can
+corrupt a frame in flight, which is then recovered by a resend.
+
+A reset cuts whatever frame the die was sending, so the line tells the far die
+about it. ``sb_tx`` is low in every cycle with ``rst_n`` low and for 76 bit
+times after reset (a break), then high for at least 2 bit times before the
+first frame. The receiver handles a frame whose stop bit is low as follows:
+
+* If the line is still low one bit time after the stop-bit sample, the frame
+  is a break. It is dropped without ``ev_sb_err``, the ltsm is told (see Link
+  loss, far reset and failure), and the receiver takes a start bit only after
+  the line has been high for one whole bit time.
+* If the line goes high within that bit time, the frame is dropped with one
+  ``ev_sb_err`` pulse (a stop bit hit by a bit error), and the receiver looks
+  for the next start bit from the first high cycle.
+
+A cut frame has at most 74 bit times left while the break lasts 76, so a cut
+frame always ends as a break. Five or more bit errors would have to fall on
+the one bits of an ordinary frame, with the line low after it, to look like a
+break.
+
+After its own reset the receiver takes no start bit until it is armed. It arms
+once the line has been high for 75 bit times in a row, or low for at least 75
+bit times in a row and then high for one bit time (the far die's break when
+both dies were reset together). A high run inside a frame is at most 72 bit
+times and one cycle, so a receiver reset in the middle of far frames never
+starts on a zero inside one. A receiver whose reset ends inside a far break,
+of which it sees less than 75 bit times, arms on the high run before the far
+die's next resend.
+
+Both dies must use the same bit time. A reset restores the reset value 4, so a
+die that uses another value loses it at a reset of its own, and the dies do
+not understand each other's frames until software writes it again.
 
 Messages
 --------
@@ -437,11 +468,23 @@ The link is lost when training starts again from RESET or fails while
 ``ls_link_up`` is high. ``ls_flush`` then pulses for one cycle, in the first
 cycle of RESET or FAILED, and ``ls_link_up`` falls in the same cycle.
 
-A reset of the far die alone shows up as its SBINIT request. A die in ACTIVE
-or RETRAIN that receives any SBINIT request, or a die in LANETEST, MAP or
-DESKEW that receives one without ``heard``, goes to RESET and trains again.
-An SBINIT request with ``heard`` in LANETEST, MAP or DESKEW is a late copy
-from the far die's SBINIT and is only answered.
+A reset of the far die alone shows up first as its break (section Sideband
+frame) and then as its SBINIT request. A die in ACTIVE or RETRAIN that
+receives any SBINIT request, or a die in LANETEST, MAP or DESKEW that receives
+one without ``heard``, goes to RESET and trains again. An SBINIT request with
+``heard`` in LANETEST, MAP or DESKEW is a late copy from the far die's SBINIT
+and is only answered.
+
+A break is handled like a received SBINIT request without ``heard``, except
+that it is not answered and sets nothing that a request sets (``heard``, the
+far session, ``ls_far_report``). In ACTIVE, RETRAIN, LANETEST, MAP and DESKEW
+the die goes to RESET in the next cycle, with ``ls_flush`` when
+``ls_link_up`` was high, and trains again. In RESET, SBINIT and FAILED the
+break is ignored. The surviving die thus hears of a far reset about 76 bit
+times after it, plus the rest of a frame that the reset cut, well before its
+deskew fails the far die's lanes (513 cycles at least at the defaults). A
+reset of one die therefore does not send the other through FAILED at the
+default settings.
 
 The far die can enter RETRAIN and send a map request in the cycles before
 our SBINIT request reaches it, so a map request can arrive while we are in
@@ -475,8 +518,8 @@ Statistics counters).
 The far die sees nothing but our SBINIT request, which carries ``heard`` = 0
 as after a reset of ours. It goes from ACTIVE or RETRAIN to RESET on it,
 pulses its own ``ls_flush`` and trains again with us. Our lanes are ``OFF``
-from RESET on, so this is the same race as after a reset of one die. If the
-far die's deskew fails its mapped lanes while it is still in ACTIVE, before
+from RESET on, and unlike a reset this sends no break, so the far die's
+deskew can fail our lanes first. If the far die's deskew fails its mapped lanes while it is still in ACTIVE, before
 the request arrives, the far die enters RETRAIN, finds fewer than 8 good lanes
 and fails training. It then pulses ``ls_flush`` on entering FAILED, counts one
 retrain and one training failure, and trains again with us after its
@@ -546,7 +589,10 @@ Errors and corner cases
 =================================================  ===========================================
 Case                                               Outcome
 =================================================  ===========================================
-CRC error, low stop bit or unknown type            frame dropped, one ``ev_sb_err`` pulse
+CRC error or unknown type                          frame dropped, one ``ev_sb_err`` pulse
+low stop bit, line high within one bit time        frame dropped, one ``ev_sb_err`` pulse
+low stop bit, line still low one bit time later    break: frame dropped, no ``ev_sb_err``,
+                                                   RESET from LANETEST to RETRAIN
 start bit shorter than half a bit                  ignored, no ``ev_sb_err``
 lost or corrupted request or reply                 resend after 256 bit times, same tag
 repeated request, reply stored                     stored reply sent, request not run
@@ -557,8 +603,8 @@ training request unanswered 8 times                FAILED in training, RESET in 
 register request unanswered 5 times                ``sb_rw_rsp_err``
 seven register requests given up in a row          next request replaced by a flush, which
                                                    reopens the window when it is answered
-far die reset alone                                SBINIT request arrives, link lost,
-                                                   both dies train from SBINIT
+far die reset alone, cutting a frame or not        break about 76 bit times later, link
+                                                   lost, both dies train from SBINIT
 ``as_rsp_err`` in ACTIVE or RETRAIN                link lost, our SBINIT request takes the
                                                    far die down, both train from SBINIT
 ``as_rsp_err`` in any other state                  ignored
@@ -568,7 +614,10 @@ lane failure of either die with                    retrain and repair as usual, 
 ``rp_no_progress`` high (far: a map request with   ``ev_link_fail``
 a new tag and a changed map)
 map request in RESET, SBINIT or FAILED             ignored, no reply, also not from the store
-both dies reset together                           both train from SBINIT
+both dies reset together                           both train from SBINIT, no
+                                                   ``ev_sb_err`` and no break
+receiver reset in the middle of far frames         no start bit until armed, no frame
+                                                   taken that was not sent whole
 fewer than 8 good lanes in LANETEST or RETRAIN     FAILED, error message to the far die
 mapped lane dies during RETRAIN                    no alignment, the retrain times out and
                                                    the link is trained again from RESET
@@ -592,16 +641,17 @@ Ports
 -----
 
 All ports are synchronous to ``clk`` except ``sb_rx``. While ``rst_n`` is low
-every valid, ready, pulse and status output is low and both lane modes are
-``OFF``. From the first clock edge in reset ``ls_state`` is RESET and
-``sb_tx`` is high.
+every valid, ready, pulse and status output is low, ``sb_tx`` is low and both
+lane modes are ``OFF``. From the first clock edge in reset ``ls_state`` is
+RESET.
 
 =====================  ====  =====  ==================================================
 Port                   Dir   Width  Meaning
 =====================  ====  =====  ==================================================
-``sb_tx``              out   1      sideband transmit line, idles high
+``sb_tx``              out   1      sideband transmit line, idles high, low in reset
+                                    and in the break after it
 ``sb_rx``              in    1      sideband receive line, asynchronous
-``cfg_sb_bit_time``    in    8      cycles per sideband bit, at least 2
+``cfg_sb_bit_time``    in    8      cycles per sideband bit, values below 3 act as 3
 ``cfg_retrain_req``    in    1      software retrain request, sampled in ACTIVE
 ``ls_tx_mode``         out   2      transmit lane mode (``ABD_LMODE_*``)
 ``ls_tx_map``          out   18     transmit lanes, own numbering
@@ -647,7 +697,8 @@ Port                   Dir   Width  Meaning
 ``ev_repair``          out   1      one-cycle pulse on ACTIVE after a retrain that
                                     changed the receive map
 ``ev_train_fail``      out   1      one-cycle pulse on entering FAILED
-``ev_sb_err``          out   1      one-cycle pulse per dropped frame
+``ev_sb_err``          out   1      one-cycle pulse per dropped frame other than a
+                                    break
 ``ev_retrain_drop``    out   1      one-cycle pulse per refused ``cfg_retrain_req``
                                     cycle
 ``ev_link_fail``       out   1      one-cycle pulse, link taken down because retrains
@@ -661,6 +712,11 @@ Timing constants
 Constant                                   Value
 =========================================  ============================
 RESET wait                                 16 cycles
+shortest bit time                          3 cycles
+break after reset, then high               76 bit times, 2 bit times
+receiver arming after reset                75 bit times high, or 75 low
+                                           and 1 high
+idle between frames                        2 cycles at least
 request resend period                      256 bit times after the frame
 training request sends                     8
 register request sends                     5

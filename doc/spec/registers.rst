@@ -57,7 +57,8 @@ Offset  Name                Access  Reset       Fields
 0x01C   ARB_WEIGHT          RW      01111111    [27:0] seven 4-bit packer weights
 0x020   MARKER_PERIOD       RW      00000100    [15:2] marker period in words, [1:0] read
                                                 as 0
-0x024   SB_BIT_TIME         RW      00000004    [7:0] sideband bit time in cycles
+0x024   SB_BIT_TIME         RW      00000004    [7:0] sideband bit time in cycles, values
+                                                below 3 act as 3
 0x028   REPLAY_TIMEOUT      RW      00000100    [15:0] replay timeout in cycles, values
                                                 below 128 act as 128
 0x02C   REPLAY_LIMIT        RW      00000308    [7:0] replays without progress before a

@@ -194,7 +194,9 @@ module abd_ltsm_chk (
       ls_state == `ABD_LS_DESKEW || ls_state == `ABD_LS_ACTIVE || ls_state == `ABD_LS_RETRAIN);
   a_break_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      break_acted |=> ls_state == `ABD_LS_RESET && !heard_reg && ls_flush == $past(ls_link_up));
+      break_acted |=> ls_state == `ABD_LS_RESET && !heard_reg && ls_flush == $past(
+      ls_link_up
+  ));
   a_break_alone :
   assert property (@(posedge clk) disable iff (!rst_n) sb_break |-> !sb_msg_valid);
 

@@ -39,7 +39,8 @@ module abd_sideband_chk (
     input logic        rx_stop_low,
     input logic        rx_start,
     input logic        rx_break,
-    input logic        rx_error
+    input logic        rx_error,
+    input logic        tx_break
 );
 
   localparam logic [2:0] RW_TRIES = 3'd5;
@@ -58,6 +59,21 @@ module abd_sideband_chk (
       assert (!sb_lt_req_ready && !sb_lt_rsp_ready && !sb_lt_req_done && !sb_lt_rsp_done);
       assert (!ev_sb_err && !sb_msg_valid);
       assert (!sb_tx);
+    end
+  end
+
+  // The counts below assume one bit time. The register takes its first value
+  // one cycle after reset, and any later change turns the checks off until the
+  // next reset.
+  logic steady;
+  logic first_cycle;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      steady      <= 1'b1;
+      first_cycle <= 1'b1;
+    end else begin
+      first_cycle <= 1'b0;
+      if (!first_cycle && $changed(bit_time_reg)) steady <= 1'b0;
     end
   end
 
@@ -80,18 +96,18 @@ module abd_sideband_chk (
   end
 
   a_break_low :
-  assert property (@(posedge clk) disable iff (!rst_n) break_phase == 2'd0 |-> !sb_tx);
+  assert property (@(posedge clk) disable iff (!rst_n) steady && break_phase == 2'd0 |-> !sb_tx);
   a_guard_high :
-  assert property (@(posedge clk) disable iff (!rst_n) break_phase == 2'd1 |-> sb_tx);
+  assert property (@(posedge clk) disable iff (!rst_n) steady && break_phase == 2'd1 |-> sb_tx);
   a_no_frame_in_break :
-  assert property (@(posedge clk) disable iff (!rst_n) break_phase != 2'd2 |-> !tx_accept);
+  assert property (@(posedge clk) disable iff (!rst_n) steady && break_phase != 2'd2 |-> !tx_accept);
   a_idle_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n) tx_done |-> sb_tx ##1 sb_tx);
 
   // Receiver: a break event follows a low stop bit with the line low for one
   // bit time, and is no frame error
-  logic        stop_low_seen;
-  logic [ 8:0] stop_age;
+  logic       stop_low_seen;
+  logic [8:0] stop_age;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stop_low_seen <= 1'b0;
@@ -107,7 +123,7 @@ module abd_sideband_chk (
 
   a_break_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_break |-> stop_low_seen && stop_age == 9'(bit_time_reg));
+      rx_break && steady |-> stop_low_seen && stop_age == 9'(bit_time_reg));
   a_break_no_error :
   assert property (@(posedge clk) disable iff (!rst_n) rx_break |-> !rx_error ##1 !ev_sb_err);
 
@@ -143,7 +159,7 @@ module abd_sideband_chk (
   end
 
   a_start_when_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_start |-> rx_armed);
+  assert property (@(posedge clk) disable iff (!rst_n) rx_start && steady |-> rx_armed);
 
   // Remote requests: one in flight, one response each, in bounded time while
   // the session is open
@@ -197,7 +213,7 @@ module abd_sideband_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inflight_reg));
   a_idle_high :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (inflight_reg == 4'd0) && (break_phase == 2'd2) |-> sb_tx);
+      (inflight_reg == 4'd0) && (break_phase == 2'd2 || !steady) && !tx_break |-> sb_tx);
   a_accept_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sb_lt_req_ready || sb_lt_rsp_ready) |-> inflight_reg == 4'd0);
@@ -312,5 +328,6 @@ bind abd_sideband abd_sideband_chk u_sideband_chk (
     .rx_stop_low       (u_rx.bit_mid && (u_rx.next_index == 7'd73) && !u_rx.line),
     .rx_start          ((u_rx.state_reg == 3'd0) && !u_rx.line),
     .rx_break          (rx_break),
-    .rx_error          (rx_error)
+    .rx_error          (rx_error),
+    .tx_break          (u_tx.break_reg)
 );

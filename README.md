@@ -162,7 +162,7 @@ through the channel model with 8 cycles of latency each way.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Training, reset to both dies ACTIVE | none | 3,429 cycles | `dv/top/test_top_lanes.py::test_lanes_train` |
+| Training, reset to both dies ACTIVE | none | 3,723 cycles | `dv/top/test_top_lanes.py::test_lanes_train` |
 | Lane repair, failure detected to traffic resumed | 2,000 cycles | 1,232 to 1,519 cycles | `test_lanes_repair`, `test_lanes_degrade` |
 | Training with one sideband message lost or corrupted | completes | 4,248 to 4,962 cycles | `test_lanes_sideband` |
 | Isolated marker bit errors (64 each way) | no lane lost | 0 replays, 0 retrains, maps kept | `test_lanes_marker_errors` |
