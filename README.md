@@ -164,7 +164,7 @@ through the channel model with 8 cycles of latency each way.
 |---|---|---|---|
 | Training, reset to both dies ACTIVE | none | 3,723 cycles | `dv/top/test_top_lanes.py::test_lanes_train` |
 | Lane repair, failure detected to traffic resumed | 2,000 cycles | 1,232 to 1,519 cycles | `test_lanes_repair`, `test_lanes_degrade` |
-| Training with one sideband message lost or corrupted | completes | 4,248 to 4,962 cycles | `test_lanes_sideband` |
+| Training with one sideband message lost or corrupted | completes | 4,542 to 5,256 cycles | `test_lanes_sideband` |
 | Isolated marker bit errors (64 each way) | no lane lost | 0 replays, 0 retrains, maps kept | `test_lanes_marker_errors` |
 | Replays for single damaged flits | one each | 9 replays for 9 damaged flits | `dv/top/test_top_errors.py::test_top_crc_single` |
 | Payload efficiency, mixed traffic both ways (AXI of random sizes, four stream classes, deterministic at full rate), 20,006 cycles | 88% | 90.6% each way, sequenced flits in 98.8% of the cycles, 3 and 0 of about 2,470 reserved slots sent empty | `dv/top/test_top_lanes.py::test_lanes_efficiency[mixed]` |
