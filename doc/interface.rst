@@ -7,7 +7,7 @@ flits protected by CRC-32 and go-back-N replay. Every port is synchronous to
 ``clk`` (333.33 MHz, 3.0 ns) except ``sb_rx``, which is asynchronous and is
 synchronized inside. ``rst_n`` is a synchronous, active-low reset, and it may
 be low for a single cycle. While ``rst_n`` is low every valid and ready output
-is low and the PHY transmit words are zero.
+is low, the PHY transmit words are zero and ``sb_tx`` is low.
 
 This page gives the ports and the rules that hold across units. The pages
 included at the end give the lane, training, flit, AXI and register rules in
@@ -26,7 +26,7 @@ Port                   Dir    Width      Description
 ``phy_tx_ready``       in     1          the PHY takes ``phy_tx_data`` in this cycle
 ``phy_rx_data``        in     1152       18 received lane words
 ``phy_rx_valid``       in     1          ``phy_rx_data`` holds one word per lane
-``sb_tx``              out    1          sideband transmit bit, idles high
+``sb_tx``              out    1          sideband transmit bit, idles high, low in reset
 ``sb_rx``              in     1          sideband receive bit, asynchronous
 ``s_axi_*``            --     --         AXI4 slave: 8-bit IDs, 64-bit addresses,
                                          512-bit data, AWLOCK, AWCACHE, AWPROT,
