@@ -166,7 +166,7 @@ def describe(sent, received):
 async def stream(dut, bit_time, a_period, b_period):
     """Training requests back to back from A, each one delivered once, in order and exact at B."""
     pair = Pair(dut, bit_time, a_period, b_period, seed=3000 + bit_time + (a_period > b_period))
-    frame_cycles = sb.FRAME_BITS * bit_time
+    frame_cycles = sb.FRAME_BITS * sb.bit_time_in_use(bit_time)
     await pair.start(limit=(MESSAGE_COUNT + 20) * (frame_cycles + 20))
     sent = [random_training_msg(pair.rng) for _ in range(MESSAGE_COUNT)]
     for msg in sent:
