@@ -114,9 +114,21 @@ frames, which shows as a bad marker on every mapped lane or a marker on every
 mapped lane where none is due, and then simply search again. That keeps
 ``dk_aligned`` honest while the ltsm waits in DESKEW.
 
+The stamp tap (``stamp_tap_reg``) is set in the cycle after an alignment, and
+the lane offsets (``lane_offset_reg``, 3 bits per lane, and
+``offset_valid_reg``) in the cycle after that, from ``map_reg``, which still
+holds the aligned map then. The lowest mapped lane with a valid offset is
+picked every cycle into ``common_reg`` (one-hot) from ``ls_rx_map`` and the
+next valid bits, so the priority chain stays off the alignment path. The pick
+is current in every cycle that can align, because a map change blocks
+alignment for a cycle. An alignment dropped in its first cycle leaves the tap
+and the offsets alone. A realignment two cycles after an alignment still reads
+the previous delays for the offsets, because ``delay_reg`` only changes at the
+end of that cycle.
+
 The output stage (``dk_data_reg`` and friends) registers the aligned word, the
-marker flags and the stamp of the earliest lane, so deskew adds two cycles:
-one into the taps and one out of the select.
+marker flags and the stamp at the stamp tap, so deskew adds two cycles: one
+into the taps and one out of the select.
 
 Receive
 -------
@@ -179,6 +191,7 @@ Item                                    Bits
 deskew taps, 3 words of 18 lanes        3,456
 deskew output word                      1,152
 deskew stamps (taps and output)         256
+deskew stamp tap and lane offsets       95
 lane trackers and group state           about 850
 transmit word and 8-lane upper half     1,664
 scrambler and descrambler states        1,116
@@ -249,6 +262,10 @@ Test                           What it covers
 ``lane_repair_and_degrade``    a lane dies, failure reported, retrain onto the
                                spare, then two more die and the link goes to 8
                                lanes
+``lane_stamp_tap``             the stamp tap against the rule, and every beat
+                               stamp, through repairs onto early and late spares,
+                               a failed earliest lane, degrades to 8 lanes onto
+                               the latest or earliest lanes, and reversal
 ``lane_filler_error``          one bit flipped in a filler word of an empty slot,
                                six times in the first and six in the second beat
                                position, at 16 and 8 lanes. A damaged first word

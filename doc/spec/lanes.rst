@@ -233,6 +233,34 @@ a lane has ``cfg_lane_fail_limit`` bad markers in a row (a limit of 0 counts as
 1), ``dk_lane_failed[l]`` is set and stays set until alignment is dropped. A
 good marker ends the run. Only mapped lanes are checked and reported.
 
+Arrival stamp
+~~~~~~~~~~~~~
+
+``dk_stamp`` is ``tm_mono`` of the cycle in which the word was presented with
+``phy_rx_valid`` on the earliest lane of the map the link came up with, whether
+or not that lane is still mapped. In ``TEST`` mode it is the cycle of the word
+itself. Lanes here are physical lanes (the index of ``phy_rx_data`` and
+``ls_rx_map``, before reversal).
+
+Deskew takes the stamp from tap ``s`` (0 to 2) of the shifted stamps, where tap
+0 belongs to the latest mapped lane. Every lane ``l`` has a signed offset
+``e(l)`` from -2 to 2 with a valid bit. Reset, and every cycle in ``TEST``
+mode, clear the valid bits. With ``delay(l)`` the delays taken at an
+alignment:
+
+* If a mapped lane has a valid offset, ``c`` is the lowest such lane and ``s``
+  becomes ``e(c) + delay(c)``, limited to 0 to 2. Otherwise ``s`` becomes the
+  largest delay of the mapped lanes, which is the earliest mapped lane.
+* Every mapped lane then sets ``e(l) = s - delay(l)`` and marks it valid.
+  Unmapped lanes keep theirs.
+
+``s`` changes at no other time. Only training from SBINIT passes through
+``TEST`` mode, so only a link up starts without offsets. A retrain only removes
+lanes, and lanes that were never mapped number at most two after a 16-lane link
+up and at most seven after an 8-lane one. Every later map of 8 or 16 lanes
+therefore holds a lane with a valid offset, and a retrain can never fall back
+to the earliest lane of its own map.
+
 Lane receive
 ~~~~~~~~~~~~
 
@@ -279,10 +307,6 @@ pulse, and A's first beat is dropped when the next flit starts. Were the
 damaged word delivered, the receive check would pair it with A's first beat,
 and four particular bit errors in a filler word are enough to pass the CRC of
 the second half.
-
-``dk_stamp`` is ``tm_mono`` of the cycle in which the word was presented with
-``phy_rx_valid`` on the earliest mapped lane, that is the lane with the
-largest deskew delay. In ``TEST`` mode it is the cycle of the word itself.
 
 Latency
 -------

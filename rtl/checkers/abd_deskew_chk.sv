@@ -10,7 +10,11 @@ module abd_deskew_chk (
     input logic [17:0] dk_lane_failed,
     input logic        ev_marker_err,
     input logic        aligned_reg,
-    input logic [35:0] delay_reg
+    input logic [35:0] delay_reg,
+    input logic        align_event,
+    input logic        tap_load_reg,
+    input logic [ 1:0] stamp_tap_reg,
+    input logic [17:0] offset_valid_reg
 );
 
   localparam logic [1:0] MODE_TEST = 2'd1;
@@ -23,6 +27,8 @@ module abd_deskew_chk (
   logic        aligned_q;
   logic [17:0] map_q;
   logic [17:0] failed_q;
+  logic        rst_q;
+  logic        tap_load_q;
 
   assign mode_group = (ls_rx_mode == MODE_ALIGN) || (ls_rx_mode == MODE_DATA);
 
@@ -32,6 +38,8 @@ module abd_deskew_chk (
     aligned_q    <= aligned_reg;
     map_q        <= ls_rx_map;
     failed_q     <= dk_lane_failed;
+    rst_q        <= rst_n;
+    tap_load_q   <= tap_load_reg;
   end
 
   // Reset
@@ -72,18 +80,38 @@ module abd_deskew_chk (
     end
   endgenerate
 
+  // Stamp tap moves only after an alignment
+  a_tap_range :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_tap_reg != 2'd3);
+
+  a_tap_load :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_load_reg |-> $past(align_event));
+
+  a_tap_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_q && !tap_load_q |-> $stable(
+      stamp_tap_reg
+  ));
+
+  a_offsets_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_q && mode_test_q |-> offset_valid_reg == 18'd0);
+
 endmodule
 
 bind abd_deskew abd_deskew_chk u_abd_deskew_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ls_rx_mode    (ls_rx_mode),
-    .ls_rx_map     (ls_rx_map),
-    .dk_valid      (dk_valid),
-    .dk_marker     (dk_marker),
-    .dk_aligned    (dk_aligned),
-    .dk_lane_failed(dk_lane_failed),
-    .ev_marker_err (ev_marker_err),
-    .aligned_reg   (aligned_reg),
-    .delay_reg     (delay_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ls_rx_mode      (ls_rx_mode),
+    .ls_rx_map       (ls_rx_map),
+    .dk_valid        (dk_valid),
+    .dk_marker       (dk_marker),
+    .dk_aligned      (dk_aligned),
+    .dk_lane_failed  (dk_lane_failed),
+    .ev_marker_err   (ev_marker_err),
+    .aligned_reg     (aligned_reg),
+    .delay_reg       (delay_reg),
+    .align_event     (align_event),
+    .tap_load_reg    (tap_load_reg),
+    .stamp_tap_reg   (stamp_tap_reg),
+    .offset_valid_reg(offset_valid_reg)
 );

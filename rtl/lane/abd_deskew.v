@@ -3,7 +3,10 @@
 // that locks to its markers. Once every mapped lane has shown the same marker
 // within three words, each lane is read from the tap that held its marker, so
 // all lanes leave together. A group tracker then checks every marker in place
-// and fails a lane after cfg_lane_fail_limit bad ones in a row.
+// and fails a lane after cfg_lane_fail_limit bad ones in a row. Arrival
+// stamps are taken at the tap of the earliest lane of the map the link came up
+// with, which every lane remembers as its own offset, so a retrain onto a new
+// map does not move them.
 `include "abd_defines.vh"
 module abd_deskew (
     input  wire                    clk,
@@ -39,6 +42,7 @@ module abd_deskew (
   localparam integer ID_W = 5;
   localparam integer RUN_W = 4;
   localparam integer DELAY_W = 2;
+  localparam integer OFFSET_W = 3;
   localparam [POS_W-1:0] SHORT_LEN = `ABD_MARKER_PERIOD_TRN;
   localparam [POS_W-1:0] MIN_LEN = 16'd4;
   localparam [POS_W-1:0] SKEW_MAX = 16'd2;
@@ -87,6 +91,15 @@ module abd_deskew (
   reg reverse_reg;
   reg marker_err_reg;
 
+  // Stamp tap
+  reg [LANES*OFFSET_W-1:0] lane_offset_reg;
+  reg [LANES-1:0] offset_valid_reg;
+  reg [LANES-1:0] common_reg;
+  reg common_any_reg;
+  reg tap_load_reg;
+  reg tap_set_reg;
+  reg [DELAY_W-1:0] stamp_tap_reg;
+
   // Outputs
   reg dk_valid_reg;
   reg [LANES-1:0] dk_marker_reg;
@@ -114,6 +127,13 @@ module abd_deskew (
   reg [LANE_W-1:0] lane_word;
   reg lane_due;
   reg [TIME_W-1:0] stamp_sel;
+  reg [LANES-1:0] offset_valid_next;
+  reg [LANES-1:0] common_next;
+  reg common_found;
+  reg [OFFSET_W-1:0] common_offset;
+  reg [DELAY_W-1:0] common_delay;
+  reg [OFFSET_W:0] tap_sum;
+  reg [DELAY_W-1:0] tap_new;
 
   // Mode, frame length and limits
   wire mode_test = (ls_rx_mode == `ABD_LMODE_TEST);
@@ -351,9 +371,91 @@ module abd_deskew (
     end
   end
 
+  // Stamp tap. At an alignment the tap is taken from the lowest mapped lane
+  // that has an offset, or is the largest delay when none has. One cycle later
+  // every mapped lane stores its offset from the new tap. The lane pick is
+  // registered to keep its priority chain off the alignment path, and it is
+  // formed from the next valid bits, so it is current whenever no map change
+  // blocks the alignment.
+  always @(*) begin : common_pick
+    integer l;
+
+    offset_valid_next = offset_valid_reg;
+    if (mode_test) begin
+      offset_valid_next = {LANES{1'b0}};
+    end else if (tap_set_reg) begin
+      offset_valid_next = offset_valid_reg | map_reg;
+    end
+    common_next  = {LANES{1'b0}};
+    common_found = 1'b0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      common_next[l] = ls_rx_map[l] && offset_valid_next[l] && !common_found;
+      common_found   = common_found || (ls_rx_map[l] && offset_valid_next[l]);
+    end
+  end
+
+  always @(*) begin : common_tap
+    integer l;
+
+    common_offset = {OFFSET_W{1'b0}};
+    common_delay  = {DELAY_W{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (common_reg[l]) begin
+        common_offset = common_offset | lane_offset_reg[l*OFFSET_W+:OFFSET_W];
+        common_delay  = common_delay | delay_reg[l*DELAY_W+:DELAY_W];
+      end
+    end
+    tap_sum = {common_offset[OFFSET_W-1], common_offset} + {2'b00, common_delay};
+    if (!common_any_reg) begin
+      tap_new = delay_max_reg;
+    end else if (tap_sum[OFFSET_W]) begin
+      tap_new = 2'd0;
+    end else if (tap_sum[OFFSET_W-1:0] > 3'd2) begin
+      tap_new = 2'd2;
+    end else begin
+      tap_new = tap_sum[DELAY_W-1:0];
+    end
+  end
+
+  // An alignment dropped in the next cycle leaves the tap alone. The offsets
+  // are written from map_reg, which holds the aligned map in that cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      common_reg     <= {LANES{1'b0}};
+      common_any_reg <= 1'b0;
+      tap_load_reg   <= 1'b0;
+      tap_set_reg    <= 1'b0;
+      stamp_tap_reg  <= {DELAY_W{1'b0}};
+    end else begin
+      common_reg     <= common_next;
+      common_any_reg <= common_found;
+      tap_load_reg   <= align_event;
+      tap_set_reg    <= tap_load_reg && mode_group && !map_change && !group_lost;
+      if (tap_load_reg && mode_group && !map_change && !group_lost) begin
+        stamp_tap_reg <= tap_new;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : offset_write
+    integer l;
+
+    if (!rst_n) begin
+      offset_valid_reg <= {LANES{1'b0}};
+    end else begin
+      offset_valid_reg <= offset_valid_next;
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (tap_set_reg && map_reg[l]) begin
+        lane_offset_reg[l*OFFSET_W+:OFFSET_W] <= {1'b0, stamp_tap_reg} -
+            {1'b0, delay_reg[l*DELAY_W+:DELAY_W]};
+      end
+    end
+  end
+
   // Output register
   always @(*) begin
-    case (delay_max_reg)
+    case (stamp_tap_reg)
       2'd1:    stamp_sel = stamp1_reg;
       2'd2:    stamp_sel = stamp2_reg;
       default: stamp_sel = stamp0_reg;

@@ -76,6 +76,8 @@ class Link:
         self.test_clear = 0
         self.offer = False
         self.latencies = []
+        self.offsets = {}
+        self.tap = 0
 
     # Channel
     def slot_word(self, n):
@@ -286,7 +288,7 @@ class Link:
             f"{[i for i in range(16) if (data ^ exp_data) >> (64 * i) & ((1 << 64) - 1)]}, "
             f"known as beat {[j for j, b in enumerate(self.beats_taken) if b[0] == data]}")
         assert first == int(exp_first), f"cycle {self.cycle}: beat {k} first"
-        exp_stamp = self.slot_tm[self.earliest_slot(m)]
+        exp_stamp = self.slot_tm[self.latest_slot(m) - self.tap]
         assert stamp == exp_stamp, f"cycle {self.cycle}: beat {k} stamp {stamp} != {exp_stamp}"
         last_word = m + (1 if self.width8 else 0)
         self.latencies.append(tm - self.slot_tm[self.latest_slot(last_word)])
@@ -369,6 +371,19 @@ class Link:
         dut.rx_width8.value = int(self.width8)
         dut.marker_period.value = self.period
         dut.lane_fail_limit.value = self.limit
+        self.align_tap()
+
+    def align_tap(self):
+        """The stamp tap rule of the deskew, applied at an alignment onto the current map."""
+        top = max(self.skew[l] for l in self.mapped)
+        delay = {l: top - self.skew[l] for l in self.mapped}
+        known = [l for l in self.mapped if l in self.offsets]
+        if known:
+            self.tap = min(2, max(0, self.offsets[known[0]] + delay[known[0]]))
+        else:
+            self.tap = max(delay.values())
+        for l in self.mapped:
+            self.offsets[l] = self.tap - delay[l]
 
     async def train(self):
         self.tx_mode = MODE_ALIGN
@@ -818,6 +833,64 @@ async def lane_repair_and_degrade(dut):
     assert link.width8
     link.source = link.source[: link.source_pos + 200 + link.source_pos % 2]
     await link.drain()
+
+
+@cocotb.test()
+async def lane_stamp_tap(dut):
+    """Stamps stay on the earliest lane of the link-up map through repairs, degrades and reversal."""
+    rng = random.Random(24)
+    start(dut)
+    deskew = dut.u_deskew
+    # skews, lanes that fail in each round, and the stamp tap after each alignment
+    cases = [
+        # the earliest lane fails and a late spare replaces it, then a degrade to 8 lanes
+        (dict(skew=[0] + [1] * 15 + [2, 2]), [[0], [3, 4]], [1, 2, 1]),
+        # the same with lane reversal
+        (dict(skew=[0] + [1] * 15 + [2, 2], reverse=True), [[0], [3, 4]], [1, 2, 1]),
+        # a degrade onto the 8 latest lanes
+        (dict(skew=[2] * 8 + [0] + [1] * 9), [[9, 10, 11]], [2, 2]),
+        # the latest lanes fail, so the new map is earlier
+        (dict(skew=[1] * 4 + [0] * 12 + [1, 1]), [[0, 1], [2, 3]], [1, 1, 0]),
+        # a repair onto a spare that is later than every mapped lane
+        (dict(skew=[0] * 16 + [2, 2]), [[5], [6]], [0, 2, 2]),
+        # random skews with the earliest mapped lane failing each round
+        (dict(skew=[rng.randint(0, 2) for _ in range(LANES)]), None, None),
+    ]
+    for case, rounds, taps in cases:
+        cfg = dict(case, p_ready=0.9, p_valid=0.9, period=64, limit=2)
+        link = Link(dut, rng, cfg)
+        await link.reset()
+        await link.train()
+        seen = [int(deskew.stamp_tap_reg.value)]
+        assert seen[0] == link.tap, f"tap {seen[0]} at link up, rule {link.tap}"
+        link.add_flits(3000)
+        await link.start_data()
+        await link.steps(300)
+        if rounds is None:
+            rounds = []
+            for _ in range(2):
+                alive = [l for l in link.mapped if [l] not in rounds]
+                rounds.append([min(alive, key=lambda l: (link.skew[l], l))])
+        for victims in rounds:
+            got_before = link.beats_got
+            mask = 0
+            for lane in victims:
+                link.dead[lane] = "random"
+                mask |= 1 << lane
+            link.check_on = False
+            await link.until(lambda: (int(dut.dk_lane_failed.value) & mask) == mask, 2000,
+                             "lane failure")
+            await link.retrain()
+            await link.steps(400)
+            assert link.beats_got > got_before + 100
+            seen.append(int(deskew.stamp_tap_reg.value))
+            assert seen[-1] == link.tap, f"tap {seen[-1]} after losing {victims}, rule {link.tap}"
+        dut._log.info("skew %s reverse %s: taps %s, width %d", cfg["skew"], link.reverse, seen,
+                      8 if link.width8 else 16)
+        if taps is not None:
+            assert seen == taps, f"taps {seen}, expected {taps}"
+        link.source = link.source[: link.source_pos + 200 + link.source_pos % 2]
+        await link.drain()
 
 
 @cocotb.test()
