@@ -822,8 +822,6 @@ module abd_top (
       .cfg_evt_cancel     (cfg_evt_cancel),
       .ls_active          (ls_active),
       .ls_retrain         (ls_retrain),
-      .ls_tx_map          (ls_tx_map),
-      .ls_rx_map          (ls_rx_map),
       .tm_tx_req          (tm_tx_req),
       .tm_tx_payload      (tm_tx_payload),
       .pk_tm_ack          (pk_tm_ack),

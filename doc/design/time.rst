@@ -104,37 +104,15 @@ Path correction
 ---------------
 
 A correction stage in front of the servo subtracts the path correction from
-every measurement and, beside it, takes the offset and round-trip changes
-from the last measurement the servo took. The servo is therefore one cycle
-longer than it was. The relearning decision (is twice the round-trip
-change below nine half cycles) is made in the compare stage from registered
-odd multiples of the cycle, so the action stage knows whether to hold the
-step, slew and trim. The correction itself then takes four more stages of
-its own: the signed number of cycles of the round-trip change and, for two
-changed maps, twice the offset jump less that change, its magnitude, the
-rounding to pairs of half cycles, and the value in 48.16 ns from a mux of
-multiples of the cycle. Nothing reads the correction in those cycles,
-because the next measurement is an interval away.
-
-We first took the offset jump less the slew that the last measurement had
-started. The unit test with a slave still slewing
-(``path_change_both_maps``) showed why that is not enough: a measurement
-pairs a departure stamp from one interval before with a fresh arrival
-stamp, so it sees each slew half in one measurement and half in the next,
-and the jump was still off by one slew (0.14 ns). The round-trip change has
-no such term, because our own base cancels out of the sum of the two
-one-way times, and it does not depend on the phase of the clocks either.
-
-The map comparison keeps a copy of both lane maps from the last ACTIVE
-cycle. A retrain moves the maps while ``ls_active`` is low, so the
-comparison fires in the first ACTIVE cycle after it. We forget every stamp
-while ``ls_active`` is low, so the first measurement after a retrain never
-pairs a stamp from before it with one from after.
+every measurement, so the servo takes one cycle more than its four stages.
+Lane repairs and degrades need nothing here, because the deskew of each die
+keeps its arrival stamps on the earliest lane of the link-up map.
 
 For a role change the unit keeps the last raw offset it measured as master
 from a locked slave. That is minus the slave's own view of the path
 difference, which is what the die needs as its correction once it is the
-slave, because the directions swap.
+slave, because the directions swap. It is loaded in the cycle after
+``cfg_time_master`` falls, and is otherwise only cleared.
 
 Lock
 ----
@@ -161,10 +139,9 @@ Timing
 The widest logic between flops is one 64-bit add or compare (visible time,
 offset set, one-way differences, timer compares) or a 40-bit three-input add
 with a mux (the base halves). ``make -C syn synth-unit UNIT=abd_time`` gives
-26,485 cells and 3,934 flops (18,061 and 2,811 before the path correction
-and the lock rules) and +889.5 ps of worst setup slack at 3.0 ns, from
-``cfg_time_master`` to the offset register. Most of the growth is the
-64-bit correction, jump and round-trip registers of the servo.
+19,029 cells and 3,037 flops (18,061 and 2,811 before the path correction
+and the lock rules) and +846.3 ps of worst setup slack at 3.0 ns, from
+``cfg_time_master`` to the offset register.
 
 Results
 -------
@@ -195,14 +172,8 @@ relock after a link loss at 100 ppm         1,311 cycles, 1.0 ns worst after
 master steps of +1,000, -300 and +7 ns      slave follows, bases unchanged
 timers with random steps                    58 firings, all as predicted
 timers through the timing port              3,047 transfers, 948 stalls
-lane map changes, shared clock (one way +1  bases equal to the bit throughout,
-and +2 cycles, a plain retrain, back)       slave locked, offset register 0
-path change with both maps kept             the slave slews, as specified
-lane map changes at 100 ppm (six retrains   offset -2.05 to +0.87 ns, slave
-of 2,000 cycles, paths 0 to 2 cycles)       locked throughout
-both maps changed while slewing (P = 4)     path correction exactly -1.5 ns
-role moved either way after a path change   bases equal to the bit, every lock
-                                            edge on its specified cycle
+role moved either way, one cycle of path    base gap unchanged to the bit,
+difference from link up                     every lock edge on its cycle
 both dies master at link up                 no cycle with both lock flags
 interval 0 on either die, all time flits    lock lost on the specified cycle
 lost either way, retrains every 200 cycles  (16 intervals after the last

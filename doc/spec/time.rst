@@ -114,7 +114,7 @@ A measurement with a negative delay is dropped.
 Every stamp is forgotten in each cycle with ``ls_active`` low (a retrain or
 a link loss) and at a servo step, and no stamp is recorded and no measurement
 is made in a cycle with ``ls_active`` low. Stamps taken across a step cannot
-be compared, and a retrain can change the lanes and so the one-way paths. The
+be compared, and a flit sent before a retrain may be replayed after it. The
 first measurement after ``ls_active`` returns therefore uses four stamps
 taken after it returned, which normally takes two sync intervals and the
 flight of a time flit. A link loss (``ls_active`` and ``ls_retrain`` both
@@ -139,8 +139,7 @@ Bits       Name                  Use
 
 The reset value 0x42 gives ``P = 2`` and ``R = 4``. A measurement is handled
 as below, where a cycle is ``cfg_time_inc`` and offsets beyond 32 ns are
-clamped to 32 ns for the slew and the trim. A relearning measurement (see
-Path correction) is the one exception.
+clamped to 32 ns for the slew and the trim.
 
 ===========================================  ================================
 Corrected offset ``o``                       Action
@@ -166,89 +165,37 @@ Path correction
 
 A two-way exchange cannot tell a clock offset from a difference between the
 two one-way paths. A path from the master that is longer by ``d`` reads as
-an offset of ``d / 2``. The arrival stamp is taken on the earliest mapped
-lane, so the one-way path of a direction changes when a repair or degrade
-changes its lanes and the earliest remaining lane has another skew. For
-example, with a shared clock, a degrade that leaves the master's 8 lanes all
-at a skew of one word or more, while a lane from the slave keeps a skew of
-0, makes the path from the master one cycle longer and the measured offset
-half a cycle larger. The clocks did not move, so the slave's base must not
-move either.
+an offset of ``d / 2``. The slave therefore keeps a signed path correction
+``C`` in 48.16 ns. Both paths are taken to be equal when the link comes up,
+so ``C`` is 0 after reset and after a link loss, and it is 0 while the die is
+master. It changes only at a role change.
 
-The slave therefore keeps a signed path correction ``C`` in 48.16 ns. Both
-paths are taken to be equal when the link comes up, so ``C`` is 0 after
-reset and after a link loss, and it is 0 while the die is master. It changes
-only in the two cases below.
+In the cycle after ``cfg_time_master`` falls, ``C`` is set to the last offset
+the die measured while it was master, from a far flit with the master flag
+clear and the lock flag set, since the last link loss. It is set to 0 if
+there was none. That offset is the path difference the old slave corrected
+for, seen from this side, so the new slave starts on the phase it already
+has and the old slave, now master, keeps its base. A retrain leaves ``C`` as
+it is, and the next measurement is an ordinary one.
 
-**Lane map change.** The unit keeps the ``ls_tx_map`` and ``ls_rx_map`` of
-the last cycle with ``ls_active`` high. In a cycle with ``ls_active`` high in
-which either map differs from the kept one (the first ACTIVE cycle after a
-retrain that changed a map) and ``tm_locked`` is high, the unit marks the
-path for relearning and notes which of the two maps changed. A later
-retrain that changes a map before the relearning measurement adds its map
-to the note. The next measurement the servo takes is then a relearning
-measurement. Its four stamps were all taken after the retrain (see Sync
-exchange). With ``m0`` and ``d0`` the measured offset and path delay of the
-last measurement the servo took before it, and ``m`` and ``d`` its own, the
-change is put down to the path as follows.
+A repair or degrade moves no stamp, so it needs no correction. Every arrival
+stamp is taken on the earliest lane of the map the link came up with, even
+after that lane has left the map (see the Arrival stamp section of Lanes and
+deskew), and departure stamps are taken at the PHY. The one-way path of each
+direction, as stamped, is therefore the same through every repair and
+degrade in any order. For example, let the master's lanes come up with lane
+0 at a skew of 0 words and the others at 1, and let lane 0 then fail and a
+spare at a skew of 2 replace it. The earliest lane of the new map arrives a
+word later and the latest one a word later as well, but the slave's stamps
+still name the cycle in which lane 0 would have delivered the word, so the
+measured offset does not move. With stamps on the earliest lane of the
+current map, this repair would have made the path from the master one cycle
+longer and the offset half a cycle larger with the clocks unchanged.
 
-The path delay does not depend on the phase of the two clocks, so it gives
-the change of the round trip without the rounding of the offset. Let ``k``
-be ``2 * (d - d0)`` rounded to whole cycles: 0 when its magnitude is below
-half a cycle, ``±1`` from half a cycle to below one and a half, and so on
-up to ``±4`` below four and a half cycles, with the sign of ``d - d0``. A
-cycle is ``cfg_time_inc[31:8]`` in 48.16 ns.
-
-======================================  ====================================
-Maps changed since the mark             New ``C``
-======================================  ====================================
-``ls_rx_map`` only                      ``C + k * cycle / 2``
-``ls_tx_map`` only                      ``C - k * cycle / 2``
-both                                    ``C + n * cycle / 2``
-======================================  ====================================
-
-``k * cycle / 2`` is ``k`` times the cycle, halved by an arithmetic shift
-(``n * cycle / 2`` likewise). Only one direction's path changes when only
-one map changes, and its whole change is the change of the round trip, so
-these two rows are exact at any clock phase. When both maps changed, ``k``
-is the sum of the two path changes in whole cycles and ``n`` their
-difference, which has the same parity. ``n`` is taken from the offset jump
-``j = m - m0``: it is ``k + 2 * p``, where ``p`` is ``(2 * j / cycle - k) /
-2`` rounded to the nearest whole number (0 below half, ``±1`` from half to
-below one and a half, ``±2`` above that, which is also the limit). The jump
-also holds our own slews and the phase drift between the two
-measurements, and the rounding removes them while they stay below half a
-cycle.
-
-A relearning measurement never changes ``tm_offset``. It makes no step, no
-slew and no trim change, and for the lock it counts as a measurement within
-one cycle. It is handled as an ordinary measurement instead, and ``C`` is
-kept, when ``|2 * (d - d0)|`` is four and a half cycles or more. Lane skew
-is at most two words a lane, so a path changes by at most two cycles, and
-a larger change has another cause. Either way the mark is cleared. It is
-also cleared at a link loss, while the die is master and in any cycle with
-``tm_locked`` low. A retrain that keeps both maps leaves ``C`` as it is and
-the next measurement is an ordinary one.
-
-**Role change.** In the cycle after ``cfg_time_master`` falls, ``C`` is set to
-the last offset the die measured while it was master, from a far flit with
-the master flag clear and the lock flag set, since the last link loss. It is
-set to 0 if there was none. That offset is the path difference the old slave
-corrected for, seen from this side, so the new slave starts on the phase it
-already has and the old slave, now master, keeps its base.
-
-With a shared clock the corrected offset after a relearning measurement
-equals the one before the retrain, normally 0, so nothing moves and every
-deterministic message is released on the same cycle relative to its launch
-before and after the repair or degrade. With clocks 100 ppm apart the first
-two rows are exact as well, and the drift of the phase during the retrain
-is left to the servo, which sees it from the next measurement on. The third
-row is exact while the slews, the drift and the rounding of the offset add
-up to less than half a cycle, and ``C`` otherwise keeps a whole cycle of
-error until the next link loss. Both maps change in one retrain only when
-lanes fail in both directions together. A path difference that is there when the link comes up is not
-seen, and the slave's base then settles up to half a cycle from the
-master's, as before.
+A path difference that is there when the link comes up is not seen. The
+slave's base then settles up to half a cycle from the master's (a path
+difference of up to one cycle), and stays there through repairs and
+degrades.
 
 Lock
 ----
@@ -406,8 +353,6 @@ Port                       Dir  Bits  Meaning
 ``cfg_evt_cancel``         in   1     cancel timer ``cfg_evt_idx``
 ``ls_active``              in   1     link active
 ``ls_retrain``             in   1     link retraining
-``ls_tx_map``              in   18    physical lanes used to transmit
-``ls_rx_map``              in   18    physical lanes used to receive
 ``tm_tx_req``              out  1     a time flit waits to be sent
 ``tm_tx_payload``          out  256   its payload, stable while requested
 ``pk_tm_ack``              in   1     the packer took the time flit

@@ -14,8 +14,6 @@ def test_top_time_path_lane_changes(case):
     run_top_case("tb_time_rules", case)
 
 
-@pytest.mark.xfail(strict=True, reason="at 100 ppm a retrain that changes both lane maps leaves the slave's base "
-                   "more than a cycle off, and its releases move two cycles from L")
 def test_top_time_path_both_maps_ppm():
     run_top_case("tb_time_rules", "path_both_maps_ppm")
 

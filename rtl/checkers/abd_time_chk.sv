@@ -18,9 +18,7 @@ module abd_time_chk (
     input logic                           servo_locked,
     input logic [                   15:0] cfg_sync_interval,
     input logic                           far_master,
-    input logic                           tm_far_locked,
-    input logic                           relearn,
-    input logic                           slew_start
+    input logic                           tm_far_locked
 );
 
   // The base steps three cycles after the servo asks for it. The output stays 0 for two cycles
@@ -104,10 +102,6 @@ module abd_time_chk (
       tm_far_locked
   ));
 
-  // A relearning measurement moves only the path correction
-  a_relearn_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) relearn |=> !mono_step && !slew_start);
-
 endmodule
 
 bind abd_time abd_time_chk u_time_chk (
@@ -128,7 +122,5 @@ bind abd_time abd_time_chk u_time_chk (
     .servo_locked     (u_servo.locked_reg),
     .cfg_sync_interval(cfg_sync_interval),
     .far_master       (far_master_reg),
-    .tm_far_locked    (tm_far_locked),
-    .relearn          (u_servo.scale_relearn_reg),
-    .slew_start       (u_servo.slew_reg)
+    .tm_far_locked    (tm_far_locked)
 );

@@ -25,8 +25,6 @@ module abd_time (
     // link state
     input  wire                           ls_active,
     input  wire                           ls_retrain,
-    input  wire [         `ABD_LANES-1:0] ls_tx_map,
-    input  wire [         `ABD_LANES-1:0] ls_rx_map,
     // time flit send
     output wire                           tm_tx_req,
     output wire [`ABD_TIME_PAYLOAD_W-1:0] tm_tx_payload,
@@ -72,7 +70,6 @@ module abd_time (
   wire                   meas_master;
   wire                   meas_locked;
   wire [`ABD_TIME_W-1:0] meas_offset;
-  wire [`ABD_TIME_W-1:0] meas_round_trip;
   wire [           15:0] interval;
   wire [`ABD_TIME_W-1:0] offset;
 
@@ -133,7 +130,6 @@ module abd_time (
       .meas_master        (meas_master),
       .meas_locked        (meas_locked),
       .meas_offset        (meas_offset),
-      .meas_round_trip    (meas_round_trip),
       .interval           (interval)
   );
 
@@ -146,15 +142,11 @@ module abd_time (
       .cfg_servo_step (cfg_servo_step),
       .ls_active      (ls_active),
       .ls_retrain     (ls_retrain),
-      .ls_tx_map      (ls_tx_map),
-      .ls_rx_map      (ls_rx_map),
-      .tm_locked      (tm_locked),
       .silent         (silent),
       .meas_valid     (meas_valid),
       .meas_master    (meas_master),
       .meas_locked    (meas_locked),
       .meas_offset    (meas_offset),
-      .meas_round_trip(meas_round_trip),
       .mono_step      (mono_step),
       .mono_step_value(mono_step_value),
       .slew_start     (slew_start),

@@ -34,7 +34,6 @@ module abd_time_sync (
     output wire                           meas_master,
     output wire                           meas_locked,
     output wire [        `ABD_TIME_W-1:0] meas_offset,
-    output wire [        `ABD_TIME_W-1:0] meas_round_trip,
     output wire [                   15:0] interval
 );
 
@@ -282,7 +281,8 @@ module abd_time_sync (
   reg             sum_master_reg;
   reg             sum_locked_reg;
   reg [TimeW-1:0] twice_offset_reg;
-  reg [  TimeW:0] twice_delay_reg;
+  reg             delay_negative_reg;
+  wire [TimeW:0] twice_delay = {there_reg[TimeW-1], there_reg} + {back_reg[TimeW-1], back_reg};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -294,19 +294,18 @@ module abd_time_sync (
 
   always @(posedge clk) begin
     if (diff_valid_reg) begin
-      sum_master_reg   <= diff_master_reg;
-      sum_locked_reg   <= diff_locked_reg;
-      twice_offset_reg <= there_reg - back_reg;
-      twice_delay_reg  <= {there_reg[TimeW-1], there_reg} + {back_reg[TimeW-1], back_reg};
+      sum_master_reg     <= diff_master_reg;
+      sum_locked_reg     <= diff_locked_reg;
+      twice_offset_reg   <= there_reg - back_reg;
+      delay_negative_reg <= twice_delay[TimeW];
     end
   end
 
   // A negative path delay means the stamps cannot belong together, so we drop it
-  assign meas_valid  = sum_valid_reg && !twice_delay_reg[TimeW] && ls_active;
+  assign meas_valid  = sum_valid_reg && !delay_negative_reg && ls_active;
   assign meas_master = sum_master_reg;
   assign meas_locked = sum_locked_reg;
   assign meas_offset = {twice_offset_reg[TimeW-1], twice_offset_reg[TimeW-1:1]};
-  assign meas_round_trip = twice_delay_reg[TimeW-1:0];
   assign interval    = interval_used;
 
   assign far_valid   = rx_valid_reg;

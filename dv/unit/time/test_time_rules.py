@@ -1,10 +1,10 @@
-"""Time unit: path correction across lane map changes, far role and loss of lock without measurements."""
+"""Time unit: path correction at a role move, far role and loss of lock without measurements."""
 import os
 
 import cocotb
 
 import abd_runner
-from time_env import LANES_16, PL_MASTER, Pair, field, signed64
+from time_env import PL_MASTER, Pair, field, signed64
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 WATCHDOG_US = 2000
@@ -77,102 +77,27 @@ async def lock_pair(pair, cycles=8_000):
     return lock
 
 
-async def retrain(pair, cycles, change=None):
-    """Both dies retrain together, with ``change`` applied to lanes and paths halfway."""
+async def retrain(pair, cycles):
+    """Both dies retrain together."""
     for die in (pair.a, pair.b):
         die.active = 0
         die.retrain = 1
-    await pair.cycles(pair.b, cycles // 2)
-    if change is not None:
-        change()
-    await pair.cycles(pair.b, cycles - cycles // 2)
+    await pair.cycles(pair.b, cycles)
     for die in (pair.a, pair.b):
         die.active = 1
         die.retrain = 0
-
-
-def lanes_change(pair, sender, path, lanes):
-    """A repair or degrade of the direction from ``sender``: its new extra path and lane map."""
-    def change():
-        send = getattr(pair, sender)
-        send.path_cycles = path
-        if lanes is not None:
-            send.set("ls_tx_map", lanes)
-            send.far.set("ls_rx_map", lanes)
-    return change
 
 
 def at(die, cycle, name, value):
     die.cfg_due.setdefault(cycle, []).append((name, value))
 
 
-async def path_events(dut, pair, events, retrain_cycles, settle):
-    lock = await lock_pair(pair)
-    await pair.cycles(pair.b, 1_000)
-    marks = []
-    for sender, path, lanes in events:
-        start = pair.b.cycle
-        await retrain(pair, retrain_cycles, None if sender is None else lanes_change(pair, sender, path, lanes))
-        await pair.cycles(pair.b, settle)
-        marks.append((start, pair.b.cycle))
-    return lock, marks
-
-
-@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
-async def path_change_shared(dut):
-    """With a shared clock no lane map change may move the slave's base, whatever the path change."""
-    pair = Pair(dut, seed=31)
-    pair.b.extra_receive = 2
-    gap = BaseGap(pair)
-    trace = {"a": Trace(pair.a), "b": Trace(pair.b)}
-    # a's lanes one word later, b's lanes two words later, a plain retrain, a's lanes back
-    events = [("a", 1, 0x1FFFE), ("b", 2, 0x3FFFC), (None, 0, None), ("a", 0, LANES_16)]
-    lock, marks = await path_events(dut, pair, events, 1_500, 2_500)
-    settled = lock + 600
-    gaps = gap.values(settled)
-    dut._log.info(f"path changes, shared clock: base gaps {sorted(gaps)} after cycle {settled}")
-    assert gaps == {0}, f"the slave's base moved: {sorted(gaps)}"
-    unlocked = [c for c in trace["b"].rows if c > lock + 20 and not trace["b"].locked(c)]
-    assert not unlocked, f"b not locked at cycles {unlocked[:4]}"
-    unlocked = [c for c in trace["a"].rows if c > lock + 20 and not trace["a"].locked(c)]
-    assert not unlocked, f"a not locked at cycles {unlocked[:4]}"
-    for start, end in marks:
-        assert trace["b"].rows[end - 1][5] == 0, f"b's TIME_OFFSET reads {trace['b'].rows[end - 1][5]} ns"
-
-    # A path change with both maps kept is an ordinary measurement, so the slave slews back
-    start = pair.b.cycle
-    await retrain(pair, 1_500, lanes_change(pair, "a", 1, None))
-    await pair.cycles(pair.b, 2_500)
-    moved = gap.values(start)
-    dut._log.info(f"path change without a map change: base gaps {sorted(moved)[:4]}")
-    assert min(moved) < 0, "the slave did not slew on a path change without a map change"
-
-
-@cocotb.test(timeout_time=WATCHDOG_US * 6, timeout_unit="us")
-async def path_change_ppm(dut):
-    """Clocks 100 ppm apart: the offset stays within one cycle across lane map changes."""
-    pair = Pair(dut, seed=32, slow_b=True)
-    pair.b.extra_receive = 2
-    pair.a.phy_gaps = 2
-    trace = Trace(pair.b)
-    events = [("a", 1, 0x1FFFE), ("b", 2, 0x3FFFC), (None, 0, None), ("b", 0, LANES_16), ("a", 2, 0x3FFFC),
-              ("a", 0, LANES_16)]
-    lock, marks = await path_events(dut, pair, events, 2_000, 6_000)
-    worst = max(abs(o) for c, o, _ in pair.offsets if c > lock)
-    for (start, end), event in zip(marks, events):
-        window = [o for c, o, _ in pair.offsets if start <= c < end]
-        dut._log.info(f"  {event}: offset {min(window):+.3f} .. {max(window):+.3f} ns")
-    dut._log.info(f"path changes at 100 ppm: worst offset {worst:.3f} ns")
-    unlocked = [c for c in trace.rows if c > lock + 20 and not trace.locked(c)]
-    assert not unlocked, f"b not locked at cycles {unlocked[:4]}"
-    assert worst <= 3.0, f"offset {worst:.3f} ns"
-
-
 async def locked_with_path(pair):
-    """Locked pair whose path from a is a cycle longer than when the link came up."""
+    """Locked pair whose path from a is a cycle longer than the path back, from link up."""
+    pair.a.path_cycles = 1
     lock = await lock_pair(pair)
     await pair.cycles(pair.b, 600)
-    await retrain(pair, 1_500, lanes_change(pair, "a", 1, 0x1FFFE))
+    await retrain(pair, 1_500)
     await pair.cycles(pair.b, 2_000)
     return lock
 
@@ -188,7 +113,7 @@ async def wait_locked(pair, trace, limit):
 
 @cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
 async def role_move_master_first(dut):
-    """b is made master first, then a slave, with a cycle of path difference corrected on b."""
+    """b is made master first, then a slave, with a cycle of path difference from link up."""
     pair = Pair(dut, seed=33)
     gap = BaseGap(pair)
     trace = {"a": Trace(pair.a), "b": Trace(pair.b)}
@@ -210,7 +135,7 @@ async def role_move_master_first(dut):
     assert trace["a"].first(c, lambda row: not row[0]) == r_a + 3, "a's lock fell on the wrong cycle"
     assert trace["a"].first(c, lambda row: not row[1]) == r_a + 2, "a's far lock fell on the wrong cycle"
     gaps = gap.values(lock + 600)
-    assert gaps == {0}, f"a base moved over the role move: {sorted(gaps)}"
+    assert len(gaps) == 1, f"a base moved over the role move: {sorted(gaps)}"
     assert trace["a"].rows[pair.b.cycle - 1][5] == 0
 
 
@@ -236,7 +161,7 @@ async def role_move_slave_first(dut):
     assert trace["b"].first(c, lambda row: not row[1]) == r_b + 2, "b's far lock fell on the wrong cycle"
     assert trace["b"].first(r_b + 3, lambda row: row[0]) == d + 1, "b not locked as master from d + 1"
     gaps = gap.values(lock + 600)
-    assert gaps == {0}, f"a base moved over the role move: {sorted(gaps)}"
+    assert len(gaps) == 1, f"a base moved over the role move: {sorted(gaps)}"
 
 
 def silent_fall(last_arrival, interval=INTERVAL):
@@ -353,59 +278,6 @@ async def retrains_short_active(dut):
         assert trace[side].first(last, lambda row: not row[0]) == fall, f"{side}'s lock fell on the wrong cycle"
     await pair.cycles(pair.b, 1_000)
     await wait_locked(pair, trace, LOCK_LIMIT)
-
-
-@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
-async def path_change_both_maps(dut):
-    """Both maps change while the slave still slews: the jump is taken against the last measurement less its slew."""
-    pair = Pair(dut, seed=40)
-    await pair.start(skew_cycles=1)
-    for die in (pair.a, pair.b):
-        die.set("cfg_servo_gain", 0xF4)
-        die.set("cfg_servo_step", 0xFFFF_FFFF)
-        die.active = 1
-        die.retrain = 0
-    trace = Trace(pair.b)
-    for _ in range(100):
-        await pair.cycles(pair.b, 100)
-        if pair.b.values["tm_locked"]:
-            break
-    assert pair.b.values["tm_locked"], "slave did not lock"
-    # Right after a measurement that slewed, so its slew lies between it and the relearning one
-    arrivals = len(trace.arrivals(0))
-    while len(trace.arrivals(0)) == arrivals:
-        await pair.cycles(pair.b, 1)
-    await pair.cycles(pair.b, 20)
-    assert int(dut.u_b.u_count.slew_count_reg.value), "the last measurement before the retrain started no slew"
-
-    def both():
-        lanes_change(pair, "a", 1, 0x1FFFE)()
-        lanes_change(pair, "b", 2, 0x3FFFC)()
-    await retrain(pair, 1_500, both)
-    await pair.cycles(pair.b, 1_500)
-    path = signed64(int(dut.u_b.u_servo.path_reg.value)) / (1 << 16)
-    dut._log.info(f"both maps changed: path correction {path:.4f} ns, expected -1.5")
-    assert path == -1.5, f"path correction {path:.4f} ns"
-    assert pair.b.values["tm_locked"]
-
-
-@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
-async def path_change_large(dut):
-    """A round-trip change of 4.5 cycles or more is no path change: the correction stays and the slave slews."""
-    pair = Pair(dut, seed=42)
-    gap = BaseGap(pair)
-    trace = Trace(pair.b)
-    await lock_pair(pair)
-    await pair.cycles(pair.b, 600)
-    start = pair.b.cycle
-    await retrain(pair, 1_500, lanes_change(pair, "a", 9, 0x1FFFE))
-    await pair.cycles(pair.b, 1_500)
-    path = signed64(int(dut.u_b.u_servo.path_reg.value))
-    moved = gap.values(start)
-    dut._log.info(f"path change of 9 cycles: correction {path}, base gaps from {min(moved)} to {max(moved)}")
-    assert path == 0, "a change beyond four and a half cycles moved the path correction"
-    assert min(moved) < 0, "the slave did not slew on the ordinary measurement"
-    assert all(trace.locked(c) for c in trace.rows if c > start), "lock lost below eight cycles of offset"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")

@@ -6,7 +6,6 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
-LANES_16 = 0xFFFF
 PERIOD_FS = 3_000_000
 PERIOD_SLOW_FS = 3_000_300
 TIME_INC = 0x0300_0000
@@ -93,8 +92,6 @@ class Die:
         self.set("cfg_sync_interval", 256)
         self.set("cfg_servo_gain", 0x42)
         self.set("cfg_servo_step", 0)
-        self.set("ls_tx_map", LANES_16)
-        self.set("ls_rx_map", LANES_16)
         for name in ("cfg_time_set", "cfg_time_step", "cfg_evt_wr", "cfg_evt_cancel",
                      "ls_active", "ls_retrain", "pk_tm_ack", "lt_time_stamp_valid",
                      "rx_time_valid", "tp_sched_valid"):
