@@ -76,9 +76,10 @@ and is written in Verilog-2005 for the ASAP7 reference flow.
   reports the sequence number it expected in its SBINIT request, so the
   sender counts only what never arrived. A release in the cycle of a time
   step is flagged late.
-- Time unit: 64-bit time counter, numbered two-way time flits, PI servo, a
-  path correction learned at a change of lane map so that a repair or
-  degrade moves no release, lock dropped while both dies claim the master
+- Time unit: 64-bit time counter, numbered two-way time flits, PI servo,
+  arrival stamps held on the earliest lane of the link-up map so that a
+  repair or degrade moves no release, a path correction carried over a
+  change of master role, lock dropped while both dies claim the master
   role, after 16 sync intervals without a measurement or with the interval
   at 0, eight event timers at absolute time, a timing port.
 - APB4 registers with statistics, interrupts and a remote window to the other
@@ -188,7 +189,7 @@ through the channel model with 8 cycles of latency each way.
 | Reset of one die under every class, access right after | as specified | both dies pass | `dv/top/test_top_reset_classes.py` |
 | Reset of one die for 1 to 3 cycles, and for 16 or 20 cycles starting while a read request waits in the AR queue | no checker fires, the link comes back, traffic as the model predicts | 3 of 3 cases pass (run alone, not yet in `make test`) | `dv/top/test_top_reset_short.py` |
 | Link losses under full deterministic load both ways with every other class running: retrain limit, malformed R descriptor, reset of either die (each way) | every accepted message released on the far die or counted in `STAT_DET_DROP`, none early, twice or late unflagged | 6 of 6 cases pass; on both dies accepted = released + dropped, complete when the die is back in ACTIVE (the reset cases within the range the specification allows) | `dv/top/test_top_det_loss.py` |
-| Time rules: servo step forward and back over held releases, lane map changes one and both directions (shared clock and 100 ppm), master role moved one die at a time, `SYNC_INTERVAL` 0 on either die, every time flit dropped | releases on their cycle or flagged, never early; ports closed while no lock | 11 of 12 cases pass; both maps changed in every retrain at 100 ppm releases 2 cycles off L (expected failure) | `dv/top/test_top_time_rules.py` |
+| Time rules: servo step forward and back over held releases, lane map changes one and both directions (shared clock and 100 ppm), master role moved one die at a time, `SYNC_INTERVAL` 0 on either die, every time flit dropped | releases on their cycle or flagged, never early; ports closed while no lock | 12 of 12 cases pass | `dv/top/test_top_time_rules.py` |
 | `REPLAY_TIMEOUT` 0 with every ack toward one die lost, a timeout lowered under a running timer, a far die's lane repair while our no-progress level is high | no wait without bound, repairs kept | 5 of 5 cases pass: 8 replays a round 128 cycles apart, 3 retrains, then the link is taken down; the far repair keeps the link | `dv/top/test_top_link_rules.py` |
 | Register window after seven give-ups on a cut sideband | reopens without SBINIT | a flush reopens it, every access answered once | `test_top_det.py::test_top_remote_registers_giveup` |
 | R descriptor follow count corrupted on the far die's packer port (short and long) | no OKAY read with data the far die did not send, every request answered once | none, `STAT_RSP_ERR` 1 and interrupt bit 8, both dies lose the link and train again, the new link answers normally | `dv/top/test_top_faults.py::test_top_rsp_malformed` |
@@ -256,12 +257,12 @@ synthesized again. Each changed unit was synthesized alone on its new RTL
 | `abd_axi_slave` | split into parts for layout, response staging for 448 units (one output gated with `rst_n` later, not synthesized again) | 234,981 | +355 ps |
 | `abd_packer` | copy stages, top-level logic and planner split | 204,976 | +129 ps |
 | `abd_replay` | flit data moved into three submodules | 59,139 | +275 ps |
-| `abd_time` | lock, two masters, silence and path correction rules | 26,485 (3,931 flops) | +890 ps |
+| `abd_time` | lock, two masters and silence rules, path correction only at a role change | 19,029 (3,037 flops) | +846 ps |
 | `abd_det_tx`, `abd_det_release`, `abd_det_loss` | deterministic loss count, step flag | 5,204, 3,163, 1,152 | +740, +601, +1,109 ps |
 | `abd_link` | far lane failure, map requests in RESET, SBINIT and FAILED | 4,337 | +1,399 ps |
 | `abd_regs` | replay timer floor, `STAT_DET_DROP` | 7,075 and 7,244 for each change alone, the merged unit not synthesized | +541 ps and +543 ps |
 | `abd_lane_tx` | OFF held to the end of a flit slot | 50,046 | +808 ps |
-| `abd_deskew` | marker error gated with `rst_n` | 35,152 | +944 ps |
+| `abd_deskew` | marker error gated with `rst_n`, then the stamp tap of the link-up map | 35,152, then 36,079 (5,830 flops) | +944 ps, then +942 ps |
 
 The port delays of `syn/abd.sdc` are given against the clock at a reference
 flop of the block (`-reference_pin`), so after CTS they follow the insertion
@@ -457,26 +458,13 @@ weakness found by reasoning, with its reason.
   early or late against the far die without a flag (review row G8). Only a
   step of the receiving die's time flags its releases. The time unit's
   silence limit keeps a locked slave from drifting far enough to step.
-- A retrain that changes both directions' lane maps at once, with the
-  clocks 100 ppm apart, can leave the slave's path correction a whole cycle
-  or more off, because the correction then comes from one offset
-  measurement, which jumps by up to half a cycle at 100 ppm with nothing
-  changed. In `test_top_time_path_lane_changes[path_both_maps_ppm]` (three
-  such retrains, expected failure) the slave then releases the master's
-  messages 2 cycles early and the master releases the slave's 2 cycles late
-  without the flag. With a shared clock, and at 100 ppm when one map
-  changes at a time, releases hold. A rule that drops the lock and clears
-  the correction at such a retrain was tried and breaks the shared-clock
-  case; a correction taken from each die's own lane skews, sent to the far
-  die, needs new ports between the deskew, link and time units and was not
-  built.
-- The time unit learns a path difference only at a change of lane map; one
-  that is already there when the link comes up is not seen, and the path
-  correction goes back to 0 at every link loss. Up to 16 sync intervals
-  (4,096 cycles at the default) can pass without a measurement before the
-  lock drops, which allows 0.4 cycles of drift at 100 ppm, and a retrain
-  longer than about 4,000 cycles drops the lock. No register shows the path
-  correction or the far die's role.
+- A path difference between the two directions that is already there when
+  the link comes up is not seen, so the slave's base may sit up to half a
+  cycle from the master's, and the path correction goes back to 0 at every
+  link loss. Up to 16 sync intervals (4,096 cycles at the default) can pass
+  without a measurement before the lock drops, which allows 0.4 cycles of
+  drift at 100 ppm, and a retrain longer than about 4,000 cycles drops the
+  lock. No register shows the path correction or the far die's role.
 - At 8 lanes with three stream classes saturated, a fourth class held off by
   its sink stopped one or two messages short of its plateau of 134
   outstanding in one seed (`ABD_TB_SEED=2`), and reached it once the other
