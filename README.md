@@ -181,9 +181,9 @@ through the channel model with 8 cycles of latency each way.
 | The same errors at fully random words | none early, late ones flagged | L = 96: 6 late each way by 3 to 13 cycles, each flagged and counted; L = 128: none late | `test_top_det_load_clustered`, `test_top_det_load_clustered_l128` |
 | Two errors inside one replay window, each way | none early, late ones flagged, on time again after the replays | 2 to 5 late per round, all flagged, every later message on its cycle | `test_top_det_double_error` |
 | L committed in mid-traffic (32 to 255, back to back, 100 ppm) | none early, none falsely late | every message on its own L, port reopens on the cycle the release floor allows | `test_top_det_commit` |
-| Time lock after link up, clocks 100 ppm apart | 20,000 cycles | 1,305 cycles | `test_top_time_hold` |
+| Time lock after link up, clocks 100 ppm apart | 20,000 cycles | 1,307 cycles | `test_top_time_hold` |
 | Offset between the dies' time after lock, 100 ppm, 100,000 cycles, CRC errors, six damaged time flits | within one cycle (3 ns) | -0.96 to +1.50 ns | `test_top_time_hold` |
-| Time lock and offset under full load with CRC errors and a lane repair, 100 ppm, either die as master | 20,000 cycles, within one cycle | lock 1,307 cycles after link up, offset -0.77 to +1.47 ns | `test_top_time_load` |
+| Time lock and offset under full load with CRC errors and a lane repair, 100 ppm, either die as master | 20,000 cycles, within one cycle | lock 1,309 to 1,311 cycles after link up, offset -0.77 to +1.50 ns | `test_top_time_load` |
 | Timers across a step and a set of the master's time | each fires once as specified | every pulse on its predicted cycle, messages in flight stay at 96 cycles | `test_top_time_step_events` |
 | Lane repair, degrade, replay-limit retrain, software retrain and die reset between an AXI request and its data, both directions | nothing lost, duplicated or reordered, responses as specified | 14 of 14 cases pass | `dv/top/test_top_link_window.py` |
 | Reset of one die under every class, access right after | as specified | both dies pass | `dv/top/test_top_reset_classes.py` |
