@@ -1741,3 +1741,152 @@ review's findings.
      - Values from 1 to 127 act as 128, above the round trip of a time flit
        with its packer wait.
      - ``short_interval``.
+
+Review of the stale time flit, the stamp tap and the sideband break
+-------------------------------------------------------------------
+
+Four faults found between two adapters changed rules of the time unit, the
+deskew and the sideband. A time flit built before a link loss went out in
+the next link with its old lock flag (row H1). Two repairs in opposite
+directions at 100 ppm reached the path correction's both-maps case, which
+reads the offset jump and can be a whole cycle wrong (H2). A 2-cycle
+sideband bit had no sampling margin (H3), and a frame cut by a reset of its
+transmitter could pass the far receiver's checks (H4). The new rules drop a
+time request at a link loss, keep every die's arrival stamps on the earliest
+lane of the link-up map so that the time unit needs no relearning, raise the
+smallest bit time to 3, and send a break after a reset that the far die
+takes as a far reset. They were reviewed against the requirements and the
+changed rules alone, before their RTL. Rows H5 to H14 are the review's
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - A is master and is reset for 3 cycles while B replays toward it. B's
+       time request waits behind the replay and survives the link loss, so
+       B's first time flit of the new link carries lock 1 and A opens its
+       port about 255 cycles before B is locked. Messages are released
+       early or late and B's release buffer overflows.
+     - serious
+     - A link loss drops the time request and its payload (Time, Sync
+       exchange).
+     - ``test_top_time_master_reset`` (ten phases of B's interval),
+       ``a_req_dropped_at_loss``.
+   * - H2
+     - B 100 ppm slow. B's transmit lane 6 fails, then A's transmit lane 0
+       1,715 cycles later, with no measurement between the retrains. The
+       both-maps row takes the path change from the offset jump and sets
+       ``C`` to -3 ns, and A later releases one of B's messages 2 cycles
+       early.
+     - serious
+     - Each deskew keeps a per-lane offset from its stamp tap, so arrival
+       stamps stay on the earliest lane of the link-up map through every
+       retrain. The lane-map relearning is removed and ``C`` changes only
+       at a role change (Lanes, Arrival stamp; Time, Path correction).
+     - ``test_top_time_repairs_opposite`` (four cases),
+       ``test_top_time_path_both_maps_ppm``, ``lane_stamp_tap``.
+   * - H3
+     - ``SB_BIT_TIME`` 2, far clock 100 ppm fast. The sample falls in the
+       last cycle of each bit and a fast transmitter moves later bits
+       ahead of it: 42 of 3,000 frames dropped, one misread.
+     - serious
+     - Values below 3 act as 3. Every sample then lands inside its bit
+       with about one cycle of margin either way.
+     - ``test_sideband_clocks`` (bit times 2, 3 and 4, fast and slow),
+       ``test_top_sideband_ppm``.
+   * - H4
+     - The transmitting die is reset in mid-frame. The far receiver
+       completes the frame with the idle ones, which pass the stop bit and
+       the CRC-8 about one time in 256, and may lock onto a zero of the
+       next frame. Seven messages never sent were accepted in 1,000 cuts.
+     - serious
+     - The line is low in reset and for a break of 76 bit times after it.
+       A low stop bit with the line still low a bit time later is a break,
+       dropped without an error and taken by the ltsm like an SBINIT
+       request without ``heard`` (Link, Sideband frame and Link loss).
+     - ``test_sideband_clocks[reset_cuts_frames]``,
+       ``frame_cut_by_reset``, ``far_break_in_every_state``.
+   * - H5
+     - After a reset of A alone, B keeps its lock and far lock until its
+       own link loss and takes messages that the loss then drops.
+     - minor
+     - No change. The deterministic loss count already counts them in
+       ``STAT_DET_DROP`` (Deterministic class, Link loss), and the break
+       now takes B's link down about 76 bit times after A's reset.
+     - ``test_top_det_loss`` (reset cases), ``test_top_time_master_reset``.
+   * - H6
+     - The first form of the stamp rule carried the tap across one pair of
+       maps only. Two 8-lane maps in a row can share no lane, and the
+       fallback to the largest delay moves the stamped path by up to two
+       cycles.
+     - minor
+     - Every lane keeps its own offset from the tap, valid from the first
+       alignment after TEST. A map of 8 lanes or more always shares a lane
+       with the 16-lane link-up map.
+     - ``lane_stamp_tap`` (degrade to 8 lanes on the latest and on the
+       earliest lanes).
+   * - H7
+     - Lane offsets kept by logical lane follow a spare into the failed
+       lane's slot and move the tap by a cycle.
+     - minor
+     - Offsets, maps and the chosen lane are physical lanes.
+     - ``lane_stamp_tap`` (repair onto early and late spares, reversal).
+   * - H8
+     - A servo step while a far time flit is still in the deskew taps
+       leaves a stamp taken before the step with the flit.
+     - minor
+     - No change. The rule moves no stamp across a step that today's
+       taps did not, and the slave steps only before lock.
+     - Not tested.
+   * - H9
+     - A cut frame ends with a low stop bit that is not all low, the
+       receiver counts an error and waits for the line high, and the break
+       is absorbed without a break event. The far die then learns of the
+       reset from the SBINIT request, after its deskew has failed the
+       lanes, and can go through FAILED.
+     - serious
+     - A low stop bit is a break when the line is still low one bit time
+       later, whatever the frame held.
+     - ``frame_cut_by_reset`` (every bit, resets of 1 and 300 cycles),
+       ``test_link`` (no training failure after one-die resets).
+   * - H10
+     - B is reset shortly after A, cutting B's first SBINIT request, and A
+       counts an error.
+     - minor
+     - As H9, the cut request ends in a break.
+     - ``both_dies_reset`` (resets 0 to 100 bit times apart).
+   * - H11
+     - The receiving die alone is reset inside a far frame, sees two one
+       bits as idle and takes a later zero as a start bit.
+     - minor
+     - After its reset the receiver arms only after 75 bit times high, or
+       after 75 bit times low (a far break) and then one bit time high.
+     - ``receiver_reset_in_far_frames``.
+   * - H12
+     - A stop bit hit by a bit error with the next frame 2 cycles behind.
+       A full bit time of high before the next start would lose that
+       frame.
+     - minor
+     - The receiver looks for the next start bit from the first high cycle
+       after such a stop bit.
+     - ``stop_error_then_frame`` (bit times 3, 4 and 255).
+   * - H13
+     - Five bit errors placed on every one bit of a frame of minimum
+       weight, with the line low after it, would read as a break.
+     - minor
+     - The claim is stated for fewer errors (Link, Sideband frame).
+     - Argued, not tested.
+   * - H14
+     - Dies with different bit times: a far bit 74 or more times longer
+       reads as a break, and a die reset alone returns to bit time 4.
+     - minor
+     - Both dies must use the same bit time, and the specification says
+       that a reset restores the reset value.
+     - Not tested.

@@ -136,8 +136,8 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--only", default="rtl/*/*.v", help="glob under root")
     parser.add_argument("--follow", action="store_true",
-                        help="move each row to its old text where the text moved, "
-                             "drop rows whose text is gone, and draw nothing")
+                        help="move each row to its old text where the text moved to one "
+                             "line, report the rest unchanged, and draw nothing")
     args = parser.parse_args()
 
     text, rows = read_table(args.table)
@@ -185,9 +185,10 @@ def main():
 
 
 def follow(table, text, rows, root):
-    """A row whose line moved follows its text, to the nearest place where
-    the text stands. A row whose text is gone leaves the table."""
-    kept, moved, gone = [], [], []
+    """A row whose text stands on exactly one other line moves there. Rows
+    whose text is gone or stands on several lines stay as they are, so the
+    mutant run fails on them until the table is settled by hand."""
+    kept, moved, unsettled = [], [], []
     for row in rows:
         path = root / row[1]
         lines = path.read_text().splitlines() if path.exists() else []
@@ -196,20 +197,20 @@ def follow(table, text, rows, root):
             kept.append(row)
             continue
         places = [n for n, line in enumerate(lines, 1) if line.strip() == row[3]]
-        if places:
-            nearest = min(places, key=lambda n: abs(n - number))
+        if len(places) == 1:
             moved.append(row[0])
-            kept.append(row[:2] + [str(nearest)] + row[3:])
+            kept.append(row[:2] + [str(places[0])] + row[3:])
         else:
-            gone.append(row[0])
+            unsettled.append(f"{row[0]} ({'gone' if not places else 'on lines ' + ','.join(map(str, places))})")
+            kept.append(row)
     out = io.StringIO()
     csv.writer(out, lineterminator="\n").writerows([COLUMNS] + kept)
     block = "".join("   " + line + "\n" for line in out.getvalue().splitlines())
     head = text.split(".. csv-table::", 1)[0].rstrip("\n")
     table.write_text(head + "\n\n.. csv-table::\n   :header-rows: 1\n\n" + block)
     print(f"moved: {' '.join(moved) or 'none'}")
-    print(f"line gone, row removed: {' '.join(gone) or 'none'}")
-    return 0
+    print(f"not settled: {' '.join(unsettled) or 'none'}")
+    return 1 if unsettled else 0
 
 
 HEADER = """RTL mutants

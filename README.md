@@ -258,9 +258,9 @@ synthesized again. Each changed unit was synthesized alone on its new RTL
 | `abd_packer` | copy stages, top-level logic and planner split | 204,976 | +129 ps |
 | `abd_replay` | flit data moved into three submodules | 59,139 | +275 ps |
 | `abd_time` | lock, two masters and silence rules, path correction only at a role change | 19,029 (3,037 flops) | +846 ps |
-| `abd_det_tx`, `abd_det_release`, `abd_det_loss` | deterministic loss count, step flag | 5,204, 3,163, 1,152 | +740, +601, +1,109 ps |
-| `abd_link` | far lane failure, map requests in RESET, SBINIT and FAILED | 4,337 | +1,399 ps |
-| `abd_regs` | replay timer floor, `STAT_DET_DROP` | 7,075 and 7,244 for each change alone, the merged unit not synthesized | +541 ps and +543 ps |
+| `abd_det_tx`, `abd_det_release`, `abd_det_loss` | deterministic loss count, step flag; release outputs gated with `rst_n` | 5,204, 3,503 (908 flops), 1,152 | +740, +466, +1,109 ps |
+| `abd_link` | far lane failure, map requests in RESET, SBINIT and FAILED; sideband break, receiver arming, bit time floor of 3 | 4,373 (685 flops) | +1,442 ps |
+| `abd_regs` | replay timer floor, `STAT_DET_DROP`, `REMOTE_CTRL` bit 1 reading 0 | 7,026 (1,109 flops) | +538 ps |
 | `abd_lane_tx` | OFF held to the end of a flit slot | 50,046 | +808 ps |
 | `abd_deskew` | marker error gated with `rst_n`, then the stamp tap of the link-up map | 35,152, then 36,079 (5,830 flops) | +944 ps, then +942 ps |
 
@@ -288,16 +288,17 @@ part that its unit instantiates with other parameters goes through a wrapper
 of `syn/abd_reduced.v`, which also holds the unit's registers that drive a
 part's inputs). The clock tree inserts 43 to 340 ps, under the latency the
 SDC used to assume, and the port delays follow it through the reference
-flop. The `abd_regs` row is a run on its RTL before the retrain limit and
-the later register changes.
+flop. The rows of `abd_regs`, `abd_det_release`, `abd_link`, `abd_deskew`
+and `abd_time` are runs on the present RTL of those units.
 
 | Unit | Size | Cells after layout | Area | Utilization | WC setup, hold | BC setup, hold | Router DRC | Clock tree insertion | Run time, peak memory | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `abd_credit` | whole | 2,765 | 323 um2 | 44.7% | +1,177.8 ps, +80.1 ps | +1,650.1 ps, +28.0 ps | 0 | 50 to 122 ps | 17 min, 1.9 GB | pass | `make -C syn pnr PNR_UNITS=abd_credit` |
 | `abd_det_tx` | whole, with the loss count | 5,415 | 793 um2 | 43% | +649.5 ps, +42.6 ps | +921.6 ps, +29.3 ps | 0 | WC 117 to 136 ps, BC 64 to 76 ps | 26 min, 2.7 GB | pass | `make -C syn pnr PNR_UNITS=abd_det_tx` |
-| `abd_link` | whole, with the far lane failure and loss report rules | 4,674 | 641 um2 | 44% | +706.4 ps, +41.7 ps | +937.0 ps, +26.7 ps | 0 | WC 128 to 149 ps, BC 65 to 77 ps | 10 min, 2.6 GB | pass | `make -C syn pnr PNR_UNITS=abd_link` |
-| `abd_det_release` | whole, with the loss count, no hook | 4,863 | 2,284 um2 | 43% | +507.6 ps, +34.8 ps | +858.1 ps, +15.6 ps | 0 | WC 139 to 166 ps, BC 75 to 93 ps | 28 min, 5.8 GB | pass (on the RTL before the loss count with the hook: BC hold +23.1 ps, 18 min, 3.1 GB) | `make -C syn pnr PNR_UNITS=abd_det_release` |
-| `abd_regs` | whole | 7,436 | 1,039 um2 | 45% | +192.1 ps, +52.2 ps | +683.3 ps, +27.0 ps | 0 | WC 118 to 140 ps, BC 65 to 80 ps | 144 min, 6.8 GB | pass on the RTL before the retrain limit | `make -C syn pnr PNR_UNITS=abd_regs` |
+| `abd_link` | whole, with the sideband break, receiver arming and bit time floor | 4,883 | 663 um2 | 45% | +793.3 ps, +39.4 ps | +978.0 ps, +29.3 ps | 0 | WC 133 to 160 ps, BC 68 to 82 ps | 9 min, 2.2 GB | pass | `make -C syn pnr PNR_UNITS=abd_link` |
+| `abd_det_release` | whole, outputs gated with `rst_n`, hook | 4,680 | 2,266 um2 | 43% | +366.5 ps, +27.6 ps | +796.6 ps, +18.8 ps | 0 | WC 154 to 248 ps, BC 84 to 135 ps | 10 min, 3.7 GB | pass | `make -C syn pnr PNR_UNITS=abd_det_release` |
+| `abd_regs` | whole | 7,927 | 1,121 um2 | 45% | +149.5 ps, +70.2 ps | +680.1 ps, +23.4 ps | 0 | WC 120 to 147 ps, BC 67 to 86 ps | 17 min, 6.8 GB | pass | `make -C syn pnr PNR_UNITS=abd_regs` |
+| `abd_deskew` | whole, with the stamp tap of the link-up map | 38,507 | 5,313 um2 | 43% | +374.6 ps, +60.5 ps | +988.9 ps, +25.4 ps | 0 | WC 216 to 246 ps, BC 128 to 150 ps | 43 min, 12.9 GB | pass | `make -C syn pnr PNR_UNITS=abd_deskew` |
 | `abd_replay` | `abd_crc32`, one of its two CRC engines | 9,388 | 1,474 um2 | 42% | +1,459.8 ps, +87.0 ps | +1,781.6 ps, +32.7 ps | 0 | WC 88 to 101 ps, BC 49 to 57 ps | 65 min, 4.0 GB | pass | `make -C syn pnr PNR_UNITS=abd_crc32` |
 | `abd_lane_tx` | `abd_lane_tx_lane`, one of its 18 lanes | 713 | 100 um2 | 48% | +1,627.8 ps, +72.2 ps | +1,856.1 ps, +28.3 ps | 0 | WC 87 to 98 ps, BC 43 to 49 ps | 7 min, 1.2 GB | pass | `make -C syn pnr PNR_UNITS=abd_lane_tx_lane` |
 | `abd_lane_rx` | `abd_lane_rx_lane`, one of its 18 lanes | 1,183 | 170 um2 | 46% | +974.5 ps, +42.7 ps | +1,068.5 ps, +27.8 ps | 0 | WC 111 to 127 ps, BC 52 to 61 ps | 16 min, 3.2 GB | pass | `make -C syn pnr PNR_UNITS=abd_lane_rx_lane` |
@@ -394,20 +395,20 @@ weakness found by reasoning, with its reason.
   1,500 flits), so the review test for it aims its messages at such flits.
 - Layout (`make pnr`) does not cover the adapter yet. On their present RTL,
   whole units pass for `abd_credit`, `abd_det_tx`, `abd_det_loss`,
-  `abd_det_release`, `abd_rxcheck`, `abd_link` and `abd_time`, and these
+  `abd_det_release`, `abd_rxcheck`, `abd_link`, `abd_regs`, `abd_deskew`
+  and `abd_time`, and these
   parts pass: `abd_crc32`, one lane and one map slice of each lane unit, the
   AXI master's AR queue, AW queue, ID list, control, W sequencer, R input
   FIFO and response descriptors, the AXI slave's tag table and R data
   engine, the packer's stream, wide and AW/AR buffers, and both halves of
-  one stream class. `abd_regs` passed only on its RTL before the retrain
-  limit. Every unit past 40,000 cells is now split into parts of under
+  one stream class. Every unit past 40,000 cells is now split into parts of under
   35,000 cells, each with a configuration in `syn/config.mk`
   (`doc/design/synthesis.rst`, Reduced configurations), but these parts have
   not been laid out: the AXI master's ingest stage, W staging, W fetch, W
   beat, W output, R data queue, response offer and R beat unit, the other
   eight parts of the AXI slave's staging, W buffer and reorder engine, the
   packer's planner, copy slice, merge and flit registers, the replay unit's
-  slots, deadline and beat parts, and `abd_deskew` (35,152 cells). Parts
+  slots, deadline and beat parts. Parts
   with many ports for their cells need far more memory than their size
   suggests: the packer's merge part (5,902 cells, 6,402 ports, on a die
   sized for its pins) was stopped by the kernel at 13.5 GB in its first pass
