@@ -46,10 +46,12 @@ async def bandwidth(dut, write):
     # Far memory latency that makes the unloaded round trip 540 ns
     base = await unloaded_round_trip(env, write)
     latency = max(0, ROUND_TRIP_CYCLES - base)
-    for _ in range(4):
+    # Flits leave every other cycle, so a latency step can move the round trip
+    # from one cycle short of 180 to one over it; we accept 180 or 181, never less.
+    for _ in range(6):
         far.latency = (latency, latency)
         unloaded = await unloaded_round_trip(env, write)
-        if unloaded == ROUND_TRIP_CYCLES:
+        if ROUND_TRIP_CYCLES <= unloaded <= ROUND_TRIP_CYCLES + 1:
             break
         latency = max(0, latency + ROUND_TRIP_CYCLES - unloaded)
     env.log.info("%s round trip %d cycles without memory latency, %d cycles (%.0f ns) with %d",
@@ -75,8 +77,8 @@ async def bandwidth(dut, write):
     write_result(f"{kind}_bandwidth", result)
     if write and window < WRITE_WINDOW:
         env._fail(f"steady state of {window} cycles, shorter than {WRITE_WINDOW}")
-    if unloaded != ROUND_TRIP_CYCLES:
-        env._fail(f"unloaded round trip {unloaded} cycles, not {ROUND_TRIP_CYCLES}")
+    if not ROUND_TRIP_CYCLES <= unloaded <= ROUND_TRIP_CYCLES + 1:
+        env._fail(f"unloaded round trip {unloaded} cycles, not {ROUND_TRIP_CYCLES} or one more")
     if gigabytes(rate) < TARGET_GBPS:
         env._fail(f"{kind} bandwidth {gigabytes(rate):.2f} GB/s, target {TARGET_GBPS} GB/s")
 

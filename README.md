@@ -171,7 +171,7 @@ through the channel model with 8 cycles of latency each way.
 | Payload efficiency, mixed traffic both ways (AXI of random sizes, four stream classes, deterministic at full rate), 20,006 cycles | 88% | 90.6% each way, sequenced flits in 98.8% of the cycles, 3 and 0 of about 2,470 reserved slots sent empty | `dv/top/test_top_lanes.py::test_lanes_efficiency[mixed]` |
 | Payload efficiency, 256-byte AXI reads and writes alone both ways at random alignment | 88% (ceiling 89.95% by the flit format, 88.3% with the AXI master side closing an R descriptor every 16 data slots) | 82.4% and 84.3% | `test_lanes_efficiency[axi_256]` (expected failure) |
 | Payload efficiency, aligned 256-byte writes or reads from one host only, loaded direction | the one-port ceiling within one point: 53.1% (writes), 50.0% (reads) | 53.1% and 50.0% | `test_lanes_efficiency[writes_one_way]`, `[reads_one_way]` |
-| Read bandwidth at the host port, 540 ns unloaded round trip, 64 reads outstanding | 21.3 GB/s | 21.33 GB/s (64.0 bytes a cycle) | `dv/top/test_top_rate.py::test_top_read_bandwidth` |
+| Read bandwidth at the host port, 540 ns unloaded round trip (181 cycles, the nearest at or above 180 that the far memory latency gives), 64 reads outstanding | 21.3 GB/s | 21.33 GB/s (63.98 bytes a cycle) | `dv/top/test_top_rate.py::test_top_read_bandwidth` |
 | Write bandwidth at the host port, 540 ns unloaded round trip, steady state over 51,275 cycles | 21.3 GB/s | 21.33 GB/s (63.99 bytes a cycle) | `test_top_write_bandwidth` |
 | One stream class alone through the link | 1 message a cycle | 1.000 message a cycle, each class | `test_top_stream_rate` |
 | Four stream classes saturated both ways | none lost or reordered | 3,000 a class each way in order, 0.456 a class a cycle | `test_top_stream_all` |
