@@ -190,6 +190,12 @@ through the channel model with 8 cycles of latency each way.
 | Reset of one die for 1 to 3 cycles, for 16 or 20 cycles starting while a read request waits in the AR queue, and of die b for one cycle four times while 8 or more R data slots are owed to the last R descriptor | no checker fires, the link comes back, traffic as the model predicts | 4 of 4 cases pass (run alone, not yet in `make test`) | `dv/top/test_top_reset_short.py` |
 | Link losses under full deterministic load both ways with every other class running: retrain limit, malformed R descriptor, reset of either die (each way) | every accepted message released on the far die or counted in `STAT_DET_DROP`, none early, twice or late unflagged | 6 of 6 cases pass; on both dies accepted = released + dropped, complete when the die is back in ACTIVE (the reset cases within the range the specification allows) | `dv/top/test_top_det_loss.py` |
 | Time rules: servo step forward and back over held releases, lane map changes one and both directions (shared clock and 100 ppm), master role moved one die at a time, `SYNC_INTERVAL` 0 on either die, every time flit dropped | releases on their cycle or flagged, never early; ports closed while no lock | 12 of 12 cases pass | `dv/top/test_top_time_rules.py` |
+| Master reset for 3 cycles while the slave replays toward it, ten phases of the slave's sync interval, every class running | master's deterministic port closed until the slave locks in the new link, releases on their cycle or flagged | 10 of 10 resets: port closed until the slave's lock, the slave's first time flit of each new link with the lock flag clear, no release off its cycle | `dv/top/test_top_time_rules.py::test_top_time_master_reset` |
+| Two lane repairs in opposite directions 1,715 and 2,523 cycles apart and three seeded pairs 700 to 2,000 cycles apart, 100 ppm, skews of 0 to 2 words, deterministic traffic both ways | offset within 3 ns while both are locked, releases within one cycle of L, never early | 4 of 4 cases pass, offset -0.90 to +1.94 ns, lock kept | `test_top_time_repairs_opposite` |
+| Sideband at `SB_BIT_TIME` 2 (acts as 3), 3 and 4, transmit clock 100 ppm fast or slow, 3,000 messages back to back | none dropped or misread | none in all six cases | `dv/unit/link/test_sideband_clocks.py` |
+| 1,000 frames each cut at a random bit by a transmitter reset of 1 to 16 cycles | no message accepted that was not sent whole | none | `test_sideband_clocks[reset_cuts_frames]` |
+| `SB_BIT_TIME` 2 on both dies, one clock 100 ppm fast, 150 remote reads each way | every read right, `STAT_SB_ERR` 0 | every read right, 0 on both dies | `dv/top/test_top_sideband_ppm.py` |
+| Reset of one die starting in the cycle a held deterministic message is due, and at random points under full load | every valid and ready output and `m_det_late` low in every reset cycle | none high | `dv/top/test_top_reset_det.py` |
 | `REPLAY_TIMEOUT` 0 with every ack toward one die lost, a timeout lowered under a running timer, a far die's lane repair while our no-progress level is high | no wait without bound, repairs kept | 5 of 5 cases pass: 8 replays a round 128 cycles apart, 3 retrains, then the link is taken down; the far repair keeps the link | `dv/top/test_top_link_rules.py` |
 | Register window after seven give-ups on a cut sideband | reopens without SBINIT | a flush reopens it, every access answered once | `test_top_det.py::test_top_remote_registers_giveup` |
 | R descriptor follow count corrupted on the far die's packer port (short and long) | no OKAY read with data the far die did not send, every request answered once | none, `STAT_RSP_ERR` 1 and interrupt bit 8, both dies lose the link and train again, the new link answers normally | `dv/top/test_top_faults.py::test_top_rsp_malformed` |
