@@ -187,7 +187,7 @@ through the channel model with 8 cycles of latency each way.
 | Timers across a step and a set of the master's time | each fires once as specified | every pulse on its predicted cycle, messages in flight stay at 96 cycles | `test_top_time_step_events` |
 | Lane repair, degrade, replay-limit retrain, software retrain and die reset between an AXI request and its data, both directions | nothing lost, duplicated or reordered, responses as specified | 14 of 14 cases pass | `dv/top/test_top_link_window.py` |
 | Reset of one die under every class, access right after | as specified | both dies pass | `dv/top/test_top_reset_classes.py` |
-| Reset of one die for 1 to 3 cycles, for 16 or 20 cycles starting while a read request waits in the AR queue, and of die b for one cycle four times while 8 or more R data slots are owed to the last R descriptor | no checker fires, the link comes back, traffic as the model predicts | 4 of 4 cases pass (run alone, not yet in `make test`) | `dv/top/test_top_reset_short.py` |
+| Reset of one die for 1 to 3 cycles, for 16 or 20 cycles starting while a read request waits in the AR queue, and of die b for one cycle four times while 8 or more R data slots are owed to the last R descriptor | no checker fires, the link comes back, traffic as the model predicts | 4 of 4 cases pass | `dv/top/test_top_reset_short.py` |
 | Link losses under full deterministic load both ways with every other class running: retrain limit, malformed R descriptor, reset of either die (each way) | every accepted message released on the far die or counted in `STAT_DET_DROP`, none early, twice or late unflagged | 6 of 6 cases pass; on both dies accepted = released + dropped, complete when the die is back in ACTIVE (the reset cases within the range the specification allows) | `dv/top/test_top_det_loss.py` |
 | Time rules: servo step forward and back over held releases, lane map changes one and both directions (shared clock and 100 ppm), master role moved one die at a time, `SYNC_INTERVAL` 0 on either die, every time flit dropped | releases on their cycle or flagged, never early; ports closed while no lock | 12 of 12 cases pass | `dv/top/test_top_time_rules.py` |
 | Master reset for 3 cycles while the slave replays toward it, ten phases of the slave's sync interval, every class running | master's deterministic port closed until the slave locks in the new link, releases on their cycle or flagged | 10 of 10 resets: port closed until the slave's lock, the slave's first time flit of each new link with the lock flag clear, no release off its cycle | `dv/top/test_top_time_rules.py::test_top_time_master_reset` |
