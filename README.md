@@ -311,7 +311,7 @@ and `abd_time` are runs on the present RTL of those units.
 | `abd_axi_master` | `abd_axi_master_arq`, the AR request queue, hook | 3,439 | 1,334 um2 | 42% | +1,211.2 ps, +51.2 ps | +1,657.7 ps, +29.1 ps | 0 | WC 128 to 395 ps, BC 87 to 210 ps | 17 min, 2.5 GB | pass (hold buffers down from 1,811 to 2) | `make -C syn pnr PNR_UNITS=abd_axi_master_arq` |
 | `abd_axi_master` | `abd_axi_master_idq`, the W or R ID list | 8,558 | 1,351 um2 | 41% | +301.4 ps, +72.8 ps | +745.1 ps, +31.4 ps | 0 | WC 128 to 154 ps, BC 72 to 91 ps | 55 min, 3.9 GB | pass | `make -C syn pnr PNR_UNITS=abd_axi_master_idq` |
 | `abd_stream` | `abd_stream_tx`, the transmit side of one class | 8,045 | 1,084 um2 | 41% | +988.8 ps, +48.0 ps | +1,074.9 ps, +30.8 ps | 0 | WC 119 to 140 ps, BC 67 to 80 ps | 57 min, 3.4 GB | pass | `make -C syn pnr PNR_UNITS=abd_stream_tx` |
-| `abd_time` | whole, with the lock and path rules | 26,809 | 3,857 um2 | 42% | +607.7 ps, +58.4 ps | +1,007.3 ps, +27.2 ps | 0 | WC 180 to 207 ps, BC 105 to 126 ps | 42 min, 8.9 GB | pass (also on the three earlier RTL versions) | `make -C syn pnr PNR_UNITS=abd_time` |
+| `abd_time` | whole, time request dropped at a link loss, path correction only at a role change | 19,664 | 2,848 um2 | 43% | +479.8 ps, +56.8 ps | +979.6 ps, +26.1 ps | 0 | WC 161 to 197 ps, BC 92 to 114 ps | 22 min, 7.1 GB | pass | `make -C syn pnr PNR_UNITS=abd_time` |
 | `abd_rxcheck` | whole | 28,931 | 4,448 um2 | 44% | +1,229.4 ps, +54.0 ps | +1,636.2 ps, +25.2 ps | 0 | WC 200 to 239 ps, BC 119 to 149 ps | 103 min, 9.9 GB | pass (second attempt, the first was stopped) | `make -C syn pnr PNR_UNITS=abd_rxcheck` |
 | `abd_axi_master` | `abd_axi_master_awq`, the AW request queue, with the unit's `written_reg` in its wrapper | 8,648 | 1,652 um2 | 43% | +95.9 ps, +54.5 ps | +1,114.7 ps, +30.9 ps | 0 | WC 125 to 171 ps, BC 69 to 103 ps | 53 min, 3.5 GB | pass | `make -C syn pnr PNR_UNITS=abd_axi_master_awq` |
 | `abd_packer` | `abd_packer_buf`, one of the four stream buffers, on a 105 um die | 13,290 | 1,816 um2 | 18% | +414.0 ps, +55.8 ps | +806.7 ps, +25.3 ps | 0 | WC 197 to 226 ps, BC 115 to 138 ps | 67 min (26 min to global routing, then 41 min resumed), 7.3 GB | pass (second attempt; the first stopped in pin placement, a run on the new die was stopped by a memory cap in detailed routing and resumed there) | `make -C syn pnr PNR_UNITS=abd_packer_buf` |
