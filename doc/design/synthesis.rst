@@ -1106,10 +1106,8 @@ Layout results
 
 Every row below is one run of the flow and the sign-off script, made with
 the target named under the tables, on three threads and next to other work
-on the machine. ``abd_det_release`` ran on this RTL, while ``abd_link`` and
-``abd_regs`` ran on their RTL before the retrain limit, which added a count
-to the link and a counter, a field and an interrupt to the registers, and
-have not been laid out again. Cells are counted after layout without filler,
+on the machine. All three units ran on earlier RTL, and their runs on the
+present RTL are in the section Layout of the present RTL below. Cells are counted after layout without filler,
 decap and tap cells, next to the count from synthesis. Area and utilization
 are those of ``report_design_area`` in the sign-off log, which counts the
 macros. Run time and peak memory are those of ``build/syn/<unit>/pnr_time.txt``
@@ -1177,6 +1175,34 @@ before the sign-off script printed the clock tree per corner (README,
 layout table). The release buffer failed twice before the hold budget above,
 once by -9.0 ps of hold at the fast corner without the 30 ps margin, and once
 in CTS on the resizer's buffer limit with it.
+
+Layout of the present RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five units below were laid out again after their last RTL change (the
+time request dropped at a link loss, the release outputs gated with
+``rst_n``, the sideband break and bit time floor, the stamp tap of the
+deskew and ``REMOTE_CTRL``), each on its own copy of the tree with
+``make -C syn pnr PNR_UNITS=<unit>`` and three or four threads, up to two
+at a time next to test runs. ``abd_deskew`` is laid out whole for the first
+time, and it peaked at 12.9 GB in detailed routing. The release buffer had
+the clock tree hook, because its sources include a RAM wrapper.
+
+=====================  ===============  ==========  ===========  ==========  ==========  ==========  ==========  ============
+Unit                   Cells            Area (um2)  Utilization  WC setup    WC hold     BC setup    BC hold     Run time,
+                       (synthesis,                                                                               peak memory
+                       layout)
+=====================  ===============  ==========  ===========  ==========  ==========  ==========  ==========  ============
+``abd_regs``           7,026 / 7,927    1,121       45%          +149.5 ps   +70.2 ps    +680.1 ps   +23.4 ps    17 min, 6.8 GB
+``abd_det_release``    3,503 / 4,680    2,266       43%          +366.5 ps   +27.6 ps    +796.6 ps   +18.8 ps    10 min, 3.7 GB
+``abd_link``           4,373 / 4,883    663         45%          +793.3 ps   +39.4 ps    +978.0 ps   +29.3 ps    9 min, 2.2 GB
+``abd_deskew``         36,079 / 38,507  5,313       43%          +374.6 ps   +60.5 ps    +988.9 ps   +25.4 ps    43 min, 12.9 GB
+``abd_time``           19,029 / 19,664  2,848       43%          +479.8 ps   +56.8 ps    +979.6 ps   +26.1 ps    22 min, 7.1 GB
+=====================  ===============  ==========  ===========  ==========  ==========  ==========  ==========  ============
+
+Every run routed all nets with no router DRC violation and passed
+``syn/signoff.tcl``. The clock tree reached its sinks in 120 to 248 ps at the
+slow corner and 67 to 150 ps at the fast one.
 
 Runs of the reduced configurations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
