@@ -257,16 +257,18 @@ Results
 
 The figures in the first table come from one run of ``python3 -m pytest -n 2
 top/test_top_lanes.py -k "not efficiency"`` in ``dv``, in which all 18 tests
-passed. The efficiency figures come from the runs named with them.
+passed. The two training rows come from a later run of ``-k "train or
+sideband"`` with the sideband break after reset, which made every training
+294 cycles longer, and the efficiency figures come from the runs named with
+them.
 
 +---------------------------------------+----------------------------------+--------------------------+
 | Quantity                              | Result                           | Measured by              |
 +=======================================+==================================+==========================+
-| Training, reset to both dies ACTIVE   | 3,429 cycles with and without    | test_lanes_train,        |
-|                                       | dead lanes, either clock         | test_lanes_dead          |
+| Training, reset to both dies ACTIVE   | 3,723 cycles                     | test_lanes_train         |
 +---------------------------------------+----------------------------------+--------------------------+
-| Training with one lost or corrupted   | 4,248 to 4,962 cycles, and 4,668 | test_lanes_sideband      |
-| sideband message                      | with one of each                 |                          |
+| Training with one lost or corrupted   | 4,542 to 5,256 cycles            | test_lanes_sideband      |
+| sideband message                      |                                  |                          |
 +---------------------------------------+----------------------------------+--------------------------+
 | Lane failure to detection             | 552 to 681 cycles                | test_lanes_repair        |
 +---------------------------------------+----------------------------------+--------------------------+
