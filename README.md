@@ -516,6 +516,25 @@ weakness found by reasoning, with its reason.
   less and no lost sideband message; one lost message adds about 1,320 cycles.
 - The two dies can enter ACTIVE up to one sideband resend period apart when an
   aligned reply is lost; flits sent in that window are recovered by replay.
+- A reset of one die now sends a break of 76 bit times on its sideband line,
+  which the far die takes as a far reset, so training after a reset takes
+  about 294 cycles longer at the default bit time (3,723 cycles in
+  `test_lanes_train`). A receiver whose own reset ends inside a far break of
+  which it sees less than 75 bit times arms only on the idle before the far
+  die's resend, one resend period later (argued, not tested at the top
+  level). Dies with different bit times are not tested, and a die reset
+  alone returns to bit time 4 until software writes it again. The sideband
+  checker's line checks stop after a change of `SB_BIT_TIME` until the next
+  reset, because they assume the bit time in use since reset. No top-level
+  test shows the far die's break handling in every ltsm state (the link unit
+  test does, `far_break_in_every_state`).
+- A servo step while a far time flit is still in the deskew taps leaves a
+  stamp taken before the step with that flit (review row H8, unchanged by
+  the stamp tap rule, not tested). The slave steps only before lock.
+- The five units changed last (`abd_time`, `abd_link`, `abd_regs`,
+  `abd_det_release`, `abd_deskew`) were synthesized and laid out alone, but
+  the gate-level reset check and `tb_axi_same_id` were not run on their new
+  netlists, and `make synth` was not run on this tree.
 - A time flit waits behind a replay, and a time flit not yet started is lost
   when the link stops, so that exchange is skipped.
 - Reed-Solomon FEC, bonding, low-power states, link encryption and a fifth
