@@ -129,13 +129,12 @@ the tree and compile through ccache, so only the modules a mutant changes
 are compiled again. `make formal` runs the tasks of every proof side by
 side, longest first.
 
-`.ci/run` on a fresh clone of this tree with an empty home passed in 18
-minutes 27 seconds on 8 cores (16 of them in `make test`, 243 passed and 3
-expected failures) and used 72 CPU-minutes, while three layout runs took
-cores beside it. A two-core run (`taskset -c 0,1 bash .ci/run`) was not
-measured on this tree. An earlier tree with 40 fewer test cases took 48
-minutes 40 seconds that way next to layout and synthesis runs, and 8
-minutes 39 seconds on 8 otherwise idle cores. The two-adapter testbench is built once, and its
+`.ci/run` on a fresh clone of this tree with an empty home passed in 13
+minutes 47 seconds on 8 cores (11 of them in `make test`, 262 passed and 2
+expected failures) next to a gate-level build. A two-core run (`taskset -c 0,1
+bash .ci/run`) was not measured on this tree. An earlier tree with 62 fewer
+test cases took 48 minutes 40 seconds that way next to layout and synthesis
+runs, and 8 minutes 39 seconds on 8 otherwise idle cores. The two-adapter testbench is built once, and its
 build (about 7 CPU-minutes with coverage counters) holds up the top-level
 tests at the start. The time and deterministic load tests are the longest
 after it.
@@ -215,7 +214,7 @@ through the channel model with 8 cycles of latency each way.
 | Credit loop of every class between two adapters at 16 lanes, each class saturated (packing specification, Credit loops) | each pool covers its loop at the port rate | covered for data, streams and one-way responses (margins 88, 77 and 227 units); AW and AR short by 22 and 16 units at one 64-byte request a cycle; the two-way response loop grows with the pool | `dv/top/test_top_credit.py` (logs only), `test_lanes_efficiency[axi_256]` |
 | AXI master side, cycles per 256-byte write and read | 4 | 4.00 and 4.03 | `dv/unit/axi_master/test_axi_master.py` (`throughput`) |
 | AXI slave side, cycles per 256-byte read and write | 4 | 4.00 and 4.00 | `dv/unit/axi_slave/test_axi_slave.py` (`read_bandwidth`, `write_bandwidth`) |
-| RTL coverage, unit and top-level tests | 90% of lines and of branches | 98.2% of lines, 97.6% of branches, 63 of 63 test plan cover points, 56 of 59 SVA cover properties | `make coverage` |
+| RTL coverage, unit and top-level tests | 90% of lines and of branches | 98.2% of lines, 97.4% of branches, 63 of 63 test plan cover points, 56 of 59 SVA cover properties | `make coverage` |
 | Formal proofs | no failure, no undecided proof | 5 of 5 proofs (12 tasks) pass: credit, tags and the sideband register window with sessions by induction; replay with rxcheck bounded at 16 cycles (4-flit buffer, 8-bit numbers) and at 28 cycles across a sequence-number wrap during a replay (2-flit buffer, 2-bit numbers); release buffer bounded at 12 cycles, with a wait of up to 8 cycles reached | `make formal` |
 | Planted faults caught | 30, at most 2 waived | 34 rows: 32 killed, 2 waived (M05 proved equivalent with eqy, M34 equivalent by reasoning), no row moved | `make mutants` |
 | Replay protocol models | no error | no error, 2.8 million states | `make model` |
@@ -350,7 +349,14 @@ both dies in one build, with `abd_deskew`, `abd_rxcheck`, `abd_credit`,
 (`make -C syn gatesim-axi GATESIM_UNITS="<units>"`). It also passed with
 `abd_axi_master` alone and with `abd_axi_slave` alone as gates. The
 synthesis design document (Gate-level runs) gives the build time, memory and
-settings of each run.
+settings of each run. Those runs are of earlier RTL for `abd_time`,
+`abd_link`, `abd_regs`, `abd_det_release` and `abd_deskew`. The netlists of
+their present RTL each passed the reset check with the rest of both dies as
+RTL (`make -C syn gatesim-reset-units GATESIM_EACH="abd_time abd_deskew
+abd_link abd_regs abd_det_release"`, each built in under 5 s), and
+`tb_axi_same_id` passed with all five as gates in one build
+(`make -C syn gatesim-axi GATESIM_UNITS="abd_time abd_deskew abd_link
+abd_regs abd_det_release"`, 5 minutes, 0.9 GB).
 
 ## Known issues
 
@@ -531,10 +537,11 @@ weakness found by reasoning, with its reason.
 - A servo step while a far time flit is still in the deskew taps leaves a
   stamp taken before the step with that flit (review row H8, unchanged by
   the stamp tap rule, not tested). The slave steps only before lock.
-- The five units changed last (`abd_time`, `abd_link`, `abd_regs`,
-  `abd_det_release`, `abd_deskew`) were synthesized and laid out alone, but
-  the gate-level reset check and `tb_axi_same_id` were not run on their new
-  netlists, and `make synth` was not run on this tree.
+- `make synth` was not run on this tree. The five units changed last
+  (`abd_time`, `abd_link`, `abd_regs`, `abd_det_release`, `abd_deskew`)
+  were synthesized and laid out alone, and their netlists passed the reset
+  check one at a time and `tb_axi_same_id` together, with the rest of both
+  dies as RTL.
 - A time flit waits behind a replay, and a time flit not yet started is lost
   when the link stops, so that exchange is skipped.
 - Reed-Solomon FEC, bonding, low-power states, link encryption and a fifth
