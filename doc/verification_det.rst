@@ -861,13 +861,12 @@ specification says the offset is exactly zero with a shared clock, and the
 target asks for zero latency variation. ``det_degrade_in_traffic`` keeps a
 lane of skew 0 in every map and passes.
 
-``test_top_time_path_both_maps_ppm`` is an expected failure (strict). With the clocks 100 ppm apart, a retrain that changes
-both lane maps sets the path correction from the offset jump, which the time
-unit specification (Path correction) allows to be a whole cycle off when the
-slews, the drift and the rounding reach half a cycle. After the third such
-retrain b's base settles more than a cycle from a's, and releases move two
-cycles from L, outside the target of one cycle at 100 ppm. The tree before
-the new time rules passed this case.
+``test_top_time_path_both_maps_ppm`` failed on the path correction that took
+a change of both lane maps from the offset jump, which at 100 ppm can be a
+whole cycle off. With the arrival stamps held on the earliest lane of the
+link-up map (lane specification, Arrival stamp) no retrain moves a stamp, the
+time unit learns no path, and the case passes, as do
+``test_top_time_repairs_opposite`` and ``test_top_time_master_reset``.
 
 ``test_top_det_reset_slave`` and ``test_top_det_reset_master`` failed when
 they were written. After a reset of the slave die alone, the master's port
