@@ -108,7 +108,7 @@ Class                   Buffer          Unit          Peak rate
 request AW              32 messages     message       1 per 4 cycles
 request AR              32 messages     message       1 per 8 cycles
 data                    320 slots       slot          4.5 slots a cycle
-response                320 slots       slot          4.5 slots a cycle
+response                448 slots       slot          4.5 slots a cycle
 stream 0 to 3           128 messages    message       1 a cycle
 ======================  ==============  ============  ====================
 
@@ -131,7 +131,7 @@ read reorder RAM                        64 tags of 256 bytes       two-port regi
 W store-and-forward buffer              4 bursts of 256 bytes      register file
 master-side W buffer                    320 slots                  16 single-port banks
 stream receive buffers                  4 classes of 128 messages  two-port register files
-response staging                        320 slots                  8 register-file banks
+response staging                        448 slots                  8 register-file banks
 R partial slots (master side)           64 x 128 bits              register file
 AW and AR queues (master side)          32 messages each           register files
 replay deadlines                        64 x 32 bits               flops

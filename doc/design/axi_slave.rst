@@ -117,7 +117,7 @@ once its last row has been read.
 Response path
 -------------
 
-The staging buffer is a ring of 320 slots in 8 register-file banks of 40
+The staging buffer is a ring of 448 slots in 8 register-file banks of 56
 rows. An incoming flit is registered, and in the next cycle its response
 slots are compressed to the bottom. Slot ``i`` moves down by the number of
 other slots below it, which four shift stages do one bit at a time without
@@ -128,7 +128,7 @@ seven at most are held in flops and written the same way in the next cycle.
 The receive check completes a flit every other cycle at most, because a flit
 is two beats, so that second cycle never brings a new flit (the bound checker
 holds this). With at most eight slots written and eight read in a cycle,
-every bank sees at most one write and one read, and 40 rows fill 40 of the
+every bank sees at most one write and one read, and 56 rows fill 56 of the
 64 rows of a ``fakeregfile_64x64``. The response slots of the registered
 flit, and the ones held for the second cycle, already count in
 ``as_rcv_used``.
@@ -264,8 +264,8 @@ B responses                    1 a cycle
 
 Reads of 256 bytes in 64-byte beats need 4 R data slots and a twelfth of a
 descriptor slot a cycle, about 4.1 slots a cycle, so the staging buffer
-drains almost twice as fast as the port needs and the 320 response credits
-cover about 78 cycles of credit round trip at the port rate.
+drains almost twice as fast as the port needs and the 448 response credits
+cover about 109 cycles of credit round trip at the port rate.
 
 At the top level the write side keeps the port busy. In the write
 bandwidth run (``dv/top/test_top_rate.py::test_top_write_bandwidth``) the
@@ -283,7 +283,7 @@ Memories
 Memory                 Shape                      Bits            Wrapper
 =====================  =========================  ==============  =================
 W burst buffers        8 x 1024                   8,192           ``abd_ram_1r1w``
-staging buffer         8 banks of 40 x 128        40,960          ``abd_ram_1r1w``
+staging buffer         8 banks of 56 x 128        57,344          ``abd_ram_1r1w``
 reorder RAM            8 banks of 128 x 128       131,072         ``abd_ram_1r1w``
 response RAM           512 x 64                   32,768          ``abd_ram_1r1w``
 expect queue           16 x 14                    224             flops
@@ -295,7 +295,7 @@ other per-tag state    64 tags                    about 4,100     flops
 
 On ASAP7 the wrappers tile the reorder banks onto two ``fakeregfile_128x64``
 each and the response RAM onto four, all at their full size. The staging
-banks take two ``fakeregfile_64x64`` each, 16 in all, with 40 of 64 rows
+banks take two ``fakeregfile_64x64`` each, 16 in all, with 56 of 64 rows
 used, and the W buffer takes sixteen ``fakeregfile_64x64`` with 8 of 64 rows
 used. That is 20 ``fakeregfile_128x64`` and 32 ``fakeregfile_64x64``.
 
