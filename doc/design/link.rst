@@ -355,8 +355,8 @@ All tests run with the checkers bound and ``--assert``.
 ===============================================  ====================================================
 Test (``dv/unit/link``)                          What it shows
 ===============================================  ====================================================
-``test_sideband: frames_at_bit_time_2``, ``_3``,  frames decoded from the line by an independent model,
-``_4``, ``_7``, ``_255``                         CRC against the Python CRC-8, frame length; at 2
+``test_sideband: frames_at_bit_time_2``,         frames decoded from the line by an independent model,
+``_3``, ``_4``, ``_7``, ``_255``                 CRC against the Python CRC-8, frame length; at 2
                                                  (acting as 3), 3 and 4 with one cycle of the line
                                                  lost in every frame, as a far clock running fast
 ``frame_cut_by_reset``                           a frame cut at every bit by transmitter resets of 1

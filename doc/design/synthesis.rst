@@ -111,7 +111,7 @@ Instance                              Count  Shape    Macro               Tiling
 ``u_axi_slave.u_reorder`` banks       8      128x128  fakeregfile_128x64  1x2     none
 ``u_axi_slave.u_reorder.u_resp``      1      512x64   fakeregfile_128x64  4x1     none
 ``u_axi_slave.u_wbuf.u_ram``          1      8x1024   fakeregfile_64x64   1x16    56 of 64 rows
-``u_axi_slave.u_stage`` banks         8      40x128   fakeregfile_64x64   1x2     24 of 64 rows
+``u_axi_slave.u_stage`` banks         8      56x128   fakeregfile_64x64   1x2     8 of 64 rows
 ``u_axi_master.u_r.u_partial``        1      64x128   fakeregfile_64x64   1x2     none
 ``u_axi_master.u_wbuf`` banks         16     20x128   fakeram7_128x64     1x2     108 of 128 rows
 ``u_axi_master.u_awq`` banks          2      16x129   fakeregfile_32x46   1x3     16 of 32 rows, 9 bits
@@ -128,8 +128,8 @@ the AXI master use under a third of their macros. The release buffer fills
 under a third of its macro. The master's slot banks are 2,560 bits each,
 below the limit, and could be flops instead, but as flops they would add
 about 41,000 flip-flops and their read multiplexers to the adapter. The AXI
-slave's staging buffer writes a flit over two cycles in 8 banks of 40 rows,
-which fill 40 of the 64 rows of their register files. The request queue
+slave's staging buffer writes a flit over two cycles in 8 banks of 56 rows,
+which fill 56 of the 64 rows of their register files. The request queue
 banks of the AXI master hold 16 entries each in macros of 32 (AW) and 64
 rows (AR).
 
@@ -560,11 +560,11 @@ The RAM mapping was checked against the behavioural wrappers once, in Icarus
 with random traffic, on the eight shapes of an earlier memory table plus a
 600x200 single-port and a 200x100 1R1W deep tiling, and no mismatch was
 found. Seven shapes of the current table have not been checked that way:
-128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 and 40x128 on
+128x128 and 512x64 on ``fakeregfile_128x64``, 8x1024 and 56x128 on
 ``fakeregfile_64x64`` (all in the AXI slave), and 20x128 on
 ``fakeram7_128x64``, 16x129 on ``fakeregfile_32x46`` and 16x107 on
 ``fakeregfile_64x64`` (in the AXI master). Their netlists passed the reset
-check only, which exercises the macros lightly, and the 40x128 staging
+check only, which exercises the macros lightly, and the 56x128 staging
 banks have not had a gate-level run at all.
 
 Layout
