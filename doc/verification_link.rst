@@ -129,8 +129,8 @@ slots are not followed, and the judgement holds at 16 lanes only.
 The credit loop of the data and response classes is the time from the use of
 a unit to the return that gives the same buffer space back, that is the
 return that brings the count of returned units to the count of used units
-plus the 320 units of the far buffer. The far die's ``rcv_used`` shows how
-full that buffer was.
+plus the units of the far buffer (320 data, 448 response). The far die's
+``rcv_used`` shows how full that buffer was.
 
 Payload ceiling
 ---------------
@@ -185,8 +185,8 @@ The R descriptor is not payload, and the AR travels the other way. A one-way
 case passes when its loaded direction is within one point of its ceiling,
 which shows that one credit class alone keeps its port rate over the credit
 loop. The data class needs 4 units a cycle and the response class 4.25 (16 R
-data slots and a descriptor a read), so their 320 units cover a credit loop
-of 80 and 75 cycles.
+data slots and a descriptor a read), so their 320 and 448 units cover a
+credit loop of 80 and 105 cycles.
 
 Tests
 -----

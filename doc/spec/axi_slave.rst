@@ -331,7 +331,7 @@ R beats from stored reads, idle cycles     0            ``read_port_rate``
 (one ID, eight IDs, narrow, single-beat,
 WRAP and FIXED)
 widest W offer to the packer               8 slots      ``write_bandwidth``
-Staging buffer peak occupancy              320 slots    ``random_traffic``
+Staging buffer peak occupancy              448 slots    ``random_traffic``
 =========================================  ===========  =========================
 
 For the read figure the far side starts a read 156 cycles after its AR, then
