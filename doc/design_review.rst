@@ -562,8 +562,8 @@ read returns OKAY with data the far die did not send for it.
        The slot never reaches the bridge and its credit is never returned.
        A far master that keeps miscounting, for example sending each
        256-byte burst as a descriptor with a follow count of 6 and 16 data
-       slots, loses 10 units a burst and uses up the 320 response units
-       after about 32 bursts. It then holds ``m_axi_rready`` low with reads
+       slots, loses 10 units a burst and uses up the 448 response units
+       after about 45 bursts. It then holds ``m_axi_rready`` low with reads
        outstanding, and only a reset of one die ends the error state. A
        retrain does not.
      - serious
