@@ -1002,7 +1002,7 @@ the former master, and with it the case passes.
 Test                                   Target              Measured
 =====================================  ==================  ==============================
 test_lanes_efficiency[mixed]           88% of raw          90.6% (a to b), 90.6% (b to a)
-test_lanes_efficiency[axi_256]         88% of raw          82.4% (a to b), 84.3% (b to a)
+test_lanes_efficiency[axi_256]         88% of raw          82.6% (a to b), 84.4% (b to a)
 test_lanes_efficiency[writes_one_way]  53.1% of raw,       53.1% (a to b)
                                        within one point
 test_lanes_efficiency[reads_one_way]   50.0% of raw,       50.0% (b to a)

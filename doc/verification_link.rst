@@ -293,40 +293,39 @@ because such a reply answers no request.
 Payload efficiency
 ~~~~~~~~~~~~~~~~~~
 
-These figures come from runs of ``python3 -m pytest -n 2
-top/test_top_lanes.py -k efficiency`` in ``dv``, built without coverage
-counters, which change the run time and nothing else. The packer of this tree
+These figures come from one run of ``python3 -m pytest
+top/test_top_lanes.py -k test_lanes_efficiency`` in ``dv``, built without
+coverage counters, which change the run time and nothing else. The packer of this tree
 places up to two runs a decision (Flit packing and credits, section
 Arbitration). ``mixed`` and both one-way cases passed, and ``axi_256`` missed
 88% and is kept as an expected failure. The shares are of the sending die's
 cycles in the window of 20,006 cycles, and no cycle of any case was lost to a
 PHY stall or a replay. The last column gives the reserved slots sent empty out
-of the reserved flits of the window. With two workers on a shared machine a
-case took 1.5 to 4 minutes, depending on the load, and the first case after
-an RTL change waits 5 to 8 minutes more for the Verilator build.
+of the reserved flits of the window. The four cases took 3 minutes one after another with the model
+already built, and the first case after an RTL change waits 5 to 8 minutes
+more for the Verilator build.
 
 ==================  =========  =======  =========  =====  ======  =====  ============  ===============
 Case                Direction  Payload  Sequenced  Time   Marker  Empty  Slots a flit  Reserved empty
 ==================  =========  =======  =========  =====  ======  =====  ============  ===============
-``mixed``           a to b     90.6%    98.8%      0.8%   0.4%    0.0%   14.68         3 of 2,470
+``mixed``           a to b     90.6%    98.8%      0.8%   0.4%    0.0%   14.67         3 of 2,470
 ``mixed``           b to a     90.6%    98.8%      0.8%   0.4%    0.0%   14.67         0 of 2,471
-``axi_256``         a to b     82.4%    98.8%      0.8%   0.4%    0.1%   13.34         2,469 of 2,469
-``axi_256``         b to a     84.3%    98.8%      0.8%   0.4%    0.1%   13.66         2,469 of 2,469
+``axi_256``         a to b     82.6%    98.8%      0.8%   0.4%    0.0%   13.38         2,470 of 2,470
+``axi_256``         b to a     84.4%    98.7%      0.8%   0.4%    0.1%   13.68         2,469 of 2,469
 ``writes_one_way``  a to b     53.1%    98.8%      0.8%   0.4%    0.0%   8.60          2,471 of 2,471
 ``reads_one_way``   b to a     50.0%    98.8%      0.8%   0.4%    0.0%   8.10          2,471 of 2,471
 ==================  =========  =======  =========  =====  ======  =====  ============  ===============
 
-STAT_PAYLOAD and STAT_FLITS agreed with the monitor in every case, within 29
+STAT_PAYLOAD and STAT_FLITS agreed with the monitor in every case, within 37
 slots and 2 flits. A flit left in nearly every flit time. ``mixed`` had no
-empty flit time, and ``axi_256`` had 7 a to b and 8 b to a, all but two of
-them while the response source waited with credit. What ``axi_256`` loses is
-idle run slots in the flits that did leave: 8,872 slots in 1,223 flits a to b
-(5.5 points of raw) and 5,470 in 774 flits b to a (3.4 points). Of those
-flits, 684 and 392 were handed over while the response source waited with
-credit. With the descriptors, which cost about 2.8 points by the arithmetic
+empty flit time, and ``axi_256`` had 4 a to b and 7 b to a, all of them while
+the response source waited with credit. What ``axi_256`` loses is idle run
+slots in the flits that did leave: 7,987 slots in 1,099 flits a to b (5.0
+points of raw) and 5,045 in 741 flits b to a (3.2 points). Of those flits,
+613 and 349 were handed over while the response source waited with credit. With the descriptors, which cost about 2.8 points by the arithmetic
 of the section Payload ceiling, that accounts for most of the gap to the
-91.1% of full flits. In ``mixed`` the idle run slots were 154 in 20 flits a
-to b and 143 in 17 flits b to a. Credit held back no flit in any case.
+91.1% of full flits. In ``mixed`` the idle run slots were 164 in 24 flits a
+to b and 171 in 21 flits b to a. Credit held back no flit in any case.
 
 The figures from here to the end of the ``axi_256`` analysis come from the
 tree before the response pool went from 320 to 448 units, and the last
@@ -391,8 +390,8 @@ The cause is a second register on ``cr_avail`` in the planner, which makes
 the credit of a decision two cycles old, and the packing specification now
 states that rule (section Credits, with the trial that removed it under
 Known limits). With the response pool at 448 units the payload of
-``axi_256`` is 82.4% and 84.3%, and the far staging buffer then holds about
-200 slots on average, so the response loop grows to a median of 118 and 106
+``axi_256`` is 82.6% and 84.4%, and the far staging buffer then holds about
+200 slots on average, so the response loop grows to a median of 117 and 109
 cycles.
 
 In ``mixed`` the deterministic source sent a message about every 8 cycles each
@@ -404,20 +403,20 @@ The other cases carry no deterministic messages, so every reserved slot went
 out empty there, as the ceiling above assumes.
 
 The one-way cases sit on the port ceiling of the section Payload ceiling.
-``writes_one_way`` carried 85,026 payload slots a to b in 20,006 cycles, and
-``reads_one_way`` 80,019 b to a, with a flit in every flit time and about 8.1
+``writes_one_way`` carried 85,025 payload slots a to b in 20,006 cycles, and
+``reads_one_way`` 80,025 b to a, with a flit in every flit time and about 8.1
 to 8.6 slots in each. The credit loops below show that the buffers were never
 the limit.
 
 =====================  =========  ==============================  ==================
 Case                   Class      Credit loop                     Far buffer at most
 =====================  =========  ==============================  ==================
-``writes_one_way``     data       63 to 75 cycles, median 69      96 of 320
-``reads_one_way``      response   47 to 56 cycles, median 52      36 of 320
-``axi_256``, a to b    data       51 to 73 cycles, median 56      53 of 320
-``axi_256``, a to b    response   47 to 97 cycles, median 81      165 of 320
-``mixed``, a to b      data       230 to 447 cycles, median 298   249 of 320
-``mixed``, a to b      response   45 to 118 cycles, median 55     32 of 320
+``writes_one_way``     data       64 to 74 cycles, median 69      96 of 320
+``reads_one_way``      response   46 to 54 cycles, median 51      31 of 448
+``axi_256``, a to b    data       51 to 73 cycles, median 57      52 of 320
+``axi_256``, a to b    response   45 to 133 cycles, median 117    291 of 448
+``mixed``, a to b      data       244 to 531 cycles, median 299   240 of 320
+``mixed``, a to b      response   45 to 110 cycles, median 53     25 of 448
 =====================  =========  ==============================  ==================
 
 In ``mixed`` the data loop is long, because a W data unit stays in the far W
@@ -574,11 +573,11 @@ transmitter's hold of ``OFF`` all five pass (section Known failures).
 Known failures
 --------------
 
-``test_lanes_efficiency[axi_256]`` reaches 82.4% and 84.3% of raw against
+``test_lanes_efficiency[axi_256]`` reaches 82.6% and 84.4% of raw against
 88% and is kept as an expected failure. Its flits leave in nearly every flit
-time but carry 5.4 and 3.4 points of raw in idle slots, of which 1.6 and 0.7
-are for want of response credit, 1.6 and 1.4 for want of slots at the closing
-decision and 2.2 and 1.3 under the packing rules. The response loop of this
+time but carry 5.1 and 3.3 points of raw in idle slots at the closing
+decision, of which 1.5 and 0.7 are for want of response credit, 1.5 and 1.4
+for want of slots and 2.0 and 1.2 under the packing rules. The response loop of this
 traffic grows with the response pool (packing specification, Credit loops).
 The descriptors the AXI master side sent cap the case at 87.7% even with full
 flits (section Payload efficiency).

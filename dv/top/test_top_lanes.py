@@ -46,8 +46,8 @@ def test_lanes_retrain():
 
 
 AXI_256_SHORT = pytest.mark.xfail(
-    reason="payload 82.4% and 84.3% of raw against 88%, with 5.4 and 3.4 points of raw in idle slots (response "
-           "credit 1.6 and 0.7, sources empty at the closing decision 1.6 and 1.4, packing rules 2.2 and 1.3), and "
+    reason="payload 82.6% and 84.4% of raw against 88%, with 5.1 and 3.3 points of raw in idle slots (response "
+           "credit 1.5 and 0.7, sources empty at the closing decision 1.5 and 1.4, packing rules 2.0 and 1.2), and "
            "R and B descriptors that cap full flits at 87.7%", raises=FigureShortfall, strict=True)
 
 

@@ -168,7 +168,7 @@ through the channel model with 8 cycles of latency each way.
 | Isolated marker bit errors (64 each way) | no lane lost | 0 replays, 0 retrains, maps kept | `test_lanes_marker_errors` |
 | Replays for single damaged flits | one each | 9 replays for 9 damaged flits | `dv/top/test_top_errors.py::test_top_crc_single` |
 | Payload efficiency, mixed traffic both ways (AXI of random sizes, four stream classes, deterministic at full rate), 20,006 cycles | 88% | 90.6% each way, sequenced flits in 98.8% of the cycles, 3 and 0 of about 2,470 reserved slots sent empty | `dv/top/test_top_lanes.py::test_lanes_efficiency[mixed]` |
-| Payload efficiency, 256-byte AXI reads and writes alone both ways at random alignment | 88% (ceiling 89.95% by the flit format, 88.3% with the AXI master side closing an R descriptor every 16 data slots) | 82.4% and 84.3% | `test_lanes_efficiency[axi_256]` (expected failure) |
+| Payload efficiency, 256-byte AXI reads and writes alone both ways at random alignment | 88% (ceiling 89.95% by the flit format, 88.3% with the AXI master side closing an R descriptor every 16 data slots) | 82.6% and 84.4% | `test_lanes_efficiency[axi_256]` (expected failure) |
 | Payload efficiency, aligned 256-byte writes or reads from one host only, loaded direction | the one-port ceiling within one point: 53.1% (writes), 50.0% (reads) | 53.1% and 50.0% | `test_lanes_efficiency[writes_one_way]`, `[reads_one_way]` |
 | Read bandwidth at the host port, 540 ns unloaded round trip (181 cycles, the nearest at or above 180 that the far memory latency gives), 64 reads outstanding | 21.3 GB/s | 21.33 GB/s (63.98 bytes a cycle) | `dv/top/test_top_rate.py::test_top_read_bandwidth` |
 | Write bandwidth at the host port, 540 ns unloaded round trip, steady state over 51,275 cycles | 21.3 GB/s | 21.33 GB/s (63.99 bytes a cycle) | `test_top_write_bandwidth` |
@@ -367,10 +367,10 @@ weakness found by reasoning, with its reason.
   +129 ps) against the architecture's figure of about 200,000. The planner
   works out the second run's length, deficit and grant for every candidate
   source beside the choice, which closed 3.0 ns and added about 3,400 cells.
-- `test_lanes_efficiency[axi_256]` reaches 82.4% and 84.3% against 88%
-  (expected failure). Flit times are all used, but 5.4 and 3.4 points of raw
-  are idle slots: 1.6 and 0.7 for want of response credit, 1.6 and 1.4 for
-  want of slots and 2.2 and 1.3 under the packing rules. In this two-way
+- `test_lanes_efficiency[axi_256]` reaches 82.6% and 84.4% against 88%
+  (expected failure). Flit times are all used, but 5.1 and 3.3 points of raw
+  are idle slots: 1.5 and 0.7 for want of response credit, 1.5 and 1.4 for
+  want of slots and 2.0 and 1.2 under the packing rules. In this two-way
   traffic R data waits in the far staging buffer for the host's R port, and
   the buffer grows with the response pool, so its credit loop (about 86 cycles
   with 320 units, 123 with 448) is not covered by any pool. The pool of 448
