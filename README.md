@@ -130,8 +130,8 @@ are compiled again. `make formal` runs the tasks of every proof side by
 side, longest first.
 
 `.ci/run` on a fresh clone of this tree with an empty home passed in 13
-minutes 47 seconds on 8 cores (11 of them in `make test`, 262 passed and 2
-expected failures) next to a gate-level build. A two-core run (`taskset -c 0,1
+minutes 15 seconds on 8 otherwise idle cores (10 of them in `make test`, 262
+passed and 2 expected failures). A two-core run (`taskset -c 0,1
 bash .ci/run`) was not measured on this tree. An earlier tree with 62 fewer
 test cases took 48 minutes 40 seconds that way next to layout and synthesis
 runs, and 8 minutes 39 seconds on 8 otherwise idle cores. The two-adapter testbench is built once, and its
